@@ -1,0 +1,512 @@
+Tejat-WAF interface specification
+=================================
+
+Tejat-WAF classifies HTTP/1.1 requests found in reassembled TCP payload.
+Payload arrives on ``s_axis_seg`` as segments of up to 4,096 interleaved
+flows, 32 bytes per cycle. The block frames each flow into requests, decodes
+and tokenizes every request, hashes each token, looks the token up in a
+Bloom-filter dictionary and adds its weight to eight class scores. When a
+request ends, one 384-bit verdict leaves on ``m_axis_verdict``. Software
+loads dictionaries through ``s_axi_dict`` and drives registers and counters
+through ``s_axil``.
+
+This page is everything that can be seen at the ports and registers. A
+testbench and a reference model can be written from it alone. The scoring
+scheme is the quantized TF-IDF classifier of Ulmer et al., "Massively
+parallel acceleration of a document-similarity classifier to detect web
+attacks" (J. Parallel Distrib. Comput. 71, 2011), section 5.
+
+Parameters
+----------
+
+=================== ========== =========== ====================================
+Parameter           Full size  Layout size Meaning
+=================== ========== =========== ====================================
+``FLOW_ID_WIDTH``   12         8           Flow ID bits (4,096 or 256 flows)
+``DICT_ADDR_WIDTH`` 11         9           Words per dictionary partition, log2
+``LANES``           8          8           Lookup lanes
+``DICT_ID_WIDTH``   4          4           AXI ID bits on ``s_axi_dict``
+=================== ========== =========== ====================================
+
+Clock and reset
+---------------
+
+There is one clock, ``clk`` (384 MHz), and one synchronous active-low reset,
+``rst_n``. The block has a single clock domain, so a reset always resets the
+whole block. Reset clears every register, counter, pending commit, release
+sweep, image valid bit and reference count, and closes every flow. Dictionary
+contents are not cleared, but after reset no image is valid, so no word is
+read before it is written again. While ``rst_n`` is low every ready output
+(``s_axis_seg_tready``, ``s_axil_awready``, ``s_axil_wready``,
+``s_axil_arready``, ``s_axi_dict_awready``, ``s_axi_dict_wready``) is low and
+every valid output is low. A transfer may be offered in the first cycle after
+``rst_n`` rises and is accepted as in any other cycle.
+
+Ports
+-----
+
+================================ ===== ================ ==========================================
+Port                             Dir   Width            Meaning
+================================ ===== ================ ==========================================
+``clk``                          in    1                Clock
+``rst_n``                        in    1                Synchronous reset, active low
+``s_axis_seg_tvalid/tready``     in/out 1               Payload handshake
+``s_axis_seg_tdata``             in    256              Payload, byte 0 in bits 7:0
+``s_axis_seg_tkeep``             in    32               Byte valid; bytes with a clear bit are skipped
+``s_axis_seg_tuser``             in    FLOW_ID_WIDTH+5  Flow ID and segment flags, see below
+``m_axis_verdict_tvalid/tready`` out/in 1               Verdict handshake
+``m_axis_verdict_tdata``         out   384              One verdict record per beat
+``s_axil_*``                     --    32-bit data      AXI4-Lite slave, 12-bit address
+``s_axi_dict_*``                 --    64-bit data      AXI4 write-only slave, 18-bit address
+``irq``                          out   1                Level interrupt
+================================ ===== ================ ==========================================
+
+``s_axil`` has the signals ``awvalid``, ``awready``, ``awaddr``, ``awprot``,
+``wvalid``, ``wready``, ``wdata``, ``wstrb``, ``bvalid``, ``bready``,
+``bresp``, ``arvalid``, ``arready``, ``araddr``, ``arprot``, ``rvalid``,
+``rready``, ``rdata`` and ``rresp``. ``s_axi_dict`` has ``awvalid``,
+``awready``, ``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``,
+``wvalid``, ``wready``, ``wdata``, ``wstrb``, ``wlast``, ``bvalid``,
+``bready``, ``bid`` and ``bresp``. Both follow the AXI rules: address and
+data channels are independent, and a response is held until it is accepted.
+
+Payload segments
+----------------
+
+A segment is a run of beats of one flow, from a beat with ``first`` to a beat
+with ``last`` (one beat may carry both). There is no ``tlast``. Segments of
+different flows may be interleaved only at segment boundaries, and segments
+of one flow arrive in order.
+
+========== ================================== ==========================================
+tuser bits Field                              Meaning
+========== ================================== ==========================================
+FW-1:0     ``flow``                           Flow ID (FW is ``FLOW_ID_WIDTH``)
+FW         ``first``                          First beat of a segment
+FW+1       ``last``                           Last beat of a segment
+FW+2       ``open``                           The flow starts with this segment (first beat only)
+FW+3       ``close``                          The flow ends after this beat (last beat only)
+FW+4       ``abort``                          The flow is aborted after this beat (last beat only)
+========== ================================== ==========================================
+
+Bytes whose ``tkeep`` bit is clear are skipped, whatever the pattern. A beat
+may have no valid byte at all, which is how an empty close is sent.
+``close`` and ``abort`` are acted on only on a beat with ``last``, and
+elsewhere ignored. When both are set, the flow is aborted.
+
+A flow is open from its first segment (with or without ``open``) until a
+close or abort. The first segment of a flow that is not open is an implicit
+open and is counted. After an open, explicit or implicit, the flow starts
+fresh: request numbering restarts at 0 and no state of an earlier life of
+the flow is used. An ``open`` on a flow that is already open acts as an
+empty close segment followed by the new segment, so an open request of the
+flow ends with TRUNCATED first.
+
+Framing errors are repaired as follows, counted (``FRAMING_REPAIRS``) and
+raise ``IRQ_FRAMING``.
+
+============================================ ====================================================
+Error                                        Repair
+============================================ ====================================================
+A beat without ``first`` when no segment is  The beat starts a segment.
+open
+A beat of another flow inside a segment      The open segment ends (as if its last beat had
+                                             ``last`` without close), the beat starts a segment.
+``first`` inside an open segment             As above.
+``open`` on a beat without ``first``         As above; the new segment opens its flow.
+============================================ ====================================================
+
+HTTP framing
+------------
+
+Each flow's payload is parsed as a sequence of HTTP/1.1 requests. Every
+byte that belongs to a request gets a section.
+
+======= ============================================================================
+Section Bytes
+======= ============================================================================
+LINE    The method and the protocol version on the request line
+URI     The request target up to its first ``?``
+QUERY   The request target after its first ``?``
+HDR     Every header line and trailer line, name, colon and value
+BODY    The body after de-chunking
+SEP     Every SP on the request line, the first ``?`` of the target, and every CR
+        and LF on the request line, header lines, trailer lines and the blank line
+DROP    Chunk-size lines, the line ending after each chunk's data, and the last-chunk
+        line, all bytes including CR and LF
+======= ============================================================================
+
+Lines. A line ends at LF. CR is SEP wherever it stands on the request line,
+a header line, a trailer line or the blank line, so both CR LF and bare LF
+endings are accepted and a stray CR is a separator. A line is blank when it
+holds nothing but CR bytes before its LF. A line's length is its byte count
+before the LF.
+
+Between requests, CR and LF bytes are skipped and belong to no request. Any
+other byte starts a request: it is the first byte of the request line.
+
+Request line. The method runs to the first SP. The target runs from there
+to the next SP or the end of the line, and the rest of the line is the
+version. Every SP of the request line is SEP, and further SP bytes in the
+version part are SEP too. The first ``?`` of the target is SEP and separates
+URI from QUERY.
+
+Headers. Header lines follow the request line up to the blank line. A
+header's name is the bytes before the line's first colon, matched
+case-insensitively and exactly (no white space). Its value is the bytes
+after the colon with leading and trailing SP, HTAB and CR removed. Three
+names are interpreted:
+
+- ``Content-Length``: the value must be one or more decimal digits with a
+  value of at most 2^32 - 1. A non-conforming value, or two lines with
+  different values, make the length bad.
+- ``Transfer-Encoding``: the value is a comma-separated list of codings. The
+  last coding of the last such line, with SP and HTAB removed, decides:
+  ``chunked`` (any case) gives a chunked body, anything else (including an
+  empty last element) makes the length bad.
+- ``Content-Type``: the media type of the last such line, which is the value
+  up to its first ``;`` with SP and HTAB removed, is compared
+  case-insensitively with ``application/x-www-form-urlencoded``. A match makes
+  the body a form body.
+
+The body length is judged once, at the blank line. With a
+``Transfer-Encoding`` line, the body is chunked when the last coding is
+chunked, whatever the ``Content-Length`` lines say, and otherwise the request
+is MALFORMED_LENGTH. Without one, a bad length gives MALFORMED_LENGTH, a
+``Content-Length`` of N > 0 gives a body of exactly N bytes, and otherwise
+there is no body. A request without a body ends after the LF of its blank
+line. A ``Content-Length`` body ends after its last byte.
+
+Chunked body. Each chunk starts with a chunk-size line: one or more hex
+digits, optionally followed by SP, HTAB or ``;`` and then anything up to the
+LF. The size must be at most 2^32 - 1. A chunk of size N > 0 has N data bytes
+(BODY), followed by a line ending (LF or CR LF), which is DROP. Size 0 is the
+last chunk. Trailer lines follow it (HDR, with CR and LF as SEP, names not
+interpreted) up to a blank line (SEP), and the request ends after that LF.
+
+Errors end a request early, with a flag in its verdict.
+
+================================================ ============================== ==============================================
+Case                                             Where the request ends         What follows
+================================================ ============================== ==============================================
+A request line, header, chunk-size or trailer    Before the 8,193rd byte of     The rest of the request is muted. Framing goes
+line longer than 8,192 bytes: MALFORMED_LINE     the line                       on as usual, the flow's next request is framed
+                                                                                and classified normally.
+Chunk-size line without a leading hex digit,     After the LF of that line      The flow is discarded until its next open.
+with another byte after the digits, or with a
+size above 2^32 - 1: MALFORMED_CHUNK
+A byte other than CR LF or LF after chunk data:  Before that byte               The flow is discarded until its next open.
+MALFORMED_CHUNK
+Bad length (see above): MALFORMED_LENGTH         After the LF of the blank line The flow is discarded until its next open.
+Close in mid-request: TRUNCATED                  After the close beat's bytes   The flow is closed.
+Abort in mid-request: TRUNCATED and ABORTED      After the abort beat's bytes   The flow is closed.
+Release sweep on a request that holds the        Where the sweep reaches it     The rest of the request is muted.
+inactive image: TRUNCATED and EXPIRED            (between segments)
+================================================ ============================== ==============================================
+
+A muted request has already had its verdict. Its remaining bytes are framed
+so that the next request is found, but they are not classified, and it gets
+no second verdict, not even at a close. A discarded flow's bytes are neither
+framed nor classified until a segment that opens the flow (explicitly, or
+implicitly after a close or abort). Muted and discarded bytes are counted in
+``DISCARDED_BYTES``. A close or abort with no open request, or in a muted
+request, gives no verdict. Several requests may end in one beat, and a beat
+may hold the end of one request, a whole second one and the start of a
+third.
+
+Requests of a flow are numbered from 0 after each open, one per request in
+order of their first byte, modulo 2^16.
+
+Dictionary images
+-----------------
+
+There are two dictionary images, 0 and 1. Each has three partitions of
+2^DICT_ADDR_WIDTH words of 72 bits, and a codebook of nine vectors of eight
+8-bit levels. Vector 0 is idf and vector 1 + c is class c. Bit 8v + l of a
+word is the Bloom-filter column of vector v at level l.
+
+Each image has a valid bit, cleared by reset and set by a commit. At most one
+image is active. At a request's first byte, the active image is sampled and
+the request holds it, and its reference count is incremented. The count is
+decremented when the request's verdict leaves on ``m_axis_verdict``. A
+request that starts while no image is active holds none. It does no lookups,
+scores zero and is flagged NO_DICT. Every token of a request is looked up in
+the image the request holds, so a request never mixes images.
+
+Dictionary address map
+~~~~~~~~~~~~~~~~~~~~~~
+
+``s_axi_dict`` addresses are byte addresses. Image i occupies
+``0x20000 * i`` to ``0x20000 * i + 0x18047`` (``DICT_IMG0 = 0x00000``,
+``DICT_IMG1 = 0x20000``). A dictionary image file is exactly the byte
+content of that range, so ``axi_write(DICT_IMG1, dict.img)`` loads it.
+
+===================== ==================================================================
+Offset in the image   Content
+===================== ==================================================================
+0x00000 + 0x8000 p    Partition p (0 to 2), word w in the 16 bytes at ``16 w``
+  + 16 w + 0          Word bits 63:0
+  + 16 w + 8          Word bits 71:64 in byte 0, bytes 1 to 7 ignored
+0x18000 + 8 v         Codebook vector v (0 to 8), byte l is the value of level l
+===================== ==================================================================
+
+The word index is the low DICT_ADDR_WIDTH bits of address bits 14:4, so at
+layout size only the first 512 words of each partition exist. A word is
+written to the lookup memories when its high half (offset 8) is written,
+together with the low half most recently written, so the low half must be
+written first (an incrementing burst over the image does this). Parity is
+computed on the write: the stored parity bit makes the XOR of the 72 data
+bits and the parity bit even, or odd while ``CONTROL.PARITY_INJECT`` is set.
+A codebook beat is written as it arrives.
+
+Transfers. Every beat must have ``awsize`` 3 (8 bytes) and ``wstrb`` 0xFF,
+and bursts must be INCR. A burst that breaks any of these rules, addresses
+outside the image ranges, or writes an image that may not be written is
+dropped whole and answered with SLVERR. Other bursts answer OKAY.
+
+Acceptance. A write to image i is accepted while image i is not valid, or
+while it is not active and its reference count is zero. Any other write is
+refused: SLVERR, dropped, counted in ``DICT_REFUSED`` and raising
+``IRQ_DICT_REFUSED``. Acceptance is judged when a burst's address is
+accepted.
+
+Commit. Writing ``DICT_COMMIT`` with image i starts a commit. The commit
+takes effect once every burst that was answered before the register write
+was accepted has been written into the lookup memories (bursts still in
+flight at that moment may or may not be included). It then sets image i's
+valid bit, makes i the active image and raises ``IRQ_COMMIT_DONE``. While a
+commit is pending, ``STATUS.COMMIT_PENDING`` reads 1 and further commit
+writes are ignored. A commit of the image that is already active changes
+nothing but raises the interrupt. A request whose first byte is accepted
+before the ``DICT_COMMIT`` write holds the old image, and one whose first
+byte is accepted after ``DICT_ACTIVE`` first reads the new image holds the
+new one. In between the order is free, and the verdict's image field tells
+which image was used. This is the same for every flow, so after a commit no
+request holds the old image that started later than one holding the new
+image, on the same flow.
+
+Release. A request that stays open holds its image forever, and its image
+cannot be reloaded. Writing ``DICT_RELEASE`` starts a sweep over all open
+flows. The sweep reaches each flow once, only between two of its segments.
+A request that holds an image that is not active when the sweep reaches it
+ends with TRUNCATED and EXPIRED and its remaining bytes are muted. Requests
+that hold the active image, and flows with no open request, are untouched.
+While the sweep runs, ``STATUS.RELEASE_BUSY`` reads 1. At its end
+``IRQ_RELEASE_DONE`` is raised. A write to ``DICT_RELEASE`` during a sweep
+is ignored. The sweep takes at most one cycle in which a payload beat could
+have been accepted for each flow it expires, and makes progress under full
+load.
+
+Normalization
+-------------
+
+Within a request, the bytes that are not DROP form runs of one section. A
+run ends at a change of section and at the request's end. Each run is
+decoded on its own, as follows, and SEP bytes pass unchanged.
+
+1. In QUERY, and in a form BODY, ``+`` becomes SP.
+2. One level of percent-decoding, bytewise: every ``%`` followed by two hex
+   digits (either case) becomes the byte they give. This is exactly
+   Python's ``urllib.parse.unquote_to_bytes`` applied to the run. A decoded
+   byte is never decoded again, and an escape that a run end cuts off stays
+   as literal bytes.
+3. ASCII upper case (0x41 to 0x5A) is folded to lower case, including bytes
+   that came from an escape.
+
+Because DROP bytes are removed first, an escape or a token split by chunk
+framing joins up again. Escapes split across beats and segments of a flow
+decode as if the bytes were contiguous.
+
+Tokenization
+------------
+
+Tokens are found in each request's normalized bytes. A byte is a delimiter
+when it is SEP, or when bit ``s`` of ``DELIM_CLASS[b]`` is set, where b is
+the byte value and s the section's mask bit (LINE 0, URI 1, QUERY 2, HDR 3,
+BODY 4). A token is a maximal run of non-delimiter bytes of one section, so
+a change of section between two bytes (after DROP removal) and the end of
+the request always end a token. A token is kept when its section's bit in
+``SECTION_MASK`` is set and its length is at least ``MIN_TOKEN_LEN``. Its
+length is the byte count saturated at 65,535, and that saturated length is
+used for the minimum-length check and in the hash. Kept tokens are the
+request's tokens: each is counted and scored once, in the request that
+holds it.
+
+The reset value of ``DELIM_CLASS[b]`` is 0x1F (a delimiter in every section)
+for b in 0x00 to 0x20, 0x7F, and the 21 characters ``"&'()*+,/:;<=>?[\]^`{|}``,
+and 0x00 for every other byte. Letters, digits, ``!#$%-.@_~`` and bytes 0x80
+to 0xFF are token bytes by default.
+
+Hashing and lookup
+------------------
+
+For a kept token with bytes t and saturated length L, let
+``m = t + bytes([L & 0xFF, L >> 8])``. Then ``h1 = zlib.crc32(m)`` (IEEE
+CRC-32) and ``h2`` is CRC-32C (Castagnoli, reflected, initial and final
+value 0xFFFFFFFF) of m. Partition i (0, 1, 2) is read at index
+``((h1 + i * h2) mod 2^32) mod 2^DICT_ADDR_WIDTH``.
+
+A token of a NO_DICT request reads nothing and adds nothing. Otherwise the
+three words of the request's image are read. A word whose parity is wrong
+counts as all zeros and flags the request PARITY. The three words are ANDed.
+For each vector v, the vector hits when any of bits 8v to 8v + 7 is set, and
+its level is the highest such l. When idf misses, the token adds nothing.
+Otherwise, for each class c whose vector hits, the token adds
+``cb[0][level0] * cb[1 + c][level(1 + c)]`` to class c's score, where cb is
+the request's image's codebook.
+
+Scoring and decision
+--------------------
+
+Each of the eight class scores is a 32-bit sum that saturates at
+2^32 - 1. A request in which any score saturated is flagged SATURATED. The
+token count is the number of the request's kept tokens, saturating at
+65,535.
+
+The effective score of class c is its score when the score is at least
+``THRESH[c]``, and zero otherwise. The winning class is the lowest class
+with the largest effective score, so a request whose effective scores are
+all zero is class 0. ATTACK is set when the winner is not class 0. The
+classes are 0 valid, 1 XSS, 2 SQL injection, 3 LDAP injection, 4 XPath
+injection, 5 path traversal, 6 command execution and 7 SSI, as in the
+reference paper, section 2.2.
+
+Verdict record
+--------------
+
+Every request gets exactly one verdict (muted requests at their cut),
+and the verdicts of one flow leave in request order. Verdicts of different
+flows leave in the order in which their requests ended on ``s_axis_seg``.
+With ``m_axis_verdict_tready`` held high and the input within the first
+throughput target's load, a verdict leaves within 48 cycles of the cycle in
+which the request's last byte (or its close or expire beat) was accepted.
+
+=========== ================ ==============================================
+Bits        Field            Meaning
+=========== ================ ==============================================
+15:0        ``flow``         Flow ID, zero-extended
+31:16       ``request``      Request number within the flow
+34:32       ``class``        Winning class
+35          ``attack``       Winner is not class 0
+36          ``image``        Image the request held (0 when NO_DICT)
+47:37       reserved         Zero
+63:48       ``tokens``       Kept tokens, saturating
+72:64       ``flags``        See below
+127:73      reserved         Zero
+383:128     ``scores``       Score of class c in bits 128 + 32c + 31 : 128 + 32c
+=========== ================ ==============================================
+
+===== ==================== ===============================================
+Flag  Name                 Set when
+===== ==================== ===============================================
+0     TRUNCATED            Ended by close, abort or release sweep
+1     ABORTED              Ended by abort
+2     EXPIRED              Ended by the release sweep
+3     MALFORMED_LINE       A line was longer than 8,192 bytes
+4     MALFORMED_CHUNK      A chunk-size line or chunk ending was bad
+5     MALFORMED_LENGTH     The body length was bad
+6     PARITY               A dictionary word read for it had bad parity
+7     SATURATED            A class score saturated
+8     NO_DICT              No image was active at its first byte
+===== ==================== ===============================================
+
+Registers
+---------
+
+``s_axil`` addresses are byte addresses of 32-bit registers. Byte strobes
+are ignored: a write sets the whole register. Writes to read-only registers
+and counters are ignored and answer OKAY. An address not listed answers
+SLVERR on read or write, is counted in ``REG_ERRORS`` and raises
+``IRQ_REG_ERROR``. Reads of write-only registers return 0. A configuration
+write takes effect between two beats of the payload stream, and its order
+against beats already accepted is free. Software changes ``DELIM_CLASS``,
+``SECTION_MASK``, ``MIN_TOKEN_LEN`` and ``THRESH`` between requests when it
+needs an exact result.
+
+========== ================= ====== ============ ========================================
+Address    Name              Access Reset        Fields
+========== ================= ====== ============ ========================================
+0x000      ``ID``            RO     0x544A5701   Block identifier and version
+0x004      ``CONTROL``       RW     0            Bit 0 PARITY_INJECT, bit 1 COUNTER_CLEAR
+                                                 (write 1 to clear all counters, reads 0)
+0x008      ``STATUS``        RO     0            Bit 0 COMMIT_PENDING, bit 1 RELEASE_BUSY,
+                                                 bit 2 LOADER_BUSY
+0x010      ``DICT_COMMIT``   WO     --           Bit 0 image to commit
+0x014      ``DICT_ACTIVE``   RO     0x80000000   Active image number, or 0x80000000 (none)
+0x018      ``DICT_RELEASE``  WO     --           Bit 0 = 1 starts a release sweep
+0x01C      ``DICT_VALID``    RO     0            Bit i: image i valid
+0x020      ``DICT_REFCOUNT0`` RO    0            Requests holding image 0 (16 bits)
+0x024      ``DICT_REFCOUNT1`` RO    0            Requests holding image 1 (16 bits)
+0x030      ``IRQ_STATUS``    RW1C   0            Interrupt causes, write 1 to clear
+0x034      ``IRQ_ENABLE``    RW     0            Interrupt enables
+0x040      ``SECTION_MASK``  RW     0x1F         Bit per section: LINE 0, URI 1, QUERY 2,
+                                                 HDR 3, BODY 4
+0x044      ``MIN_TOKEN_LEN`` RW     1            Bits 15:0
+0x080+4c   ``THRESH[c]``     RW     0            Class c threshold, c = 0 to 7
+0x400+4b   ``DELIM_CLASS[b]`` RW    table        Bits 4:0, b = 0 to 255
+0x800+8k   ``COUNTER[k]``    RO     0            Low word; reading it latches the high word
+0x804+8k   ``COUNTER[k]`` hi RO     0            High word latched by the last low read
+========== ================= ====== ============ ========================================
+
+``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. Each
+cause sets its status bit in the cycle the event happens, whatever the
+enable.
+
+=== ======================== ==================================================
+Bit Cause                    Event
+=== ======================== ==================================================
+0   ``IRQ_FRAMING``          A segment framing error was repaired
+1   ``IRQ_DICT_REFUSED``     A dictionary burst was refused or malformed
+2   ``IRQ_REG_ERROR``        An unmapped register address was accessed
+3   ``IRQ_PARITY``           A verdict with PARITY left
+4   ``IRQ_SATURATED``        A verdict with SATURATED left
+5   ``IRQ_MALFORMED``        A verdict with a MALFORMED flag left
+6   ``IRQ_COMMIT_DONE``      A commit took effect
+7   ``IRQ_RELEASE_DONE``     A release sweep finished
+=== ======================== ==================================================
+
+Counters are 64 bits and never wrap in practice. Verdict counters count as
+a verdict leaves on ``m_axis_verdict``.
+
+=== ======================= =====================================================
+k   Counter                 Counts
+=== ======================= =====================================================
+0-7 ``VERDICTS[c]``         Verdicts whose winning class is c
+8-16 ``FLAG[f]``            Verdicts with flag f (f = 0 to 8)
+17  ``IMPLICIT_OPENS``      Segments that opened a flow without ``open``
+18  ``FRAMING_REPAIRS``     Repaired segment framing errors
+19  ``DISCARDED_BYTES``     Muted and discarded bytes
+20  ``DICT_REFUSED``        Refused or malformed dictionary bursts
+21  ``REG_ERRORS``          Unmapped register accesses
+22  ``BYTES``               Payload bytes accepted (``tkeep`` bits set)
+23  ``REQUESTS``            Verdicts
+24  ``TOKENS``              Kept tokens sent to lookup
+25  ``INPUT_STALLS``        Cycles with ``s_axis_seg_tvalid`` high and ready low
+26  ``SLOW_FRAMER``         Extra framer cycles (full-rate exceptions)
+27  ``SLOW_TOKENIZER``      Extra tokenizer cycles
+28  ``SLOW_LANES``          Extra lane scheduler cycles
+29  ``SLOW_INGRESS``        Cycles spent injecting repair, reopen or expire beats
+30  ``SLICE_WAITS``         Cycles a stage waited for its context write-back
+31  ``ATTACKS``             Verdicts with ATTACK
+=== ======================= =====================================================
+
+Where operations meet
+---------------------
+
+================================================= ==================================================
+Case                                              Outcome
+================================================= ==================================================
+Commit while requests are open                    Open requests keep their image; see Commit
+Release sweep and a new segment of the same flow  The sweep acts only between segments; a request
+                                                  that starts after the sweep passed is untouched
+Dictionary write to an image in use               Refused with SLVERR, nothing written
+Dictionary write and commit                       See Commit; bursts answered before the commit
+                                                  write are included
+Configuration write and traffic                   Takes effect between beats; order free
+Two commits                                       The second is ignored while the first is pending
+Counter read and increment in one cycle           The increment is counted; whether the read sees
+                                                  it is free
+Several requests ending in one beat               One verdict each, in request order
+Verdict port stalled                              Nothing is lost; the stall reaches
+                                                  ``s_axis_seg_tready``
+================================================= ==================================================

@@ -1,0 +1,219 @@
+Tejat-WAF microarchitecture
+===========================
+
+The block is one in-order pipeline of ten units. Payload beats enter the
+ingress, and every later unit works on the same stream in the same order,
+so verdicts leave in request-end order without any reordering buffer. The
+front units (ingress to hash engine) stall stage by stage on their output
+ready. From the lane scheduler on, nothing stalls: the lane scheduler only
+issues a lane group when the decision unit has room for the score records
+that the group can produce, counted in credits.
+
+.. code-block:: text
+
+   s_axis_seg -> ingress -> framer -> normalizer -> tokenizer -> hash
+              -> lane scheduler -> dictionary lookup -> scoring -> decision -> m_axis_verdict
+   s_axil, s_axi_dict <-> control (registers, loader, counters, irq)
+
+All shared widths, codes and record layouts are in ``rtl/tjw_defs.vh``. The
+widths named below (``FW`` for ``FLOW_ID_WIDTH``, ``DAW`` for
+``DICT_ADDR_WIDTH``, ``TR_W`` for ``3 * DAW + 2``) are the top's parameters.
+
+Units
+-----
+
+== =================== ============================================================ ======== =========
+#  Module              Job                                                          Slice    Latency
+== =================== ============================================================ ======== =========
+1  ``tjw_ingress``     Input register, segment framing repair, open bits, implicit  flops    2
+                       opens, release sweep
+2  ``tjw_framer``      HTTP framing, sections, request ends, request numbers, image about    6
+                       sampling                                                     160 bits
+3  ``tjw_normalizer``  DROP removal, plus-to-space, percent-decoding, case folding, about    5
+                       repacking into dense beats                                   24 bits
+4  ``tjw_tokenizer``   Delimiters, token starts and ends, lengths, minimum length,  about    3
+                       section mask                                                 24 bits
+5  ``tjw_hash``        CRC-32 and CRC-32C per token, three indices                  about    6
+                                                                                    70 bits
+6  ``tjw_lane_sched``  Token queue, lane groups, credits                            none     3
+7  ``tjw_dict_lookup`` Dictionary memories, parity, AND, level encoders             none     5
+8  ``tjw_score``       Codebooks, multipliers, adder trees, accumulators            about    4
+                                                                                    290 bits
+9  ``tjw_decision``    Thresholds, arg-max, verdict FIFO                            none     3 + 2
+10 ``tjw_ctrl``        Registers, loader, commit, reference counts, counters, irq   none     --
+== =================== ============================================================ ======== =========
+
+The latency budgets add up to 39 cycles against the 48-cycle target.
+
+Streams
+-------
+
+Every stream up to the hash engine's output is a valid/ready stream whose
+ready is driven from a register, so no ready path crosses a unit. Each unit
+ends in a skid buffer or FIFO. A beat carries the segment flags of its
+segment: ``first`` on the segment's first beat, ``last`` on its last,
+``init`` with ``first`` when the flow starts fresh, and ``close`` with
+``last`` when the flow ends (close or abort). Every unit emits exactly one
+beat with ``first`` and one with ``last`` per segment, in order, and never
+mixes two segments in one beat. A unit may split a beat (a slow-path case)
+or, in the normalizer, merge beats of one segment.
+
+Segment beat (ingress to framer)
+    ``data``, ``keep`` (any pattern), ``flow``, ``first``, ``last``,
+    ``init``, ``close``, ``abort`` and ``expire``. An expire beat is an empty
+    beat with ``first``, ``last`` and ``expire``, sent for an open flow
+    between its segments. A repair closes a segment with an empty beat with
+    ``last`` (flow not closed). A reopen sends an empty beat with ``first``,
+    ``last`` and ``close`` before the new segment, which then has ``init``.
+
+Byte beat (framer to normalizer)
+    Per byte: ``keep`` (the byte belongs to a request, including DROP
+    bytes), a 3-bit section (``TJW_SEC_*``), ``plus`` (plus-to-space applies),
+    ``image`` and ``no_dict`` (the request's image). Up to four request-end
+    markers, valid bits dense from 0, sorted. A marker's ``TJW_MK_POS`` p
+    means "after the first p byte positions" (0 to 32, counting every
+    position of the beat, kept or not), and it carries the request number,
+    image and flags (TRUNCATED, ABORTED, EXPIRED, the three MALFORMED and
+    NO_DICT). Markers sit between bytes, so an end on a dropped byte keeps
+    its place.
+
+Normalized beat (normalizer to tokenizer)
+    As the byte beat without ``plus``, with DROP bytes removed and bytes
+    contiguous from lane 0 (``keep`` is a thermometer). Marker positions
+    count output bytes. A partial beat is sent at a segment end and in any
+    cycle with no following input beat, so a request's last bytes never
+    wait for later traffic.
+
+Token beat (tokenizer to hash engine)
+    ``data`` and ``keep`` as in the normalized beat. ``member[i]``: byte i
+    belongs to a token of a masked-in section. ``start[i]``: byte i is a
+    token's first byte. Up to 16 token ends, valid bits dense from slot 0,
+    each with ``TJW_TE_POS`` p ("after the first p bytes", 0 when the token
+    lies wholly in earlier beats), the saturated length, ``KEEP`` (masked-in
+    and long enough), image and no-dictionary. Ends of tokens that are not
+    kept may be listed with ``KEEP`` clear or left out. Marker position p is
+    the number of listed ends before the marker.
+
+Token records (hash engine to lane scheduler)
+    One output beat per input beat. Slot k is valid when end slot k was kept,
+    and holds ``idx0``, ``idx1``, ``idx2`` (DAW bits each, ``idx0`` lowest),
+    image and no-dictionary (``TJW_TR_*``). Markers are passed unchanged.
+
+Lane group (lane scheduler to lookup to scoring)
+    No ready. ``lane_valid`` is dense from lane 0 and lanes are in stream
+    order. ``start`` says lane 0 begins a new segment of ``flow`` (with
+    ``init``); without it the group continues the current segment, and
+    ``flow`` repeats its flow. ``switch`` says a new segment of
+    ``switch_flow`` (with ``switch_init``) begins after the first
+    ``switch_pos`` lanes. Up to two markers, valid bits dense, each after
+    the first ``TJW_MK_POS[3:0]`` lanes; ``TJW_MK_AFTER_SWITCH`` says it
+    belongs to the switched-to segment. At one position, the first
+    segment's markers come before the switch and the second's after it. A
+    marker ends the open request of its segment's flow, and every token of
+    that flow since the flow's previous marker belongs to it. Segment starts
+    (a ``start`` or a ``switch``) are at least two cycles apart. Every
+    segment appears, even with no tokens.
+
+Lookup result (lookup to scoring)
+    The lane group delayed by the lookup latency, and per lane a hit record:
+    bits 4v+3 (hit) and 4v+2:4v (level) for vector v = 0 to 8,
+    ``TJW_HIT_PARITY`` and ``TJW_HIT_IMAGE``. A NO_DICT lane is all zero.
+
+Score records (scoring to decision)
+    Up to two per cycle, ``sr_valid`` dense, ``sr0`` before ``sr1``. Layout
+    ``TJW_SR_*``: flow, request number, eight scores, token count, image,
+    flags (framer flags plus PARITY and SATURATED).
+
+Per-flow context
+----------------
+
+Each stateful stage keeps its slice of a flow's state in ``tjw_ctx_slice``.
+The stage holds the state of the segment it is working on in its working
+registers, reads the next segment's state one cycle ahead, and writes its
+working state back after the segment's last beat.
+
+``tjw_ctx_slice`` (``FLOW_ID_WIDTH``, ``DATA_WIDTH``) ports:
+
+================ === ============================================================
+Port             Dir Meaning
+================ === ============================================================
+``lookup_valid`` in  Read the state of ``lookup_flow``
+``lookup_flow``  in
+``lookup_ready`` out Low while the write buffer is full; the stage waits
+``ctx_data``     out State of the looked-up flow, see below
+``store_valid``  in  Write back ``store_data`` for ``store_flow``; always taken
+``store_flow``   in
+``store_data``   in
+``wait_event``   out ``lookup_valid`` and not ``lookup_ready``
+================ === ============================================================
+
+``ctx_data`` is valid from the cycle after an accepted lookup until the next
+accepted lookup. It is the last value stored for the flow by any store
+presented up to and including the cycle after the lookup, which covers a
+back-to-back segment of one flow: the stage stores its working registers in
+the cycle after it processes a segment's last beat, which is never later
+than the cycle after the next segment's lookup, and the slice forwards them. The
+stage replaces ``ctx_data`` with its own initial value when the segment has
+``init``, so no RAM is ever read before it was written.
+
+Inside, the RAM is two banks of ``tjw_ram_sp`` chosen by the flow ID's low
+bit, with a write buffer of two entries. Reads have priority. A buffered
+write retires in a cycle in which its bank is not read. When the buffer is
+full, ``lookup_ready`` is low, so the oldest entry takes the port and the
+stage waits one cycle. A stalled stage therefore never starves its own
+write-back. The scoring unit cannot wait, and there the two-cycle spacing of
+segment starts leaves a free port cycle for every write-back.
+
+Flow control and credits
+------------------------
+
+The lane scheduler holds ``TJW_CREDITS`` credits, one per score record that
+the decision unit's input FIFO can hold. A group with m markers needs m
+credits, and a group without markers needs none. The decision unit pulses
+``credit_return`` once for each record it pops. When ``m_axis_verdict``
+backs up, the FIFO fills, credits run out, the lane scheduler's token queue
+fills, and the stall walks back through the registered readies to
+``s_axis_seg_tready``.
+
+Control signals
+---------------
+
+================================ ============ ===============================================
+Signal                           From, to     Meaning
+================================ ============ ===============================================
+``cfg_delim``                    ctrl, tok    ``DELIM_CLASS[b]`` in bits 5b+4:5b
+``cfg_section_mask``             ctrl, tok    ``SECTION_MASK``
+``cfg_min_len``                  ctrl, tok    ``MIN_TOKEN_LEN``
+``cfg_thresh``                   ctrl, dec    ``THRESH[c]`` in bits 32c+31:32c
+``dict_active_valid/image``      ctrl, framer Active image, sampled at each request's first byte
+``img_acquire[2:0]``, ``_image`` framer, ctrl Requests that took a reference this cycle
+``img_release``, ``_image``      dec, ctrl    A verdict holding an image left
+``release_start``, ``_busy``     ctrl, ingr   Start of a release sweep, sweep running
+``dict_wr_*``                    ctrl, lookup One 73-bit word (parity in bit 72) to partition
+                                              ``part`` of ``image`` in every lane
+``cb_wr_*``                      ctrl, score  One codebook vector (eight levels, level l in
+                                              bits 8l+7:8l) of ``image``
+``ev_*``                         units, ctrl  Counter events, one cycle each
+================================ ============ ===============================================
+
+The loader writes an image only when it is not valid, or when it is neither
+active nor referenced, so a lookup memory is never read and written in the
+same cycle and single-port macros suffice.
+
+RAMs
+----
+
+All memories are instances of ``tjw_ram_sp`` (one port, no write mask,
+one-cycle read). Its simulation model is ours. For synthesis, arrays over
+4,096 bits are tiled onto the PDK's fakeram macros and smaller arrays become
+flops.
+
+========================= ======================== ========= ===========================
+RAM                       Words x bits (full size) Instances Macros at full size
+========================= ======================== ========= ===========================
+Dictionary partition      2,048 x 73               48        2 x fakeram7_2048x39 each
+Framer slice              2 banks of 2,048 x ~160  1         2 x 5
+Score slice               2 banks of 2,048 x ~290  1         2 x 8
+Hash, tokenizer,          2 banks of 2,048 x ~70,  1 each    4, 2 and 2
+normalizer slices         ~24, ~12
+========================= ======================== ========= ===========================

@@ -1,0 +1,3 @@
+tjw_skid.v
+tjw_ram_sp.v
+tjw_ctx_slice.v

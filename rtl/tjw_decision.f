@@ -1,0 +1,1 @@
+tjw_decision.v

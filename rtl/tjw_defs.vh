@@ -1,0 +1,144 @@
+// Tejat-WAF shared widths, codes and record layouts
+`ifndef TJW_DEFS_VH
+`define TJW_DEFS_VH
+
+// Beat geometry
+`define TJW_BEAT_BYTES 32
+`define TJW_DATA_W 256
+`define TJW_POS_W 6
+`define TJW_BYTE_COUNT_W 6
+
+// Section codes, one per byte
+`define TJW_SEC_W 3
+`define TJW_SEC_SEP 3'd0
+`define TJW_SEC_DROP 3'd1
+`define TJW_SEC_LINE 3'd2
+`define TJW_SEC_URI 3'd3
+`define TJW_SEC_QUERY 3'd4
+`define TJW_SEC_HDR 3'd5
+`define TJW_SEC_BODY 3'd6
+
+// SECTION_MASK and DELIM_CLASS bit of a section is its code minus two
+`define TJW_MASK_W 5
+`define TJW_MASK_LINE 0
+`define TJW_MASK_URI 1
+`define TJW_MASK_QUERY 2
+`define TJW_MASK_HDR 3
+`define TJW_MASK_BODY 4
+`define TJW_DELIM_TABLE_W 1280
+
+// Verdict flags
+`define TJW_FLAG_W 9
+`define TJW_FLAG_TRUNCATED 0
+`define TJW_FLAG_ABORTED 1
+`define TJW_FLAG_EXPIRED 2
+`define TJW_FLAG_MALFORMED_LINE 3
+`define TJW_FLAG_MALFORMED_CHUNK 4
+`define TJW_FLAG_MALFORMED_LENGTH 5
+`define TJW_FLAG_PARITY 6
+`define TJW_FLAG_SATURATED 7
+`define TJW_FLAG_NO_DICT 8
+
+// Request numbering and framing limits
+`define TJW_REQNUM_W 16
+`define TJW_MAX_LINE 8192
+`define TJW_TOKEN_LEN_W 16
+`define TJW_TOKEN_COUNT_W 16
+
+// Request-end marker, all streams up to the token records
+`define TJW_MARKERS 4
+`define TJW_MK_W 32
+`define TJW_MK_POS 5:0
+`define TJW_MK_REQNUM 21:6
+`define TJW_MK_IMAGE 22
+`define TJW_MK_FLAGS 31:23
+// In a lane group, bit 5 of the position says the marker follows the switch
+`define TJW_MK_AFTER_SWITCH 5
+`define TJW_GROUP_MARKERS 2
+
+// Token end in the token beat
+`define TJW_TOKEN_ENDS 16
+`define TJW_TE_W 25
+`define TJW_TE_POS 5:0
+`define TJW_TE_LEN 21:6
+`define TJW_TE_KEEP 22
+`define TJW_TE_IMAGE 23
+`define TJW_TE_NO_DICT 24
+
+// Token record and lane: three indices, image, no-dictionary
+`define TJW_TR_W(daw) (3 * (daw) + 2)
+`define TJW_TR_IMAGE(daw) (3 * (daw))
+`define TJW_TR_NO_DICT(daw) (3 * (daw) + 1)
+
+// Lane group position of a switch or marker: lanes before it
+`define TJW_LANE_POS_W 4
+
+// Dictionary word and lookup result
+`define TJW_VECTORS 9
+`define TJW_LEVELS 8
+`define TJW_CLASSES 8
+`define TJW_WORD_W 72
+`define TJW_WORD_PAR_W 73
+`define TJW_CB_W 64
+`define TJW_HIT_W 38
+`define TJW_HIT_PARITY 36
+`define TJW_HIT_IMAGE 37
+
+// Scores and the score record
+`define TJW_SCORE_W 32
+`define TJW_SCORES_W 256
+`define TJW_SR_W(fw) ((fw) + 16 + 256 + 16 + 1 + 9)
+`define TJW_SR_FLOW(fw) (fw) - 1:0
+`define TJW_SR_REQNUM(fw) (fw) + 15:(fw)
+`define TJW_SR_SCORES(fw) (fw) + 271:(fw) + 16
+`define TJW_SR_TOKENS(fw) (fw) + 287:(fw) + 272
+`define TJW_SR_IMAGE(fw) (fw) + 288
+`define TJW_SR_FLAGS(fw) (fw) + 297:(fw) + 289
+
+// Verdict record on m_axis_verdict
+`define TJW_VERDICT_W 384
+`define TJW_VD_FLOW 15:0
+`define TJW_VD_REQNUM 31:16
+`define TJW_VD_CLASS 34:32
+`define TJW_VD_ATTACK 35
+`define TJW_VD_IMAGE 36
+`define TJW_VD_TOKENS 63:48
+`define TJW_VD_FLAGS 72:64
+`define TJW_VD_SCORES 383:128
+
+// Credits between the lane scheduler and the decision unit, in score records
+`define TJW_CREDITS 64
+`define TJW_CREDIT_W 7
+
+// Performance and event counters, index into the counter block
+`define TJW_COUNTERS 32
+`define TJW_CNT_CLASS0 0
+`define TJW_CNT_FLAG0 8
+`define TJW_CNT_IMPLICIT_OPEN 17
+`define TJW_CNT_FRAMING_REPAIR 18
+`define TJW_CNT_DISCARD_BYTES 19
+`define TJW_CNT_DICT_REFUSED 20
+`define TJW_CNT_REG_ERROR 21
+`define TJW_CNT_BYTES 22
+`define TJW_CNT_REQUESTS 23
+`define TJW_CNT_TOKENS 24
+`define TJW_CNT_INPUT_STALL 25
+`define TJW_CNT_SLOW_FRAMER 26
+`define TJW_CNT_SLOW_TOKENIZER 27
+`define TJW_CNT_SLOW_LANES 28
+`define TJW_CNT_SLOW_INGRESS 29
+`define TJW_CNT_SLICE_WAIT 30
+`define TJW_CNT_ATTACK 31
+
+// Interrupt causes
+`define TJW_IRQ_W 8
+`define TJW_IRQ_FRAMING 0
+`define TJW_IRQ_DICT_REFUSED 1
+`define TJW_IRQ_REG_ERROR 2
+`define TJW_IRQ_PARITY 3
+`define TJW_IRQ_SATURATED 4
+`define TJW_IRQ_MALFORMED 5
+`define TJW_IRQ_COMMIT_DONE 6
+`define TJW_IRQ_RELEASE_DONE 7
+
+`endif

@@ -1,0 +1,1 @@
+tjw_dict_lookup.v

@@ -1,0 +1,1 @@
+tjw_lane_sched.v

@@ -1,0 +1,1 @@
+tjw_score.v

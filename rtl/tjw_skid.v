@@ -1,0 +1,56 @@
+// Two-entry skid buffer. Both ready outputs come from registers, so no
+// ready path crosses it, and it moves one item per cycle.
+
+module tjw_skid #(
+    parameter WIDTH = 8
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             s_valid,
+    output wire             s_ready,
+    input  wire [WIDTH-1:0] s_data,
+    output wire             m_valid,
+    input  wire             m_ready,
+    output wire [WIDTH-1:0] m_data
+);
+
+  reg             out_valid_reg;
+  reg [WIDTH-1:0] out_data_reg;
+  reg             skid_valid_reg;
+  reg [WIDTH-1:0] skid_data_reg;
+  reg             ready_reg;
+
+  wire s_fire = s_valid && ready_reg;
+
+  // Control
+  wire skid_next = (out_valid_reg && !m_ready) && (skid_valid_reg || s_fire);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg  <= 1'b0;
+      skid_valid_reg <= 1'b0;
+      ready_reg      <= 1'b0;
+    end else begin
+      if (!out_valid_reg || m_ready) begin
+        out_valid_reg <= skid_valid_reg || s_fire;
+      end
+      skid_valid_reg <= skid_next;
+      ready_reg      <= !skid_next;
+    end
+  end
+
+  // Data
+  always @(posedge clk) begin
+    if (!out_valid_reg || m_ready) begin
+      out_data_reg <= skid_valid_reg ? skid_data_reg : s_data;
+    end
+    if (s_fire && out_valid_reg && !m_ready) begin
+      skid_data_reg <= s_data;
+    end
+  end
+
+  assign s_ready = ready_reg;
+  assign m_valid = out_valid_reg;
+  assign m_data  = out_data_reg;
+
+endmodule
