@@ -1,0 +1,70 @@
+# Tejat-WAF build and test entry points. Tool commands live in tools/tools.mk.
+
+BUILD ?= build
+SEED ?= 1
+include tools/tools.mk
+
+RTL_F := rtl/tjw_waf.f
+CHECKERS_F := dv/checkers/tjw_checkers.f
+KNOWN := dv/known_failures.txt
+PY_PATH := dv/tests:dv/tb:dv/model
+LAYOUT_PARAMS := -GFLOW_ID_WIDTH=8 -GDICT_ADDR_WIDTH=9
+
+UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
+TOP_TESTS := $(sort $(basename $(notdir $(wildcard dv/tests/test_*.py))))
+
+.PHONY: all lint test model-test unit-test top-test elab formal mutants mutant-test synth clean
+all: lint test elab
+
+# Lint both shipped builds
+lint:
+	verilator --lint-only -Wall -Irtl rtl/lint_waivers.vlt -F $(RTL_F) --top-module tjw_waf
+	verilator --lint-only -Wall -Irtl rtl/lint_waivers.vlt -F $(RTL_F) --top-module tjw_waf $(LAYOUT_PARAMS)
+	slang -q -Irtl -F $(RTL_F) --top tjw_waf
+	slang -q -Irtl -F $(RTL_F) --top tjw_waf $(LAYOUT_PARAMS)
+
+# Model self-tests, unit testbenches, then the top level
+test: model-test unit-test top-test
+	@python3 dv/results.py total $(BUILD)/test/summary.txt
+
+model-test:
+	@mkdir -p $(BUILD)/test
+	@rm -f $(BUILD)/test/summary.txt
+	python3 -m pytest -q -p no:cacheprovider --junitxml=$(BUILD)/test/model.xml dv/model
+	@python3 dv/results.py check $(BUILD)/test/model.xml model $(KNOWN) $(BUILD)/test/summary.txt
+
+unit-test: model-test
+	@set -e; for u in $(UNIT_TESTS); do \
+	  $(SIM_COCOTB) -t tjw_$$u -m test_$$u -p dv/unit/$$u:dv/tb:dv/model -b $(BUILD)/test/unit_$$u \
+	    -s $(SEED) -x $(KNOWN) -r $(BUILD)/test/summary.txt -f $(RTL_F) -f $(CHECKERS_F); \
+	done
+
+top-test: model-test
+	@set -e; for t in $(TOP_TESTS); do \
+	  $(SIM_COCOTB) -t tjw_waf -m $$t -p $(PY_PATH) -b $(BUILD)/test/$$t \
+	    -s $(SEED) -x $(KNOWN) -r $(BUILD)/test/summary.txt -f $(RTL_F) -f $(CHECKERS_F); \
+	done
+
+# Whole-design elaboration check
+elab:
+	$(ELAB_CHECK) --top tjw_waf -F $(RTL_F)
+
+# Planted faults of the units whose own tests pass, each on a copy of rtl/
+mutants:
+	python3 dv/mutants/mutate.py run --jobs $(shell nproc)
+
+# One mutant's run: MUTANT_TEST is unit/NAME or top/MODULE
+mutant-test:
+	$(SIM_COCOTB) -t $(if $(filter unit/%,$(MUTANT_TEST)),tjw_$(notdir $(MUTANT_TEST)),tjw_waf) \
+	  -m test_$(patsubst test_%,%,$(notdir $(MUTANT_TEST))) \
+	  -p $(if $(filter unit/%,$(MUTANT_TEST)),dv/unit/$(notdir $(MUTANT_TEST)):dv/tb:dv/model,$(PY_PATH)) \
+	  -b $(MUTANT_BUILD) -s $(SEED) -f $(MUTANT_RTL)/tjw_waf.f -f $(CHECKERS_F)
+
+formal:
+	@set -e; for d in formal/*/; do sby -f -d $(BUILD)/formal/$$(basename $$d) $$d*.sby; done
+
+synth:
+	$(SYNTH) $(BUILD)/synth
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,159 @@
+#!/usr/bin/env python3
+"""Planted RTL faults: draw lines, apply each fault to a copy, run its test.
+
+The faults in mutants.tsv are deliberate test bugs. Each one is applied to a
+copy of rtl/ under the build folder, never to the product.
+
+  mutate.py draw --count N --seed S   add N rows (lines drawn with shuf)
+  mutate.py run [--jobs J]             run the rows of units whose tests pass
+"""
+import argparse
+import concurrent.futures
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+UNITS_FILE = ROOT / "dv/mutants/units.txt"
+HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\n"
+
+# Fault operators, tried in this order on a drawn line; the first that applies is used
+OPERATORS = [
+    ("==", "!="), ("!=", "=="), ("&&", "||"), ("||", "&&"),
+    ("<=", "<"), (">=", ">"), (" < ", " <= "), (" > ", " >= "),
+    (" + ", " - "), (" - ", " + "), ("1'b1", "1'b0"), ("1'b0", "1'b1"),
+    ("!", ""), ("~", ""), (" & ", " | "), (" | ", " & "), (" ^ ", " & "),
+]
+CONTROL = re.compile(r"\b(if|case|valid|ready|state|first|last|credit|full|empty|count|pending|busy|init)\b")
+SKIP = re.compile(r"^\s*(//|`|module|endmodule|input|output|parameter|localparam|wire\s|reg\s|integer|genvar|end\b|begin\b|else\s*$|default)")
+
+
+def unit_files(unit):
+    flist = ROOT / "rtl" / f"tjw_{unit}.f"
+    return [ROOT / "rtl" / line.strip() for line in flist.read_text().splitlines() if line.strip().endswith(".v")]
+
+
+def fault_for(text):
+    code = text.split("//", 1)[0]
+    for old, new in OPERATORS:
+        if old == "<=" and re.search(r"^\s*\w[\w\[\]:\s]*<=", code):
+            # a nonblocking assignment, not a comparison
+            continue
+        if old in code:
+            return old, new
+    return None
+
+
+def shuf(lines, count, seed):
+    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"], capture_output=True).stdout
+    src = ROOT / "build/mutants/random_source"
+    src.parent.mkdir(parents=True, exist_ok=True)
+    src.write_bytes(source)
+    out = subprocess.run(["shuf", f"--random-source={src}"], input="\n".join(lines) + "\n",
+                         capture_output=True, text=True, check=True).stdout
+    return out.splitlines()
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    rows = []
+    for line in TABLE.read_text().splitlines():
+        if line.strip() and not line.startswith("#") and not line.startswith("id\t"):
+            rows.append(dict(zip(HEADER.strip().split("\t"), line.split("\t"))))
+    return rows
+
+
+def draw(args):
+    units = [u.split()[0] for u in UNITS_FILE.read_text().splitlines() if u.strip() and not u.startswith("#")]
+    tests = {u.split()[0]: u.split()[1] for u in UNITS_FILE.read_text().splitlines() if u.strip() and not u.startswith("#")}
+    rows = read_table()
+    taken = {(r["file"], r["line"]) for r in rows}
+    candidates = {"control": [], "data": []}
+    for unit in units:
+        for path in unit_files(unit):
+            for number, text in enumerate(path.read_text().splitlines(), 1):
+                rel = str(path.relative_to(ROOT))
+                if SKIP.match(text) or (rel, str(number)) in taken or not fault_for(text):
+                    continue
+                kind = "control" if CONTROL.search(text) else "data"
+                candidates[kind].append(f"{unit}\t{rel}\t{number}")
+    next_id = len(rows) + 1
+    new_rows = []
+    for kind in ("control", "data"):
+        half = args.count // 2 if kind == "control" else args.count - args.count // 2
+        for entry in shuf(candidates[kind], half, args.seed)[:half]:
+            unit, rel, number = entry.split("\t")
+            text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
+            old, new = fault_for(text)
+            new_text = text.replace(old, new, 1)
+            new_rows.append(f"m{next_id:02d}\t{unit}\t{rel}\t{number}\t{kind}\t{text.strip()}\t{new_text.strip()}\t{tests[unit]}")
+            next_id += 1
+    with TABLE.open("a") as f:
+        if not rows:
+            f.write("# Deliberate test bugs: each row is one planted fault, applied only to a copy of rtl/\n")
+            f.write(HEADER)
+        for row in new_rows:
+            f.write(row + "\n")
+    print(f"added {len(new_rows)} rows to {TABLE.relative_to(ROOT)}")
+
+
+def run_one(row, build):
+    work = build / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row["id"], "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
+    result = subprocess.run(["make", "-s", "-C", str(ROOT), "mutant-test", f"MUTANT_RTL={work / 'rtl'}",
+                             f"MUTANT_TEST={row['test']}", f"MUTANT_BUILD={work / 'sim'}"],
+                            capture_output=True, text=True)
+    (work / "log.txt").write_text(result.stdout + result.stderr)
+    log = result.stdout + result.stderr
+    if "wrote no results" in log:
+        return row["id"], "no build"
+    return row["id"], "killed" if result.returncode != 0 else "SURVIVED"
+
+
+def run(args):
+    enabled = set()
+    for line in UNITS_FILE.read_text().splitlines():
+        parts = line.split()
+        if len(parts) >= 3 and parts[2] == "enabled":
+            enabled.add(parts[0])
+    rows = [r for r in read_table() if r["unit"] in enabled]
+    build = ROOT / "build/mutants"
+    build.mkdir(parents=True, exist_ok=True)
+    waived = {line.split()[0] for line in (ROOT / "dv/mutants/waived.txt").read_text().splitlines()
+              if line.strip() and not line.startswith("#")} if (ROOT / "dv/mutants/waived.txt").exists() else set()
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        results = list(pool.map(lambda r: run_one(r, build), rows))
+    bad = 0
+    for mutant, state in results:
+        if state == "SURVIVED" and mutant in waived:
+            state = "survived, waived"
+        elif state != "killed":
+            bad += 1
+        print(f"  {mutant}: {state}")
+    print(f"mutants: {sum(1 for _, s in results if s == 'killed')} killed of {len(results)} run")
+    return 1 if bad or not rows else 0
+
+
+if __name__ == "__main__":
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    d = sub.add_parser("draw")
+    d.add_argument("--count", type=int, default=30)
+    d.add_argument("--seed", type=int, default=20261220)
+    r = sub.add_parser("run")
+    r.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    sys.exit(draw(args) if args.command == "draw" else run(args))
