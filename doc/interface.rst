@@ -259,10 +259,14 @@ computed on the write: the stored parity bit makes the XOR of the 72 data
 bits and the parity bit even, or odd while ``CONTROL.PARITY_INJECT`` is set.
 A codebook beat is written as it arrives.
 
-Transfers. Every beat must have ``awsize`` 3 (8 bytes) and ``wstrb`` 0xFF,
-and bursts must be INCR. A burst that breaks any of these rules, addresses
-outside the image ranges, or writes an image that may not be written is
-dropped whole and answered with SLVERR. Other bursts answer OKAY.
+Transfers. Bursts must be INCR with ``awsize`` 3 (8 bytes), start on an
+8-byte boundary and stay inside one image range. A burst that breaks any of
+these rules, or writes an image that may not be written, is dropped whole and
+answered with SLVERR. Every beat must have ``wstrb`` 0xFF. A beat with any
+other strobe, and every later beat of its burst, is dropped, and the burst
+answers SLVERR. Earlier beats of that burst may have been written. Other
+bursts answer OKAY. SLVERR bursts are counted in ``DICT_REFUSED`` and raise
+``IRQ_DICT_REFUSED`` when their response is queued.
 
 Acceptance. A write to image i is accepted while image i is not valid, or
 while it is not active and its reference count is zero. Any other write is
@@ -333,7 +337,7 @@ request's tokens: each is counted and scored once, in the request that
 holds it.
 
 The reset value of ``DELIM_CLASS[b]`` is 0x1F (a delimiter in every section)
-for b in 0x00 to 0x20, 0x7F, and the 21 characters ``"&'()*+,/:;<=>?[\]^`{|}``,
+for b in 0x00 to 0x20, 0x7F, and the 23 characters ``"&'()*+,/:;<=>?[\]^`{|}``,
 and 0x00 for every other byte. Letters, digits, ``!#$%-.@_~`` and bytes 0x80
 to 0xFF are token bytes by default.
 

@@ -1,0 +1,269 @@
+// Bound assertions for tjw_ctrl: bus handshakes, reference counts and loader safety
+
+module tjw_ctrl_checker #(
+    parameter DICT_ID_WIDTH = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic        s_axil_awvalid,
+    input logic        s_axil_awready,
+    input logic [11:0] s_axil_awaddr,
+    input logic        s_axil_wvalid,
+    input logic        s_axil_wready,
+    input logic [31:0] s_axil_wdata,
+    input logic        s_axil_bvalid,
+    input logic        s_axil_bready,
+    input logic [ 1:0] s_axil_bresp,
+    input logic        s_axil_arvalid,
+    input logic        s_axil_arready,
+    input logic [11:0] s_axil_araddr,
+    input logic        s_axil_rvalid,
+    input logic        s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic [ 1:0] s_axil_rresp,
+
+    input logic                     s_axi_dict_awvalid,
+    input logic                     s_axi_dict_awready,
+    input logic [DICT_ID_WIDTH-1:0] s_axi_dict_awid,
+    input logic [             17:0] s_axi_dict_awaddr,
+    input logic [              7:0] s_axi_dict_awlen,
+    input logic [              2:0] s_axi_dict_awsize,
+    input logic [              1:0] s_axi_dict_awburst,
+    input logic                     s_axi_dict_wvalid,
+    input logic                     s_axi_dict_wready,
+    input logic [             63:0] s_axi_dict_wdata,
+    input logic [              7:0] s_axi_dict_wstrb,
+    input logic                     s_axi_dict_wlast,
+    input logic                     s_axi_dict_bvalid,
+    input logic                     s_axi_dict_bready,
+    input logic [DICT_ID_WIDTH-1:0] s_axi_dict_bid,
+    input logic [              1:0] s_axi_dict_bresp,
+
+    input logic        dict_active_valid,
+    input logic        dict_active_image,
+    input logic [ 2:0] img_acquire,
+    input logic        img_acquire_image,
+    input logic        img_release,
+    input logic        img_release_image,
+    input logic        dict_wr_valid,
+    input logic        dict_wr_image,
+    input logic        cb_wr_valid,
+    input logic        cb_wr_image,
+    input logic [15:0] refcount0,
+    input logic [15:0] refcount1
+);
+
+  // Reset
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+      !s_axil_awready && !s_axil_wready && !s_axil_arready &&
+      !s_axi_dict_awready && !s_axi_dict_wready)
+  else $error("ready high in reset");
+
+  a_valid_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axil_bvalid && !s_axil_rvalid && !s_axi_dict_bvalid)
+  else $error("response valid in reset");
+
+  // Requests held until taken
+  a_axil_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ))
+  else $error("s_axil AW dropped or changed before ready");
+
+  a_axil_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+      s_axil_wdata
+  ))
+  else $error("s_axil W dropped or changed before ready");
+
+  a_axil_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+      s_axil_araddr
+  ))
+  else $error("s_axil AR dropped or changed before ready");
+
+  a_dict_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_dict_awvalid && !s_axi_dict_awready |=> s_axi_dict_awvalid &&
+      $stable(
+      {s_axi_dict_awid, s_axi_dict_awaddr, s_axi_dict_awlen, s_axi_dict_awsize, s_axi_dict_awburst}
+  ))
+  else $error("s_axi_dict AW dropped or changed before ready");
+
+  a_dict_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_dict_wvalid && !s_axi_dict_wready |=> s_axi_dict_wvalid &&
+      $stable(
+      {s_axi_dict_wdata, s_axi_dict_wstrb, s_axi_dict_wlast}
+  ))
+  else $error("s_axi_dict W dropped or changed before ready");
+
+  // Responses held until taken
+  a_axil_b_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ))
+  else $error("s_axil B dropped or changed before ready");
+
+  a_axil_r_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid &&
+      $stable(
+      {s_axil_rdata, s_axil_rresp}
+  ))
+  else $error("s_axil R dropped or changed before ready");
+
+  a_dict_b_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_dict_bvalid && !s_axi_dict_bready |=> s_axi_dict_bvalid &&
+      $stable(
+      {s_axi_dict_bid, s_axi_dict_bresp}
+  ))
+  else $error("s_axi_dict B dropped or changed before ready");
+
+  // Outstanding requests
+  logic [3:0] axil_aw_open;
+  logic [3:0] axil_w_open;
+  logic [3:0] axil_ar_open;
+  logic [3:0] dict_aw_open;
+  logic [3:0] dict_last_open;
+
+  wire axil_b_fire = s_axil_bvalid && s_axil_bready;
+  wire axil_r_fire = s_axil_rvalid && s_axil_rready;
+  wire dict_b_fire = s_axi_dict_bvalid && s_axi_dict_bready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      axil_aw_open   <= '0;
+      axil_w_open    <= '0;
+      axil_ar_open   <= '0;
+      dict_aw_open   <= '0;
+      dict_last_open <= '0;
+    end else begin
+      axil_aw_open <= axil_aw_open + 4'(s_axil_awvalid && s_axil_awready) - 4'(axil_b_fire);
+      axil_w_open <= axil_w_open + 4'(s_axil_wvalid && s_axil_wready) - 4'(axil_b_fire);
+      axil_ar_open <= axil_ar_open + 4'(s_axil_arvalid && s_axil_arready) - 4'(axil_r_fire);
+      dict_aw_open <= dict_aw_open + 4'(s_axi_dict_awvalid && s_axi_dict_awready) - 4'(dict_b_fire);
+      dict_last_open <= dict_last_open +
+          4'(s_axi_dict_wvalid && s_axi_dict_wready && s_axi_dict_wlast) - 4'(dict_b_fire);
+    end
+  end
+
+  a_axil_b_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid |-> axil_aw_open != 0 && axil_w_open != 0)
+  else $error("s_axil B without an accepted write");
+
+  a_axil_r_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> axil_ar_open != 0)
+  else $error("s_axil R without an accepted read");
+
+  a_dict_b_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_dict_bvalid |-> dict_aw_open != 0 && dict_last_open != 0)
+  else $error("s_axi_dict B without a finished burst");
+
+  // Reference counts
+  wire [15:0] release_count = img_release_image ? refcount1 : refcount0;
+  wire [15:0] word_image_count = dict_wr_image ? refcount1 : refcount0;
+  wire [15:0] codebook_image_count = cb_wr_image ? refcount1 : refcount0;
+
+  a_refcount_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      img_release |-> release_count != 0 ||
+      (img_acquire != 0 && img_acquire_image == img_release_image))
+  else $error("reference count of image %0d underflows", img_release_image);
+
+  // The guard after a commit assumes the framer reports an acquire within
+  // four cycles of sampling the image.
+  a_acquire_of_recent_active :
+  assert property (@(posedge clk) disable iff (!rst_n) img_acquire != 0 |-> ($past(
+      dict_active_valid, 1
+  ) && $past(
+      dict_active_image, 1
+  ) == img_acquire_image) || ($past(
+      dict_active_valid, 2
+  ) && $past(
+      dict_active_image, 2
+  ) == img_acquire_image) || ($past(
+      dict_active_valid, 3
+  ) && $past(
+      dict_active_image, 3
+  ) == img_acquire_image) || ($past(
+      dict_active_valid, 4
+  ) && $past(
+      dict_active_image, 4
+  ) == img_acquire_image))
+  else $error("acquire of image %0d, not active in the last four cycles", img_acquire_image);
+
+  // Loader writes only free images
+  a_word_write_free_image :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dict_wr_valid |-> !(dict_active_valid && dict_active_image == dict_wr_image) &&
+      word_image_count == 0)
+  else $error("dictionary write to image %0d while active or referenced", dict_wr_image);
+
+  a_codebook_write_free_image :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cb_wr_valid |-> !(dict_active_valid && dict_active_image == cb_wr_image) &&
+      codebook_image_count == 0)
+  else $error("codebook write to image %0d while active or referenced", cb_wr_image);
+
+endmodule
+
+bind tjw_ctrl tjw_ctrl_checker #(
+    .DICT_ID_WIDTH(DICT_ID_WIDTH)
+) u_tjw_ctrl_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_axil_awvalid    (s_axil_awvalid),
+    .s_axil_awready    (s_axil_awready),
+    .s_axil_awaddr     (s_axil_awaddr),
+    .s_axil_wvalid     (s_axil_wvalid),
+    .s_axil_wready     (s_axil_wready),
+    .s_axil_wdata      (s_axil_wdata),
+    .s_axil_bvalid     (s_axil_bvalid),
+    .s_axil_bready     (s_axil_bready),
+    .s_axil_bresp      (s_axil_bresp),
+    .s_axil_arvalid    (s_axil_arvalid),
+    .s_axil_arready    (s_axil_arready),
+    .s_axil_araddr     (s_axil_araddr),
+    .s_axil_rvalid     (s_axil_rvalid),
+    .s_axil_rready     (s_axil_rready),
+    .s_axil_rdata      (s_axil_rdata),
+    .s_axil_rresp      (s_axil_rresp),
+    .s_axi_dict_awvalid(s_axi_dict_awvalid),
+    .s_axi_dict_awready(s_axi_dict_awready),
+    .s_axi_dict_awid   (s_axi_dict_awid),
+    .s_axi_dict_awaddr (s_axi_dict_awaddr),
+    .s_axi_dict_awlen  (s_axi_dict_awlen),
+    .s_axi_dict_awsize (s_axi_dict_awsize),
+    .s_axi_dict_awburst(s_axi_dict_awburst),
+    .s_axi_dict_wvalid (s_axi_dict_wvalid),
+    .s_axi_dict_wready (s_axi_dict_wready),
+    .s_axi_dict_wdata  (s_axi_dict_wdata),
+    .s_axi_dict_wstrb  (s_axi_dict_wstrb),
+    .s_axi_dict_wlast  (s_axi_dict_wlast),
+    .s_axi_dict_bvalid (s_axi_dict_bvalid),
+    .s_axi_dict_bready (s_axi_dict_bready),
+    .s_axi_dict_bid    (s_axi_dict_bid),
+    .s_axi_dict_bresp  (s_axi_dict_bresp),
+    .dict_active_valid (dict_active_valid),
+    .dict_active_image (dict_active_image),
+    .img_acquire       (img_acquire),
+    .img_acquire_image (img_acquire_image),
+    .img_release       (img_release),
+    .img_release_image (img_release_image),
+    .dict_wr_valid     (dict_wr_valid),
+    .dict_wr_image     (dict_wr_image),
+    .cb_wr_valid       (cb_wr_valid),
+    .cb_wr_image       (cb_wr_image),
+    .refcount0         (refcount0_reg),
+    .refcount1         (refcount1_reg)
+);

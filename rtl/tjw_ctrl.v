@@ -1,0 +1,593 @@
+// Control and status: the AXI4-Lite register block, image state and commit,
+// with the dictionary loader and event counters as submodules. Register
+// writes and reads are handled one at a time, and a read takes three cycles
+// so that the delimiter table and counter selects get a cycle each. A commit
+// waits until the loader has drained, then switches the active image.
+
+`include "tjw_defs.vh"
+
+module tjw_ctrl #(
+    /* verilator lint_off UNUSEDPARAM */
+    // Kept so that every unit takes the same parameter list from the top
+    parameter FLOW_ID_WIDTH   = 12,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter DICT_ADDR_WIDTH = 11,
+    parameter DICT_ID_WIDTH   = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Registers
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Protection, byte strobes and address bits 1:0 are ignored
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [11:0] s_axil_awaddr,
+    input  wire [ 2:0] s_axil_awprot,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    output wire        s_axil_bvalid,
+    input  wire        s_axil_bready,
+    output wire [ 1:0] s_axil_bresp,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    input  wire [11:0] s_axil_araddr,
+    input  wire [ 2:0] s_axil_arprot,
+    output wire        s_axil_rvalid,
+    input  wire        s_axil_rready,
+    output wire [31:0] s_axil_rdata,
+    output wire [ 1:0] s_axil_rresp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Dictionary images
+    input  wire                     s_axi_dict_awvalid,
+    output wire                     s_axi_dict_awready,
+    input  wire [DICT_ID_WIDTH-1:0] s_axi_dict_awid,
+    input  wire [             17:0] s_axi_dict_awaddr,
+    input  wire [              7:0] s_axi_dict_awlen,
+    input  wire [              2:0] s_axi_dict_awsize,
+    input  wire [              1:0] s_axi_dict_awburst,
+    input  wire                     s_axi_dict_wvalid,
+    output wire                     s_axi_dict_wready,
+    input  wire [             63:0] s_axi_dict_wdata,
+    input  wire [              7:0] s_axi_dict_wstrb,
+    input  wire                     s_axi_dict_wlast,
+    output wire                     s_axi_dict_bvalid,
+    input  wire                     s_axi_dict_bready,
+    output wire [DICT_ID_WIDTH-1:0] s_axi_dict_bid,
+    output wire [              1:0] s_axi_dict_bresp,
+
+    output wire irq,
+
+    // Configuration
+    output wire [`TJW_DELIM_TABLE_W-1:0] cfg_delim,
+    output wire [       `TJW_MASK_W-1:0] cfg_section_mask,
+    output wire [  `TJW_TOKEN_LEN_W-1:0] cfg_min_len,
+    output wire [     `TJW_SCORES_W-1:0] cfg_thresh,
+
+    // Images
+    output wire                       dict_active_valid,
+    output wire                       dict_active_image,
+    input  wire [                2:0] img_acquire,
+    input  wire                       img_acquire_image,
+    input  wire                       img_release,
+    input  wire                       img_release_image,
+    output wire                       release_start,
+    input  wire                       release_busy,
+    output wire                       dict_wr_valid,
+    output wire                       dict_wr_image,
+    output wire [                1:0] dict_wr_part,
+    output wire [DICT_ADDR_WIDTH-1:0] dict_wr_addr,
+    output wire [`TJW_WORD_PAR_W-1:0] dict_wr_data,
+    output wire                       cb_wr_valid,
+    output wire                       cb_wr_image,
+    output wire [                3:0] cb_wr_vector,
+    output wire [      `TJW_CB_W-1:0] cb_wr_data,
+
+    // Events
+    input wire [`TJW_BYTE_COUNT_W-1:0] ev_bytes,
+    input wire                         ev_implicit_open,
+    input wire                         ev_repair,
+    input wire                         ev_input_stall,
+    input wire                         ev_slow_ingress,
+    input wire [`TJW_BYTE_COUNT_W-1:0] ev_discard_bytes,
+    input wire                         ev_slow_framer,
+    input wire                         ev_slow_tokenizer,
+    input wire                         ev_slow_lanes,
+    input wire [                  3:0] ev_tokens,
+    input wire [                  3:0] ev_slice_wait,
+    input wire                         ev_verdict,
+    input wire [                  2:0] ev_verdict_class,
+    input wire                         ev_verdict_attack,
+    input wire [      `TJW_FLAG_W-1:0] ev_verdict_flags
+);
+
+  // Register word addresses (byte address bits 11:2)
+  localparam [9:0] REG_ID = 10'h000;
+  localparam [9:0] REG_CONTROL = 10'h001;
+  localparam [9:0] REG_STATUS = 10'h002;
+  localparam [9:0] REG_DICT_COMMIT = 10'h004;
+  localparam [9:0] REG_DICT_ACTIVE = 10'h005;
+  localparam [9:0] REG_DICT_RELEASE = 10'h006;
+  localparam [9:0] REG_DICT_VALID = 10'h007;
+  localparam [9:0] REG_DICT_REFCOUNT0 = 10'h008;
+  localparam [9:0] REG_DICT_REFCOUNT1 = 10'h009;
+  localparam [9:0] REG_IRQ_STATUS = 10'h00C;
+  localparam [9:0] REG_IRQ_ENABLE = 10'h00D;
+  localparam [9:0] REG_SECTION_MASK = 10'h010;
+  localparam [9:0] REG_MIN_TOKEN_LEN = 10'h011;
+  localparam [6:0] THRESH_PAGE = 7'h04;
+  localparam [1:0] DELIM_PAGE = 2'b01;
+  localparam [3:0] COUNTER_PAGE = 4'b1000;
+
+  localparam [31:0] BLOCK_ID = 32'h544A_5701;
+  localparam [31:0] NO_ACTIVE_IMAGE = 32'h8000_0000;
+  localparam [1:0] RESP_OKAY = 2'b00;
+  localparam [1:0] RESP_SLVERR = 2'b10;
+  localparam [4:0] DELIM_ALL = 5'h1F;
+  localparam [4:0] SECTION_MASK_RESET = 5'h1F;
+  localparam [15:0] MIN_TOKEN_LEN_RESET = 16'd1;
+  localparam REFCOUNT_W = 16;
+
+  // After a switch we keep new bursts out for this many cycles, longer than
+  // the framer takes from sampling the old image to reporting its acquire.
+  localparam [2:0] SWITCH_GUARD = 3'd6;
+
+  // Read source kinds
+  localparam [1:0] SOURCE_REGISTER = 2'd0;
+  localparam [1:0] SOURCE_DELIM = 2'd1;
+  localparam [1:0] SOURCE_COUNTER = 2'd2;
+
+  function is_mapped;
+    input [9:0] word;
+    begin
+      case (word)
+        REG_ID, REG_CONTROL, REG_STATUS, REG_DICT_COMMIT, REG_DICT_ACTIVE, REG_DICT_RELEASE,
+        REG_DICT_VALID, REG_DICT_REFCOUNT0, REG_DICT_REFCOUNT1, REG_IRQ_STATUS, REG_IRQ_ENABLE,
+        REG_SECTION_MASK, REG_MIN_TOKEN_LEN:
+        is_mapped = 1'b1;
+        default:
+        is_mapped = word[9:3] == THRESH_PAGE || word[9:8] == DELIM_PAGE ||
+                    word[9:6] == COUNTER_PAGE;
+      endcase
+    end
+  endfunction
+
+  // Default delimiters: controls, space, DEL and "&'()*+,/:;<=>?[\]^`{|}
+  function [4:0] delim_default;
+    input [7:0] code;
+    begin
+      if (code <= 8'h20 || code == 8'h7F) begin
+        delim_default = DELIM_ALL;
+      end else begin
+        case (code)
+          8'h22, 8'h26, 8'h27, 8'h28, 8'h29, 8'h2A, 8'h2B, 8'h2C, 8'h2F, 8'h3A, 8'h3B, 8'h3C,
+          8'h3D, 8'h3E, 8'h3F, 8'h5B, 8'h5C, 8'h5D, 8'h5E, 8'h60, 8'h7B, 8'h7C, 8'h7D:
+          delim_default = DELIM_ALL;
+          default: delim_default = 5'h00;
+        endcase
+      end
+    end
+  endfunction
+
+  integer        code;
+
+  // Write address and data holding
+  reg            aw_hold_reg;
+  reg     [ 9:0] aw_word_reg;
+  reg            w_hold_reg;
+  reg     [31:0] w_data_reg;
+  reg            bvalid_reg;
+  reg     [ 1:0] bresp_reg;
+
+  wire           aw_ready = rst_n && !aw_hold_reg;
+  wire           w_ready = rst_n && !w_hold_reg;
+  wire           write_go = aw_hold_reg && w_hold_reg && !bvalid_reg;
+  wire           write_mapped = is_mapped(aw_word_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_hold_reg <= 1'b0;
+      w_hold_reg  <= 1'b0;
+      bvalid_reg  <= 1'b0;
+      bresp_reg   <= RESP_OKAY;
+    end else begin
+      if (s_axil_awvalid && aw_ready) begin
+        aw_hold_reg <= 1'b1;
+        aw_word_reg <= s_axil_awaddr[11:2];
+      end else if (write_go) begin
+        aw_hold_reg <= 1'b0;
+      end
+
+      if (s_axil_wvalid && w_ready) begin
+        w_hold_reg <= 1'b1;
+        w_data_reg <= s_axil_wdata;
+      end else if (write_go) begin
+        w_hold_reg <= 1'b0;
+      end
+
+      if (write_go) begin
+        bvalid_reg <= 1'b1;
+        bresp_reg  <= write_mapped ? RESP_OKAY : RESP_SLVERR;
+      end else if (s_axil_bready) begin
+        bvalid_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Configuration registers
+  reg [`TJW_DELIM_TABLE_W-1:0] delim_reg;
+  reg [       `TJW_MASK_W-1:0] section_mask_reg;
+  reg [  `TJW_TOKEN_LEN_W-1:0] min_len_reg;
+  reg [     `TJW_SCORES_W-1:0] thresh_reg;
+  reg                          parity_inject_reg;
+  reg                          counter_clear_reg;
+  reg [        `TJW_IRQ_W-1:0] irq_enable_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (code = 0; code < 256; code = code + 1) begin
+        delim_reg[5*code+:5] <= delim_default(code[7:0]);
+      end
+    end else if (write_go && aw_word_reg[9:8] == DELIM_PAGE) begin
+      delim_reg[5*aw_word_reg[7:0]+:5] <= w_data_reg[4:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      thresh_reg <= {`TJW_SCORES_W{1'b0}};
+    end else if (write_go && aw_word_reg[9:3] == THRESH_PAGE) begin
+      thresh_reg[32*aw_word_reg[2:0]+:32] <= w_data_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      section_mask_reg  <= SECTION_MASK_RESET;
+      min_len_reg       <= MIN_TOKEN_LEN_RESET;
+      parity_inject_reg <= 1'b0;
+      counter_clear_reg <= 1'b0;
+      irq_enable_reg    <= {`TJW_IRQ_W{1'b0}};
+    end else begin
+      counter_clear_reg <= write_go && aw_word_reg == REG_CONTROL && w_data_reg[1];
+      if (write_go) begin
+        case (aw_word_reg)
+          REG_CONTROL:       parity_inject_reg <= w_data_reg[0];
+          REG_IRQ_ENABLE:    irq_enable_reg <= w_data_reg[`TJW_IRQ_W-1:0];
+          REG_SECTION_MASK:  section_mask_reg <= w_data_reg[`TJW_MASK_W-1:0];
+          REG_MIN_TOKEN_LEN: min_len_reg <= w_data_reg[`TJW_TOKEN_LEN_W-1:0];
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // Image state and commit
+  reg image0_valid_reg;
+  reg image1_valid_reg;
+  reg active_valid_reg;
+  reg active_image_reg;
+  reg [REFCOUNT_W-1:0] refcount0_reg;
+  reg [REFCOUNT_W-1:0] refcount1_reg;
+  reg commit_pending_reg;
+  reg commit_image_reg;
+  reg [2:0] guard_reg;
+  reg commit_done_reg;
+
+  wire loader_idle;
+  wire loader_busy;
+  wire loader_refused;
+  wire commit_go = commit_pending_reg && loader_idle;
+
+  wire [1:0] image_writable = {
+    !image1_valid_reg || (!(active_valid_reg && active_image_reg) && refcount1_reg == 0),
+    !image0_valid_reg || (!(active_valid_reg && !active_image_reg) && refcount0_reg == 0)
+  };
+  // New bursts wait at the address channel while a commit is pending, so the
+  // commit only has to wait for bursts the loader has already taken.
+  wire address_hold = commit_pending_reg || guard_reg != 3'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      image0_valid_reg   <= 1'b0;
+      image1_valid_reg   <= 1'b0;
+      active_valid_reg   <= 1'b0;
+      active_image_reg   <= 1'b0;
+      commit_pending_reg <= 1'b0;
+      commit_image_reg   <= 1'b0;
+      guard_reg          <= 3'd0;
+      commit_done_reg    <= 1'b0;
+    end else begin
+      commit_done_reg <= commit_go;
+      if (commit_go) begin
+        commit_pending_reg <= 1'b0;
+        active_valid_reg   <= 1'b1;
+        active_image_reg   <= commit_image_reg;
+        guard_reg          <= SWITCH_GUARD;
+        if (commit_image_reg) begin
+          image1_valid_reg <= 1'b1;
+        end else begin
+          image0_valid_reg <= 1'b1;
+        end
+      end else begin
+        if (write_go && aw_word_reg == REG_DICT_COMMIT && !commit_pending_reg) begin
+          commit_pending_reg <= 1'b1;
+          commit_image_reg   <= w_data_reg[0];
+        end
+        if (guard_reg != 3'd0) begin
+          guard_reg <= guard_reg - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Reference counts
+  wire [REFCOUNT_W-1:0] acquire0 = {13'd0, img_acquire_image ? 3'd0 : img_acquire};
+  wire [REFCOUNT_W-1:0] acquire1 = {13'd0, img_acquire_image ? img_acquire : 3'd0};
+  wire [REFCOUNT_W-1:0] release0 = {REFCOUNT_W{img_release && !img_release_image}};
+  wire [REFCOUNT_W-1:0] release1 = {REFCOUNT_W{img_release && img_release_image}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      refcount0_reg <= {REFCOUNT_W{1'b0}};
+      refcount1_reg <= {REFCOUNT_W{1'b0}};
+    end else begin
+      refcount0_reg <= refcount0_reg + acquire0 + release0;
+      refcount1_reg <= refcount1_reg + acquire1 + release1;
+    end
+  end
+
+  // Release sweep
+  reg release_start_reg;
+  reg release_busy_prev_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      release_start_reg     <= 1'b0;
+      release_busy_prev_reg <= 1'b0;
+    end else begin
+      release_start_reg <= write_go && aw_word_reg == REG_DICT_RELEASE && w_data_reg[0] &&
+                           !release_busy && !release_start_reg;
+      release_busy_prev_reg <= release_busy;
+    end
+  end
+
+  // Read pipeline
+  reg                   read_busy_reg;
+  reg                   read_select_reg;
+  reg                   read_finish_reg;
+  reg  [           9:0] ar_word_reg;
+  reg  [           1:0] read_source_reg;
+  reg                   read_mapped_reg;
+  reg                   read_high_word_reg;
+  reg  [          31:0] read_register_reg;
+  reg  [           4:0] read_delim_reg;
+  reg  [          31:0] read_low_reg;
+  reg  [          31:0] read_high_reg;
+  reg                   read_carry_reg;
+  reg  [          31:0] counter_latch_reg;
+  reg                   rvalid_reg;
+  reg  [          31:0] rdata_reg;
+  reg  [           1:0] rresp_reg;
+
+  reg  [`TJW_IRQ_W-1:0] irq_status_reg;
+
+  wire                  ar_ready = rst_n && !read_busy_reg;
+  wire [          31:0] counter_low;
+  wire [          31:0] counter_high;
+  wire                  counter_carry;
+  reg  [          31:0] register_value;
+
+  always @(*) begin
+    case (ar_word_reg)
+      REG_ID: register_value = BLOCK_ID;
+      REG_CONTROL: register_value = {31'd0, parity_inject_reg};
+      REG_STATUS:
+      register_value = {29'd0, loader_busy, release_busy || release_start_reg, commit_pending_reg};
+      REG_DICT_ACTIVE:
+      register_value = active_valid_reg ? {31'd0, active_image_reg} : NO_ACTIVE_IMAGE;
+      REG_DICT_VALID: register_value = {30'd0, image1_valid_reg, image0_valid_reg};
+      REG_DICT_REFCOUNT0: register_value = {{(32 - REFCOUNT_W) {1'b0}}, refcount0_reg};
+      REG_DICT_REFCOUNT1: register_value = {{(32 - REFCOUNT_W) {1'b0}}, refcount1_reg};
+      REG_IRQ_STATUS: register_value = {{(32 - `TJW_IRQ_W) {1'b0}}, irq_status_reg};
+      REG_IRQ_ENABLE: register_value = {{(32 - `TJW_IRQ_W) {1'b0}}, irq_enable_reg};
+      REG_SECTION_MASK: register_value = {{(32 - `TJW_MASK_W) {1'b0}}, section_mask_reg};
+      REG_MIN_TOKEN_LEN: register_value = {{(32 - `TJW_TOKEN_LEN_W) {1'b0}}, min_len_reg};
+      default: begin
+        if (ar_word_reg[9:3] == THRESH_PAGE) begin
+          register_value = thresh_reg[32*ar_word_reg[2:0]+:32];
+        end else begin
+          register_value = 32'd0;
+        end
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_busy_reg   <= 1'b0;
+      read_select_reg <= 1'b0;
+      read_finish_reg <= 1'b0;
+      rvalid_reg      <= 1'b0;
+      rresp_reg       <= RESP_OKAY;
+    end else begin
+      if (s_axil_arvalid && ar_ready) begin
+        read_busy_reg <= 1'b1;
+        ar_word_reg   <= s_axil_araddr[11:2];
+      end else if (rvalid_reg && s_axil_rready) begin
+        read_busy_reg <= 1'b0;
+      end
+      read_select_reg <= s_axil_arvalid && ar_ready;
+      read_finish_reg <= read_select_reg;
+
+      if (read_finish_reg) begin
+        rvalid_reg <= 1'b1;
+        rresp_reg  <= read_mapped_reg ? RESP_OKAY : RESP_SLVERR;
+      end else if (s_axil_rready) begin
+        rvalid_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Select
+  always @(posedge clk) begin
+    if (read_select_reg) begin
+      read_mapped_reg    <= is_mapped(ar_word_reg);
+      read_high_word_reg <= ar_word_reg[0];
+      read_register_reg  <= register_value;
+      read_delim_reg     <= delim_reg[5*ar_word_reg[7:0]+:5];
+      read_low_reg       <= counter_low;
+      read_high_reg      <= counter_high;
+      read_carry_reg     <= counter_carry;
+      if (ar_word_reg[9:8] == DELIM_PAGE) begin
+        read_source_reg <= SOURCE_DELIM;
+      end else if (ar_word_reg[9:6] == COUNTER_PAGE) begin
+        read_source_reg <= SOURCE_COUNTER;
+      end else begin
+        read_source_reg <= SOURCE_REGISTER;
+      end
+    end
+  end
+
+  // Finish
+  always @(posedge clk) begin
+    if (read_finish_reg) begin
+      case (read_source_reg)
+        SOURCE_DELIM: rdata_reg <= {27'd0, read_delim_reg};
+        SOURCE_COUNTER: rdata_reg <= read_high_word_reg ? counter_latch_reg : read_low_reg;
+        default: rdata_reg <= read_register_reg;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || counter_clear_reg) begin
+      counter_latch_reg <= 32'd0;
+    end else if (read_finish_reg && read_source_reg == SOURCE_COUNTER && !read_high_word_reg) begin
+      counter_latch_reg <= read_high_reg + {31'd0, read_carry_reg};
+    end
+  end
+
+  // Interrupts
+  wire write_error = write_go && !write_mapped;
+  wire read_error = read_finish_reg && !read_mapped_reg;
+  reg [`TJW_IRQ_W-1:0] irq_set;
+  wire [`TJW_IRQ_W-1:0] irq_clear = (write_go && aw_word_reg == REG_IRQ_STATUS) ?
+                                    w_data_reg[`TJW_IRQ_W-1:0] : {`TJW_IRQ_W{1'b0}};
+
+  always @(*) begin
+    irq_set = {`TJW_IRQ_W{1'b0}};
+    irq_set[`TJW_IRQ_FRAMING] = ev_repair;
+    irq_set[`TJW_IRQ_DICT_REFUSED] = loader_refused;
+    irq_set[`TJW_IRQ_REG_ERROR] = write_error || read_error;
+    irq_set[`TJW_IRQ_PARITY] = ev_verdict && ev_verdict_flags[`TJW_FLAG_PARITY];
+    irq_set[`TJW_IRQ_SATURATED] = ev_verdict && ev_verdict_flags[`TJW_FLAG_SATURATED];
+    irq_set[`TJW_IRQ_MALFORMED] = ev_verdict && (ev_verdict_flags[`TJW_FLAG_MALFORMED_LINE] ||
+                                                 ev_verdict_flags[`TJW_FLAG_MALFORMED_CHUNK] ||
+                                                 ev_verdict_flags[`TJW_FLAG_MALFORMED_LENGTH]);
+    irq_set[`TJW_IRQ_COMMIT_DONE] = commit_done_reg;
+    irq_set[`TJW_IRQ_RELEASE_DONE] = release_busy_prev_reg && !release_busy;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status_reg <= {`TJW_IRQ_W{1'b0}};
+    end else begin
+      irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_set;
+    end
+  end
+
+  // Counters
+  tjw_ctrl_counters u_counters (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (counter_clear_reg),
+      .ev_bytes         (ev_bytes),
+      .ev_implicit_open (ev_implicit_open),
+      .ev_repair        (ev_repair),
+      .ev_input_stall   (ev_input_stall),
+      .ev_slow_ingress  (ev_slow_ingress),
+      .ev_discard_bytes (ev_discard_bytes),
+      .ev_slow_framer   (ev_slow_framer),
+      .ev_slow_tokenizer(ev_slow_tokenizer),
+      .ev_slow_lanes    (ev_slow_lanes),
+      .ev_tokens        (ev_tokens),
+      .ev_slice_wait    (ev_slice_wait),
+      .ev_verdict       (ev_verdict),
+      .ev_verdict_class (ev_verdict_class),
+      .ev_verdict_attack(ev_verdict_attack),
+      .ev_verdict_flags (ev_verdict_flags),
+      .ev_dict_refused  (loader_refused),
+      .ev_reg_errors    ({1'b0, write_error} + {1'b0, read_error}),
+      .read_index       (ar_word_reg[5:1]),
+      .read_low         (counter_low),
+      .read_high        (counter_high),
+      .read_carry       (counter_carry)
+  );
+
+  // Dictionary loader
+  tjw_ctrl_loader #(
+      .DICT_ADDR_WIDTH(DICT_ADDR_WIDTH),
+      .DICT_ID_WIDTH  (DICT_ID_WIDTH)
+  ) u_loader (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axi_dict_awvalid(s_axi_dict_awvalid),
+      .s_axi_dict_awready(s_axi_dict_awready),
+      .s_axi_dict_awid   (s_axi_dict_awid),
+      .s_axi_dict_awaddr (s_axi_dict_awaddr),
+      .s_axi_dict_awlen  (s_axi_dict_awlen),
+      .s_axi_dict_awsize (s_axi_dict_awsize),
+      .s_axi_dict_awburst(s_axi_dict_awburst),
+      .s_axi_dict_wvalid (s_axi_dict_wvalid),
+      .s_axi_dict_wready (s_axi_dict_wready),
+      .s_axi_dict_wdata  (s_axi_dict_wdata),
+      .s_axi_dict_wstrb  (s_axi_dict_wstrb),
+      .s_axi_dict_wlast  (s_axi_dict_wlast),
+      .s_axi_dict_bvalid (s_axi_dict_bvalid),
+      .s_axi_dict_bready (s_axi_dict_bready),
+      .s_axi_dict_bid    (s_axi_dict_bid),
+      .s_axi_dict_bresp  (s_axi_dict_bresp),
+      .image_writable    (image_writable),
+      .address_hold      (address_hold),
+      .parity_inject     (parity_inject_reg),
+      .idle              (loader_idle),
+      .busy              (loader_busy),
+      .refused           (loader_refused),
+      .dict_wr_valid     (dict_wr_valid),
+      .dict_wr_image     (dict_wr_image),
+      .dict_wr_part      (dict_wr_part),
+      .dict_wr_addr      (dict_wr_addr),
+      .dict_wr_data      (dict_wr_data),
+      .cb_wr_valid       (cb_wr_valid),
+      .cb_wr_image       (cb_wr_image),
+      .cb_wr_vector      (cb_wr_vector),
+      .cb_wr_data        (cb_wr_data)
+  );
+
+  // Outputs
+  assign s_axil_awready = aw_ready;
+  assign s_axil_wready = w_ready;
+  // Valids are gated by rst_n too, so they drop in the first cycle of reset
+  assign s_axil_bvalid = rst_n && bvalid_reg;
+  assign s_axil_bresp = bresp_reg;
+  assign s_axil_arready = ar_ready;
+  assign s_axil_rvalid = rst_n && rvalid_reg;
+  assign s_axil_rdata = rdata_reg;
+  assign s_axil_rresp = rresp_reg;
+  assign irq = |(irq_status_reg & irq_enable_reg);
+
+  assign cfg_delim = delim_reg;
+  assign cfg_section_mask = section_mask_reg;
+  assign cfg_min_len = min_len_reg;
+  assign cfg_thresh = thresh_reg;
+
+  assign dict_active_valid = active_valid_reg;
+  assign dict_active_image = active_image_reg;
+  assign release_start = release_start_reg;
+
+endmodule

@@ -1,0 +1,129 @@
+/* Tejat-WAF register map and dictionary image layout */
+
+#ifndef TJW_REGS_H
+#define TJW_REGS_H
+
+/* Register offsets on s_axil */
+#define TJW_REG_ID             0x000u
+#define TJW_REG_CONTROL        0x004u
+#define TJW_REG_STATUS         0x008u
+#define TJW_REG_DICT_COMMIT    0x010u
+#define TJW_REG_DICT_ACTIVE    0x014u
+#define TJW_REG_DICT_RELEASE   0x018u
+#define TJW_REG_DICT_VALID     0x01Cu
+#define TJW_REG_DICT_REFCOUNT0 0x020u
+#define TJW_REG_DICT_REFCOUNT1 0x024u
+#define TJW_REG_IRQ_STATUS     0x030u
+#define TJW_REG_IRQ_ENABLE     0x034u
+#define TJW_REG_SECTION_MASK   0x040u
+#define TJW_REG_MIN_TOKEN_LEN  0x044u
+#define TJW_REG_THRESH(c)      (0x080u + 4u * (unsigned)(c))
+#define TJW_REG_DELIM_CLASS(b) (0x400u + 4u * (unsigned)(b))
+#define TJW_REG_COUNTER_LO(k)  (0x800u + 8u * (unsigned)(k))
+#define TJW_REG_COUNTER_HI(k)  (0x804u + 8u * (unsigned)(k))
+
+#define TJW_CLASSES       8u
+#define TJW_DELIM_ENTRIES 256u
+#define TJW_COUNTERS      32u
+
+/* ID */
+#define TJW_ID_VALUE 0x544A5701u
+
+/* CONTROL */
+#define TJW_CONTROL_PARITY_INJECT 0x1u
+#define TJW_CONTROL_COUNTER_CLEAR 0x2u
+
+/* STATUS */
+#define TJW_STATUS_COMMIT_PENDING 0x1u
+#define TJW_STATUS_RELEASE_BUSY   0x2u
+#define TJW_STATUS_LOADER_BUSY    0x4u
+
+/* DICT_COMMIT, DICT_ACTIVE, DICT_RELEASE, DICT_VALID */
+#define TJW_DICT_COMMIT_IMAGE   0x1u
+#define TJW_DICT_ACTIVE_IMAGE   0x1u
+#define TJW_DICT_ACTIVE_NONE    0x80000000u
+#define TJW_DICT_RELEASE_START  0x1u
+#define TJW_DICT_VALID_IMAGE(i) (1u << (i))
+#define TJW_DICT_REFCOUNT_MASK  0xFFFFu
+
+/* SECTION_MASK and DELIM_CLASS bits */
+#define TJW_SECTION_LINE  0x01u
+#define TJW_SECTION_URI   0x02u
+#define TJW_SECTION_QUERY 0x04u
+#define TJW_SECTION_HDR   0x08u
+#define TJW_SECTION_BODY  0x10u
+#define TJW_SECTION_ALL   0x1Fu
+
+#define TJW_MIN_TOKEN_LEN_MASK 0xFFFFu
+
+/* Interrupt causes, IRQ_STATUS and IRQ_ENABLE */
+#define TJW_IRQ_FRAMING      (1u << 0)
+#define TJW_IRQ_DICT_REFUSED (1u << 1)
+#define TJW_IRQ_REG_ERROR    (1u << 2)
+#define TJW_IRQ_PARITY       (1u << 3)
+#define TJW_IRQ_SATURATED    (1u << 4)
+#define TJW_IRQ_MALFORMED    (1u << 5)
+#define TJW_IRQ_COMMIT_DONE  (1u << 6)
+#define TJW_IRQ_RELEASE_DONE (1u << 7)
+#define TJW_IRQ_ALL          0xFFu
+
+/* Counter indices */
+#define TJW_CNT_VERDICTS(c)        (0u + (unsigned)(c))
+#define TJW_CNT_FLAG(f)            (8u + (unsigned)(f))
+#define TJW_CNT_IMPLICIT_OPENS     17u
+#define TJW_CNT_FRAMING_REPAIRS    18u
+#define TJW_CNT_DISCARDED_BYTES    19u
+#define TJW_CNT_DICT_REFUSED       20u
+#define TJW_CNT_REG_ERRORS         21u
+#define TJW_CNT_BYTES              22u
+#define TJW_CNT_REQUESTS           23u
+#define TJW_CNT_TOKENS             24u
+#define TJW_CNT_INPUT_STALLS       25u
+#define TJW_CNT_SLOW_FRAMER        26u
+#define TJW_CNT_SLOW_TOKENIZER     27u
+#define TJW_CNT_SLOW_LANES         28u
+#define TJW_CNT_SLOW_INGRESS       29u
+#define TJW_CNT_SLICE_WAITS        30u
+#define TJW_CNT_ATTACKS            31u
+
+/* Classes */
+#define TJW_CLASS_VALID     0u
+#define TJW_CLASS_XSS       1u
+#define TJW_CLASS_SQLI      2u
+#define TJW_CLASS_LDAPI     3u
+#define TJW_CLASS_XPATHI    4u
+#define TJW_CLASS_PATH      5u
+#define TJW_CLASS_CMD       6u
+#define TJW_CLASS_SSI       7u
+
+/* Verdict flags, also the FLAG counter index offsets */
+#define TJW_FLAG_TRUNCATED        (1u << 0)
+#define TJW_FLAG_ABORTED          (1u << 1)
+#define TJW_FLAG_EXPIRED          (1u << 2)
+#define TJW_FLAG_MALFORMED_LINE   (1u << 3)
+#define TJW_FLAG_MALFORMED_CHUNK  (1u << 4)
+#define TJW_FLAG_MALFORMED_LENGTH (1u << 5)
+#define TJW_FLAG_PARITY           (1u << 6)
+#define TJW_FLAG_SATURATED        (1u << 7)
+#define TJW_FLAG_NO_DICT          (1u << 8)
+
+/* Dictionary images on s_axi_dict */
+#define TJW_DICT_IMG0       0x00000u
+#define TJW_DICT_IMG1       0x20000u
+#define TJW_DICT_IMG(i)     (0x20000u * (unsigned)(i))
+#define TJW_DICT_IMG_BYTES  0x18048u
+
+/* Offsets within an image. A word's low half must be written before its high half. */
+#define TJW_DICT_PARTITIONS        3u
+#define TJW_DICT_PARTITION(p)      (0x8000u * (unsigned)(p))
+#define TJW_DICT_WORD(p, w)        (TJW_DICT_PARTITION(p) + 16u * (unsigned)(w))
+#define TJW_DICT_WORD_LO           0x0u
+#define TJW_DICT_WORD_HI           0x8u
+#define TJW_DICT_VECTORS           9u
+#define TJW_DICT_LEVELS            8u
+#define TJW_DICT_CODEBOOK          0x18000u
+#define TJW_DICT_CODEBOOK_VECTOR(v) (TJW_DICT_CODEBOOK + 8u * (unsigned)(v))
+#define TJW_DICT_VECTOR_IDF        0u
+#define TJW_DICT_VECTOR_CLASS(c)   (1u + (unsigned)(c))
+
+#endif /* TJW_REGS_H */
