@@ -51,5 +51,11 @@ fi
 set +e
 python3 "$(dirname "$0")/../dv/results.py" check "$build/results.xml" "$module" "$known" "$summary"
 st=$?
-if [ $st -ne 0 ]; then grep -E "FAIL|Error|error" "$build/sim.log" | head -20; fi
+asserts=$(grep -c "^ERROR:" "$build/sim.log" || true)
+if [ "$asserts" -gt 0 ]; then
+  grep "^ERROR:" "$build/sim.log" | sort | uniq -c | head -10
+  echo "$module: $asserts assertion failures"
+  st=1
+fi
+if [ $st -ne 0 ]; then grep -E "FAIL|Error" "$build/sim.log" | head -20; fi
 exit $st
