@@ -1,4 +1,4 @@
-// Two-entry skid buffer. Both ready outputs come from registers, so no
+// Two-entry skid buffer. Its input ready comes from a register, so no
 // ready path crosses it, and it moves one item per cycle.
 
 module tjw_skid #(
@@ -20,7 +20,7 @@ module tjw_skid #(
   reg [WIDTH-1:0] skid_data_reg;
   reg             ready_reg;
 
-  wire s_fire = s_valid && ready_reg;
+  wire s_fire = s_valid && s_ready;
 
   // Control
   wire skid_next = (out_valid_reg && !m_ready) && (skid_valid_reg || s_fire);
@@ -29,7 +29,7 @@ module tjw_skid #(
     if (!rst_n) begin
       out_valid_reg  <= 1'b0;
       skid_valid_reg <= 1'b0;
-      ready_reg      <= 1'b0;
+      ready_reg      <= 1'b1;
     end else begin
       if (!out_valid_reg || m_ready) begin
         out_valid_reg <= skid_valid_reg || s_fire;
@@ -49,7 +49,8 @@ module tjw_skid #(
     end
   end
 
-  assign s_ready = ready_reg;
+  // Ready leaves reset high so that a beat is taken in the first cycle after it
+  assign s_ready = rst_n && ready_reg;
   assign m_valid = out_valid_reg;
   assign m_data  = out_data_reg;
 

@@ -1,0 +1,263 @@
+// The ingress registers the payload stream, repairs its segment framing and
+// keeps one open bit per flow, so every segment leaves with one first and one
+// last beat and init marks a fresh flow. A beat that needs an empty beat ahead
+// of it (repair, reopen or expire) waits a cycle in the input buffer. The
+// release sweep walks the open bits one flow per cycle and puts an expire beat
+// between segments for each open flow.
+
+`include "tjw_defs.vh"
+
+module tjw_ingress #(
+    parameter FLOW_ID_WIDTH = 12
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Payload segments in
+    input  wire                       s_axis_seg_tvalid,
+    output wire                       s_axis_seg_tready,
+    input  wire [    `TJW_DATA_W-1:0] s_axis_seg_tdata,
+    input  wire [`TJW_BEAT_BYTES-1:0] s_axis_seg_tkeep,
+    input  wire [  FLOW_ID_WIDTH+4:0] s_axis_seg_tuser,
+
+    // Segment beats out
+    output wire                       m_seg_valid,
+    input  wire                       m_seg_ready,
+    output wire [    `TJW_DATA_W-1:0] m_seg_data,
+    output wire [`TJW_BEAT_BYTES-1:0] m_seg_keep,
+    output wire [  FLOW_ID_WIDTH-1:0] m_seg_flow,
+    output wire                       m_seg_first,
+    output wire                       m_seg_last,
+    output wire                       m_seg_init,
+    output wire                       m_seg_close,
+    output wire                       m_seg_abort,
+    output wire                       m_seg_expire,
+
+    // Release sweep
+    input  wire release_start,
+    output wire release_busy,
+
+    // Events
+    output wire [`TJW_BYTE_COUNT_W-1:0] ev_bytes,
+    output wire                         ev_implicit_open,
+    output wire                         ev_repair,
+    output wire                         ev_input_stall,
+    output wire                         ev_slow
+);
+
+  localparam FLOWS = 1 << FLOW_ID_WIDTH;
+  localparam USER_W = FLOW_ID_WIDTH + 5;
+  localparam USER_FIRST = FLOW_ID_WIDTH;
+  localparam USER_LAST = FLOW_ID_WIDTH + 1;
+  localparam USER_OPEN = FLOW_ID_WIDTH + 2;
+  localparam USER_CLOSE = FLOW_ID_WIDTH + 3;
+  localparam USER_ABORT = FLOW_ID_WIDTH + 4;
+  localparam BEAT_W = `TJW_DATA_W + `TJW_BEAT_BYTES + USER_W;
+  localparam OUT_W = `TJW_DATA_W + `TJW_BEAT_BYTES + FLOW_ID_WIDTH + 6;
+  localparam [FLOW_ID_WIDTH-1:0] LAST_FLOW = FLOWS - 1;
+
+  function [`TJW_BYTE_COUNT_W-1:0] popcount;
+    input [`TJW_BEAT_BYTES-1:0] bits;
+    integer i;
+    begin
+      popcount = {`TJW_BYTE_COUNT_W{1'b0}};
+      for (i = 0; i < `TJW_BEAT_BYTES; i = i + 1) begin
+        popcount = popcount + {{(`TJW_BYTE_COUNT_W - 1) {1'b0}}, bits[i]};
+      end
+    end
+  endfunction
+
+  // Input buffer, entry 0 is the head
+  reg               in0_valid_reg;
+  reg  [BEAT_W-1:0] in0_beat_reg;
+  reg               in1_valid_reg;
+  reg  [BEAT_W-1:0] in1_beat_reg;
+
+  wire              in_push = s_axis_seg_tvalid && s_axis_seg_tready;
+  wire [BEAT_W-1:0] in_beat = {s_axis_seg_tdata, s_axis_seg_tkeep, s_axis_seg_tuser};
+  wire              in_pop;
+
+  // Ready is gated with rst_n so that it is low in reset and already high in
+  // the first cycle after it.
+  assign s_axis_seg_tready = rst_n && !in1_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in0_valid_reg <= 1'b0;
+      in1_valid_reg <= 1'b0;
+    end else begin
+      if (in_pop) begin
+        in0_valid_reg <= in1_valid_reg || in_push;
+        in1_valid_reg <= in1_valid_reg && in_push;
+      end else if (in_push) begin
+        in0_valid_reg <= 1'b1;
+        in1_valid_reg <= in0_valid_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_pop) begin
+      in0_beat_reg <= in1_valid_reg ? in1_beat_reg : in_beat;
+    end else if (in_push && !in0_valid_reg) begin
+      in0_beat_reg <= in_beat;
+    end
+    if (in_push && (in_pop ? in1_valid_reg : in0_valid_reg)) begin
+      in1_beat_reg <= in_beat;
+    end
+  end
+
+  // Head beat fields
+  wire [USER_W-1:0] head_user = in0_beat_reg[USER_W-1:0];
+  wire [`TJW_BEAT_BYTES-1:0] head_keep = in0_beat_reg[USER_W+:`TJW_BEAT_BYTES];
+  wire [`TJW_DATA_W-1:0] head_data = in0_beat_reg[USER_W+`TJW_BEAT_BYTES+:`TJW_DATA_W];
+  wire [FLOW_ID_WIDTH-1:0] head_flow = head_user[FLOW_ID_WIDTH-1:0];
+  wire head_first = head_user[USER_FIRST];
+  wire head_last = head_user[USER_LAST];
+  wire head_open = head_user[USER_OPEN];
+  wire head_ends_flow = head_last && (head_user[USER_CLOSE] || head_user[USER_ABORT]);
+  wire head_abort = head_last && head_user[USER_ABORT];
+
+  // Stream and flow state
+  reg seg_active_reg;
+  reg [FLOW_ID_WIDTH-1:0] seg_flow_reg;
+  reg repaired_reg;
+  reg [FLOWS-1:0] open_reg;
+  reg sweep_busy_reg;
+  reg [FLOW_ID_WIDTH-1:0] sweep_flow_reg;
+
+  wire head_flow_open = open_reg[head_flow];
+  wire sweep_flow_open = open_reg[sweep_flow_reg];
+
+  // Beat choice, at most one per cycle
+  wire needs_start = head_first || head_open || head_flow != seg_flow_reg;
+  wire do_repair = in0_valid_reg && seg_active_reg && needs_start;
+  wire do_expire = !seg_active_reg && sweep_busy_reg && sweep_flow_open;
+  wire do_reopen = !do_expire && in0_valid_reg && !seg_active_reg && head_flow_open && head_open;
+  wire do_head = in0_valid_reg && !do_repair && !do_expire && !do_reopen;
+  wire head_starts = !seg_active_reg;
+
+  wire out_ready;
+  wire emit = out_ready && (do_repair || do_expire || do_reopen || do_head);
+  wire inject = out_ready && (do_repair || do_expire || do_reopen);
+  wire head_moves = out_ready && do_head;
+
+  assign in_pop = head_moves;
+
+  // Output beat
+  wire [FLOW_ID_WIDTH-1:0] out_flow = do_repair ? seg_flow_reg : do_expire ? sweep_flow_reg : head_flow;
+  wire out_first = do_expire || do_reopen || (do_head && head_starts);
+  wire out_last = do_repair || do_expire || do_reopen || head_last;
+  wire out_init = do_head && head_starts && (!head_flow_open || head_open);
+  wire out_close = do_reopen || (do_head && head_ends_flow);
+  wire out_abort = do_head && head_abort;
+  wire [`TJW_BEAT_BYTES-1:0] out_keep = do_head ? head_keep : {`TJW_BEAT_BYTES{1'b0}};
+  wire [`TJW_DATA_W-1:0] out_data = do_head ? head_data : {`TJW_DATA_W{1'b0}};
+
+  wire [OUT_W-1:0] out_beat = {
+    out_data, out_keep, out_flow, out_first, out_last, out_init, out_close, out_abort, do_expire
+  };
+  wire [OUT_W-1:0] seg_beat;
+  wire seg_valid;
+
+  tjw_skid #(
+      .WIDTH(OUT_W)
+  ) u_out_skid (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(emit),
+      .s_ready(out_ready),
+      .s_data (out_beat),
+      .m_valid(seg_valid),
+      .m_ready(m_seg_ready),
+      .m_data (seg_beat)
+  );
+
+  // Valid is gated with rst_n as well, so that nothing leaves in the first
+  // reset cycle either.
+  assign m_seg_valid = rst_n && seg_valid;
+  assign {m_seg_data, m_seg_keep, m_seg_flow, m_seg_first, m_seg_last, m_seg_init, m_seg_close,
+          m_seg_abort, m_seg_expire} = seg_beat;
+
+  // Segment tracking
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seg_active_reg <= 1'b0;
+      repaired_reg   <= 1'b0;
+    end else begin
+      if (out_ready && do_repair) begin
+        seg_active_reg <= 1'b0;
+        repaired_reg   <= 1'b1;
+      end else if (head_moves) begin
+        seg_active_reg <= !head_last;
+        repaired_reg   <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_moves && head_starts) begin
+      seg_flow_reg <= head_flow;
+    end
+  end
+
+  // Open bits
+  wire open_write = (out_ready && do_reopen) || (head_moves && (head_starts || head_ends_flow));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg <= {FLOWS{1'b0}};
+    end else if (open_write) begin
+      open_reg[head_flow] <= do_head && !head_ends_flow;
+    end
+  end
+
+  // Release sweep
+  wire sweep_advance = !sweep_flow_open || (out_ready && do_expire);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_busy_reg <= 1'b0;
+      sweep_flow_reg <= {FLOW_ID_WIDTH{1'b0}};
+    end else if (!sweep_busy_reg) begin
+      sweep_busy_reg <= release_start;
+      sweep_flow_reg <= {FLOW_ID_WIDTH{1'b0}};
+    end else if (sweep_advance) begin
+      sweep_busy_reg <= sweep_flow_reg != LAST_FLOW;
+      sweep_flow_reg <= sweep_flow_reg + 1'b1;
+    end
+  end
+
+  assign release_busy = sweep_busy_reg;
+
+  // Events
+  reg [`TJW_BYTE_COUNT_W-1:0] ev_bytes_reg;
+  reg                         ev_implicit_open_reg;
+  reg                         ev_repair_reg;
+  reg                         ev_input_stall_reg;
+  reg                         ev_slow_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_bytes_reg         <= {`TJW_BYTE_COUNT_W{1'b0}};
+      ev_implicit_open_reg <= 1'b0;
+      ev_repair_reg        <= 1'b0;
+      ev_input_stall_reg   <= 1'b0;
+      ev_slow_reg          <= 1'b0;
+    end else begin
+      ev_bytes_reg <= in_push ? popcount(s_axis_seg_tkeep) : {`TJW_BYTE_COUNT_W{1'b0}};
+      ev_implicit_open_reg <= head_moves && head_starts && !head_flow_open && !head_open;
+      ev_repair_reg        <= (out_ready && do_repair) ||
+                              (head_moves && head_starts && !head_first && !repaired_reg);
+      ev_input_stall_reg <= s_axis_seg_tvalid && !s_axis_seg_tready;
+      ev_slow_reg <= inject;
+    end
+  end
+
+  assign ev_bytes         = ev_bytes_reg;
+  assign ev_implicit_open = ev_implicit_open_reg;
+  assign ev_repair        = ev_repair_reg;
+  assign ev_input_stall   = ev_input_stall_reg;
+  assign ev_slow          = ev_slow_reg;
+
+endmodule
