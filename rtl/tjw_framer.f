@@ -1,1 +1,2 @@
 tjw_framer.v
+tjw_framer_parse.v

@@ -1,0 +1,478 @@
+"""Unit tests of tjw_framer against the framing part of the reference model."""
+
+import os
+import random
+import sys
+
+_DV = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..")
+sys.path[:0] = [os.path.join(_DV, "model"), os.path.join(_DV, "tb")]
+
+import cocotb  # noqa: E402
+from cocotb.clock import Clock  # noqa: E402
+from cocotb.triggers import ReadOnly, RisingEdge  # noqa: E402
+
+import framer_traffic as traffic  # noqa: E402
+from tjw_framing import (BODY, DROP, HDR, LINE, QUERY, SEP, URI, FByte, FEnd,  # noqa: E402
+                         FlowFramer)
+
+SECTION_BITS = 3
+MARK_BITS = 32
+
+
+class Segment:
+    """One input segment of one flow, as beats of (tdata, tkeep, kept bytes)."""
+
+    def __init__(self, flow, beats, init=False, close=False, abort=False, expire=False):
+        self.flow = flow
+        self.beats = beats
+        self.init = init
+        self.close = close
+        self.abort = abort
+        self.expire = expire
+
+
+class Harness:
+    def __init__(self, dut, seed, ready_chance=0.8, valid_chance=0.85):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.ready_chance = ready_chance
+        self.valid_chance = valid_chance
+        self.queue = []
+        self.framers = {}
+        self.expected = {}
+        self.seen = {}
+        self.segments_in = {}
+        self.segments_out = {}
+        self.open_piece = {}
+        self.acquired = 0
+        self.expected_acquired = 0
+        self.discarded = 0
+        self.retired_discards = 0
+        self.slow = 0
+        self.expected_slow = 0
+        self.stalls = 0
+        self.waits = 0
+        self.active = None
+        self.sent_segments = 0
+        self.done_segments = 0
+        self.errors = []
+
+    async def reset(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.s_seg_valid.value = 0
+        dut.m_byte_ready.value = 0
+        dut.dict_active_valid.value = 0
+        dut.dict_active_image.value = 0
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            assert int(dut.s_seg_ready.value) == 0, "ready high during reset"
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    def set_active(self, image):
+        self.active = image
+        self.dut.dict_active_valid.value = 0 if image is None else 1
+        self.dut.dict_active_image.value = 0 if image is None else image
+
+    def add(self, segment):
+        """Queue a segment and run the model on it."""
+        flow = segment.flow
+        if segment.init or flow not in self.framers:
+            if flow in self.framers:
+                self.retired_discards += self.framers[flow].discarded
+            self.framers[flow] = FlowFramer()
+        framer = self.framers[flow]
+        items = []
+        before = framer.starts
+        if segment.expire:
+            items += framer.expire(self.active)
+        for index, (_, _, kept) in enumerate(segment.beats):
+            final = index == len(segment.beats) - 1
+            produced = framer.feed(kept, self.active, close=final and segment.close and
+                                   not segment.abort, abort=final and segment.abort)
+            ends = sum(isinstance(item, FEnd) for item in produced)
+            self.expected_slow += max(0, (ends + 3) // 4 - 1)
+            items += produced
+        if self.active is not None:
+            self.expected_acquired += framer.starts - before
+        self.expected.setdefault(flow, []).extend(items)
+        self.segments_in[flow] = self.segments_in.get(flow, 0) + 1
+        self.queue.append(segment)
+        self.sent_segments += 1
+
+    def expected_discarded(self):
+        return self.retired_discards + sum(framer.discarded for framer in self.framers.values())
+
+    async def run(self, limit=200000):
+        """Drive every queued segment and collect the output until all are back."""
+        dut = self.dut
+        beat_queue = []
+        for segment in self.queue:
+            for index, (tdata, tkeep, _) in enumerate(segment.beats):
+                beat_queue.append((segment, index, tdata, tkeep))
+        self.queue = []
+        position = 0
+        for cycle in range(limit):
+            offered = position < len(beat_queue) and self.rng.random() < self.valid_chance
+            if offered:
+                segment, index, tdata, tkeep = beat_queue[position]
+                first = index == 0
+                last = index == len(segment.beats) - 1
+                dut.s_seg_valid.value = 1
+                dut.s_seg_data.value = int.from_bytes(tdata, "little")
+                dut.s_seg_keep.value = tkeep
+                dut.s_seg_flow.value = segment.flow
+                dut.s_seg_first.value = int(first)
+                dut.s_seg_last.value = int(last)
+                dut.s_seg_init.value = int(first and segment.init)
+                dut.s_seg_close.value = int(last and segment.close)
+                dut.s_seg_abort.value = int(last and segment.abort)
+                dut.s_seg_expire.value = int(segment.expire)
+            else:
+                dut.s_seg_valid.value = 0
+            dut.m_byte_ready.value = int(self.rng.random() < self.ready_chance)
+            await ReadOnly()
+            in_fire = offered and int(dut.s_seg_ready.value) == 1
+            self.stalls += offered and not in_fire
+            self.waits += int(dut.ev_slice_wait.value)
+            if cycle == 0:
+                self.first_cycle_accept = in_fire
+            out_fire = int(dut.m_byte_valid.value) == 1 and int(dut.m_byte_ready.value) == 1
+            if out_fire:
+                self.collect(self.sample())
+            acquire = int(dut.img_acquire.value)
+            if acquire:
+                if self.active is None or int(dut.img_acquire_image.value) != self.active:
+                    self.error(f"img_acquire {acquire} for image {int(dut.img_acquire_image.value)}"
+                               f" while the active image is {self.active}")
+                self.acquired += acquire
+            self.discarded += int(dut.ev_discard_bytes.value)
+            self.slow += int(dut.ev_slow.value)
+            await RisingEdge(dut.clk)
+            if in_fire:
+                position += 1
+            if position >= len(beat_queue) and self.done_segments == self.sent_segments:
+                break
+        else:
+            raise AssertionError(f"timeout: {self.done_segments} of {self.sent_segments} "
+                                 "segments came back")
+        dut.s_seg_valid.value = 0
+        for _ in range(4):
+            await ReadOnly()
+            self.acquired += int(dut.img_acquire.value)
+            self.discarded += int(dut.ev_discard_bytes.value)
+            self.slow += int(dut.ev_slow.value)
+            await RisingEdge(dut.clk)
+
+    first_cycle_accept = False
+
+    def sample(self):
+        dut = self.dut
+        return {
+            "data": int(dut.m_byte_data.value).to_bytes(32, "little"),
+            "keep": int(dut.m_byte_keep.value),
+            "section": int(dut.m_byte_section.value),
+            "plus": int(dut.m_byte_plus.value),
+            "image": int(dut.m_byte_image.value),
+            "no_dict": int(dut.m_byte_no_dict.value),
+            "mark_valid": int(dut.m_byte_mark_valid.value),
+            "mark": int(dut.m_byte_mark.value),
+            "flow": int(dut.m_byte_flow.value),
+            "first": int(dut.m_byte_first.value),
+            "last": int(dut.m_byte_last.value),
+            "init": int(dut.m_byte_init.value),
+            "close": int(dut.m_byte_close.value),
+        }
+
+    def error(self, text):
+        if len(self.errors) < 20:
+            self.dut._log.error(text)
+        self.errors.append(text)
+
+    def collect(self, beat):
+        """Turn one output beat into model items, in stream order."""
+        flow = beat["flow"]
+        if beat["first"]:
+            if self.open_piece.get(flow):
+                self.error(f"flow {flow:#x}: first inside an open segment")
+            self.open_piece[flow] = True
+        elif not self.open_piece.get(flow):
+            self.error(f"flow {flow:#x}: beat outside a segment")
+        if beat["last"]:
+            self.open_piece[flow] = False
+            self.segments_out[flow] = self.segments_out.get(flow, 0) + 1
+            self.done_segments += 1
+        marks = []
+        previous = 0
+        for slot in range(4):
+            if not (beat["mark_valid"] >> slot) & 1:
+                if beat["mark_valid"] >> slot:
+                    self.error(f"flow {flow:#x}: marker valid bits not dense")
+                break
+            word = (beat["mark"] >> (MARK_BITS * slot)) & 0xFFFFFFFF
+            position = word & 0x3F
+            if position > 32 or position < previous:
+                self.error(f"flow {flow:#x}: marker position {position} out of order")
+            previous = position
+            marks.append((position, FEnd((word >> 6) & 0xFFFF, (word >> 22) & 1, word >> 23)))
+        items = self.seen.setdefault(flow, [])
+        for lane in range(33):
+            while marks and marks[0][0] == lane:
+                items.append(marks.pop(0)[1])
+            if lane < 32 and (beat["keep"] >> lane) & 1:
+                section = (beat["section"] >> (SECTION_BITS * lane)) & 7
+                items.append(FByte(beat["data"][lane], section, bool((beat["plus"] >> lane) & 1),
+                                   (beat["image"] >> lane) & 1,
+                                   bool((beat["no_dict"] >> lane) & 1)))
+
+    def check(self):
+        ends = [item for items in self.expected.values() for item in items if isinstance(item, FEnd)]
+        flags = {}
+        for end in ends:
+            flags[end.flags] = flags.get(end.flags, 0) + 1
+        self.dut._log.info(f"{sum(len(items) for items in self.expected.values()) - len(ends)} bytes,"
+                           f" {len(ends)} ends, flags {sorted(flags.items())},"
+                           f" {self.slow} slow cycles")
+        for flow in sorted(set(self.expected) | set(self.seen)):
+            expected = self.expected.get(flow, [])
+            seen = self.seen.get(flow, [])
+            for index, (want, got) in enumerate(zip(expected, seen)):
+                if want != got:
+                    context = expected[max(0, index - 8):index]
+                    self.error(f"flow {flow:#x} item {index}: expected {want}, seen {got}, "
+                               f"after {context}")
+                    break
+            else:
+                if len(expected) != len(seen):
+                    self.error(f"flow {flow:#x}: {len(expected)} items expected, {len(seen)} seen;"
+                               f" tail expected {expected[len(seen):len(seen) + 4]},"
+                               f" seen {seen[len(expected):len(expected) + 4]}")
+            if self.segments_in.get(flow, 0) != self.segments_out.get(flow, 0):
+                self.error(f"flow {flow:#x}: {self.segments_in.get(flow, 0)} segments in, "
+                           f"{self.segments_out.get(flow, 0)} out")
+        if self.slow != self.expected_slow:
+            self.error(f"{self.slow} slow cycles, {self.expected_slow} expected from the ends")
+        if self.acquired != self.expected_acquired:
+            self.error(f"{self.acquired} image references taken, {self.expected_acquired} expected")
+        if self.discarded != self.expected_discarded():
+            self.error(f"{self.discarded} bytes discarded, {self.expected_discarded()} expected")
+        assert not self.errors, f"{len(self.errors)} mismatches, first: {self.errors[0]}"
+
+
+async def start(dut, seed, **kwargs):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    harness = Harness(dut, seed, **kwargs)
+    await harness.reset()
+    harness.set_active(0)
+    return harness
+
+
+def queue_flows(harness, streams, rng, low=1, high=200, holes=0.3, close=None):
+    """Cut each flow's stream into segments and queue them interleaved across flows."""
+    pending = {flow: traffic.segments(data, rng, low, high) for flow, data in streams.items()}
+    started = set()
+    while pending:
+        flow = rng.choice(sorted(pending))
+        segment = pending[flow].pop(0)
+        final = not pending[flow]
+        if final:
+            del pending[flow]
+        ending = close(flow) if (close and final) else None
+        harness.add(Segment(flow, traffic.beats(segment, rng, holes), init=flow not in started,
+                            close=ending == "close", abort=ending == "abort"))
+        started.add(flow)
+
+
+@cocotb.test()
+async def test_directed(dut):
+    """Sections and ends of two requests worked out by hand."""
+    harness = await start(dut, 11, ready_chance=1.0, valid_chance=1.0)
+    rng = random.Random(11)
+    data = b"GET /a?b HTTP/1.1\r\n\r\n"
+    harness.add(Segment(5, traffic.beats(data, rng, holes=0.0), init=True))
+    await harness.run()
+    harness.check()
+    sections = [item.section for item in harness.seen[5] if isinstance(item, FByte)]
+    want = [LINE] * 3 + [SEP] + [URI] * 2 + [SEP] + [QUERY] + [SEP] + [LINE] * 8 + [SEP] * 4
+    assert sections == want, f"sections {sections}"
+    ends = [item for item in harness.seen[5] if isinstance(item, FEnd)]
+    assert ends == [FEnd(0, 0, 0)], f"ends {ends}"
+
+    chunked = (b"POST / HTTP/1.1\r\nTransfer-Encoding: chunked\r\n\r\n"
+               b"3\r\nabc\r\n0\r\nT: 1\r\n\r\n")
+    harness.add(Segment(6, traffic.beats(chunked, rng, holes=0.0), init=True))
+    await harness.run()
+    harness.check()
+    items = [item for item in harness.seen[6] if isinstance(item, FByte)]
+    dropped = bytes(item.value for item in items if item.section == DROP)
+    body = bytes(item.value for item in items if item.section == BODY)
+    trailer = bytes(item.value for item in items[-8:] if item.section == HDR)
+    assert dropped == b"3\r\n\r\n0\r\n", dropped
+    assert body == b"abc" and trailer == b"T: 1", (body, trailer)
+    assert harness.seen[6][-1] == FEnd(0, 0, 0)
+
+
+@cocotb.test()
+async def test_corner_cases(dut):
+    """Three requests meeting in one beat, a chunk-size line cut by other flows, a close mid-token."""
+    harness = await start(dut, 15, ready_chance=0.7)
+    rng = random.Random(15)
+    three = b"GET /a\n\nGET /b HTTP/1.1\r\n\r\nPOST /c HTTP/1.1\r\n"
+    harness.add(Segment(7, traffic.beats(three[:32], rng, holes=0.0), init=True))
+    harness.add(Segment(7, traffic.beats(three[32:] + b"Content-Length: 2\r\n\r\nab", rng)))
+    chunked = (b"POST / HTTP/1.1\r\nTransfer-Encoding: chunked\r\n\r\n"
+               b"1a;x=y\r\n" + b"q" * 26 + b"\r\n0\r\n\r\n")
+    cut = chunked.index(b"1a;") + 1
+    harness.add(Segment(8, traffic.beats(chunked[:cut], rng), init=True))
+    harness.add(Segment(9, traffic.beats(b"GET /other?x=1 HTTP/1.1\r\n\r\n", rng), init=True))
+    harness.add(Segment(8, traffic.beats(chunked[cut:cut + 4], rng)))
+    harness.add(Segment(9, traffic.beats(b"GET /more HTTP/1.1\r\nHost: h", rng)))
+    harness.add(Segment(8, traffic.beats(chunked[cut + 4:], rng)))
+    harness.add(Segment(9, traffic.beats(b"ost\r\n\r\nGET /tok", rng), close=True))
+    await harness.run()
+    harness.check()
+    ends = [item for item in harness.seen[7] if isinstance(item, FEnd)]
+    assert [end.reqnum for end in ends] == [0, 1, 2], ends
+    closed = [item for item in harness.seen[9] if isinstance(item, FEnd)]
+    assert closed[-1].flags == 1, closed
+
+
+@cocotb.test()
+async def test_ordinary(dut):
+    """Valid requests of every form over interleaved flows, cut anywhere, with stalls."""
+    harness = await start(dut, 21)
+    rng = random.Random(21)
+    streams = {flow: traffic.stream(rng, 40) for flow in (0x001, 0x002, 0x7FE, 0x803, 0xFFF)}
+    queue_flows(harness, streams, rng)
+    await harness.run()
+    harness.check()
+    dut._log.info(f"slow cycles {harness.slow}")
+
+
+@cocotb.test()
+async def test_full_rate(dut):
+    """With the output always ready, a beat is taken every cycle but for the counted exceptions."""
+    harness = await start(dut, 25, ready_chance=1.0, valid_chance=1.0)
+    rng = random.Random(25)
+    streams = {flow: traffic.stream(rng, 30) for flow in range(0x100, 0x110)}
+    queue_flows(harness, streams, rng, low=64, high=1460, holes=0.0)
+    await harness.run()
+    harness.check()
+    dut._log.info(f"{harness.stalls} input stalls, {harness.slow} slow cycles, "
+                  f"{harness.waits} slice waits")
+    assert harness.stalls <= harness.slow + harness.waits + 2, "input stalled without a reason"
+
+
+@cocotb.test()
+async def test_pipelined_small(dut):
+    """Many tiny requests in a beat, so beats with more than four ends are split."""
+    harness = await start(dut, 31)
+    rng = random.Random(31)
+    streams = {}
+    for flow in (3, 4):
+        streams[flow] = b"".join(rng.choice([b"A\n\n", b"GET\r\n\r\n", b"\nB /\n\n", b"C\r\n\n"])
+                                 for _ in range(120))
+    queue_flows(harness, streams, rng, low=20, high=100, holes=0.1)
+    await harness.run()
+    harness.check()
+    assert harness.slow > 0, "no beat took the slow path"
+
+
+@cocotb.test()
+async def test_errors(dut):
+    """Framing errors, odd header spellings and damaged bytes, checked byte for byte."""
+    harness = await start(dut, 41)
+    rng = random.Random(41)
+    for round_index in range(20):
+        streams = {flow: traffic.stream(rng, 5, errors=0.4, noise=0.3)
+                   for flow in (0x010, 0x011, 0x012, 0x100)}
+        queue_flows(harness, streams, rng)
+        await harness.run()
+    harness.check()
+
+
+@cocotb.test()
+async def test_close_abort(dut):
+    """Flows closed or aborted at random points, then opened again."""
+    harness = await start(dut, 51)
+    rng = random.Random(51)
+    for round_index in range(12):
+        streams = {}
+        for flow in (0x020, 0x021, 0x022, 0x023, 0x024):
+            data = traffic.stream(rng, 3, errors=0.2)
+            streams[flow] = data[:rng.randint(0, len(data))]
+        queue_flows(harness, streams, rng, close=lambda flow: rng.choice(["close", "abort"]))
+        await harness.run()
+    harness.check()
+
+
+@cocotb.test()
+async def test_long_lines(dut):
+    """Lines at and just past the 8,192-byte limit in every kind of line."""
+    harness = await start(dut, 61, ready_chance=0.95, valid_chance=0.95)
+    rng = random.Random(61)
+    streams = {}
+    for flow in (0x030, 0x031):
+        streams[flow] = b"".join(traffic.long_line(rng) + traffic.ordinary(rng) for _ in range(4))
+    queue_flows(harness, streams, rng, low=500, high=1460, holes=0.05)
+    await harness.run()
+    harness.check()
+
+
+@cocotb.test()
+async def test_no_dict(dut):
+    """Requests that start while no image is active take no reference."""
+    harness = await start(dut, 71)
+    harness.set_active(None)
+    rng = random.Random(71)
+    streams = {flow: traffic.stream(rng, 6) for flow in (0x040, 0x041)}
+    queue_flows(harness, streams, rng)
+    await harness.run()
+    harness.check()
+
+
+@cocotb.test()
+async def test_expire(dut):
+    """Open requests on the old image are cut by an expire beat after a commit."""
+    harness = await start(dut, 81)
+    rng = random.Random(81)
+    flows = (0x050, 0x051, 0x052, 0x053)
+    tails = {}
+    for flow in flows:
+        data = traffic.stream(rng, 3)
+        cut = rng.randint(1, len(data) - 1)
+        tails[flow] = data[cut:]
+        harness.add(Segment(flow, traffic.beats(data[:cut], rng), init=True))
+    await harness.run()
+    harness.set_active(1)
+    for flow in flows:
+        harness.add(Segment(flow, traffic.beats(b"", rng, holes=0.0), expire=True))
+    await harness.run()
+    for flow in flows:
+        harness.add(Segment(flow, traffic.beats(tails[flow], rng)))
+        harness.add(Segment(flow, traffic.beats(b"", rng, holes=0.0), expire=True))
+    await harness.run()
+    harness.check()
+
+
+@cocotb.test()
+async def test_reset_traffic(dut):
+    """A reset in mid-traffic, then a beat offered in the first cycle after it."""
+    harness = await start(dut, 91)
+    rng = random.Random(91)
+    streams = {flow: traffic.stream(rng, 4) for flow in (0x060, 0x061)}
+    queue_flows(harness, streams, rng)
+    task = cocotb.start_soon(harness.run())
+    for _ in range(30):
+        await RisingEdge(dut.clk)
+    task.cancel()
+    harness = Harness(dut, 92, ready_chance=1.0, valid_chance=1.0)
+    await harness.reset()
+    harness.set_active(1)
+    harness.add(Segment(0x060, traffic.beats(b"GET / HTTP/1.1\r\n\r\n", rng, holes=0.0),
+                        init=True))
+    await harness.run()
+    harness.check()
+    assert harness.first_cycle_accept, "beat not taken in the first cycle after reset"
