@@ -1,1 +1,4 @@
 tjw_hash.v
+tjw_hash_chain.v
+tjw_hash_step.v
+tjw_hash_advance.v

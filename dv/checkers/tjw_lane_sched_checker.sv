@@ -1,0 +1,143 @@
+// Assertions on the lane scheduler: group shape, spacing, credits and item count
+
+`include "tjw_defs.vh"
+
+module tjw_lane_sched_checker #(
+    parameter FLOW_ID_WIDTH   = 12,
+    parameter DICT_ADDR_WIDTH = 11,
+    parameter LANES           = 8,
+    parameter QUEUE_LOG2      = 6
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    s_rec_valid,
+    input logic                                    s_rec_ready,
+    input logic [                `TJW_MARKERS-1:0] s_rec_mark_valid,
+    input logic                                    m_grp_valid,
+    input logic [                       LANES-1:0] m_grp_lane_valid,
+    input logic [          `TJW_GROUP_MARKERS-1:0] m_grp_mark_valid,
+    input logic [`TJW_GROUP_MARKERS*`TJW_MK_W-1:0] m_grp_mark,
+    input logic                                    m_grp_start,
+    input logic                                    m_grp_switch,
+    input logic [             `TJW_LANE_POS_W-1:0] m_grp_switch_pos,
+    input logic                                    credit_return,
+    input logic [                             3:0] ev_tokens,
+    input logic [               `TJW_CREDIT_W-1:0] credit_reg,
+    input logic [                    QUEUE_LOG2:0] count_reg,
+    input logic [                    QUEUE_LOG2:0] push_count,
+    input logic [                    QUEUE_LOG2:0] take,
+    input logic [                             1:0] marks_taken,
+    input logic                                    segment_recent_reg
+);
+
+  localparam DEPTH = 1 << QUEUE_LOG2;
+
+  wire [LANES:0] lane_valid_plus_one = {1'b0, m_grp_lane_valid} + 1'b1;
+  wire [3:0] lanes_issued = $countones(m_grp_lane_valid);
+  wire group_segment = m_grp_valid && (m_grp_start || m_grp_switch);
+
+  // Ready and reset
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_rec_ready)
+  else $error("s_rec_ready high during reset");
+
+  a_mark_valid_dense :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_rec_valid |-> (s_rec_mark_valid & (s_rec_mark_valid + 1'b1)) == '0)
+  else $error("input marker valid bits not dense");
+
+  // Group shape
+  a_lanes_dense :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_grp_valid |-> (lane_valid_plus_one[LANES-1:0] & m_grp_lane_valid) == '0)
+  else $error("lane_valid not dense from lane 0");
+
+  a_marks_dense :
+  assert property (@(posedge clk) disable iff (!rst_n) m_grp_valid |-> m_grp_mark_valid != 2'b10)
+  else $error("group marker valid bits not dense");
+
+  a_one_segment_start :
+  assert property (@(posedge clk) disable iff (!rst_n) m_grp_valid |-> !(m_grp_start && m_grp_switch))
+  else $error("start and switch in one group");
+
+  a_switch_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_grp_valid && m_grp_switch |-> m_grp_switch_pos <= lanes_issued)
+  else $error("switch after a lane that is not valid");
+
+  a_mark_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_grp_valid && m_grp_mark_valid[0] |-> m_grp_mark[3:0] <= lanes_issued)
+  else $error("marker after a lane that is not valid");
+
+  a_mark_after_switch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_grp_valid && m_grp_mark_valid[0] && m_grp_mark[`TJW_MK_AFTER_SWITCH] |-> m_grp_switch)
+  else $error("marker after a switch that is not there");
+
+  a_ev_tokens :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_tokens == (m_grp_valid ? lanes_issued : 4'd0))
+  else $error("ev_tokens differs from the lanes issued");
+
+  // Segment starts two cycles apart
+  a_segment_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) group_segment |=> !group_segment)
+  else $error("segment starts in consecutive cycles");
+
+  // Credits
+  a_credits_cover_marks :
+  assert property (@(posedge clk) disable iff (!rst_n) marks_taken <= credit_reg)
+  else $error("group issued without the credits for its markers");
+
+  a_credits_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_reg <= `TJW_CREDITS)
+  else $error("more credits than decision FIFO entries");
+
+  a_credit_return_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      credit_return |-> credit_reg - marks_taken < `TJW_CREDITS)
+  else $error("credit returned that was never spent");
+
+  // Queue
+  a_queue_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) count_reg + push_count <= DEPTH)
+  else $error("item queue overflow");
+
+  a_take_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) take <= count_reg)
+  else $error("more items taken than queued");
+
+  a_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_reg != 0 && credit_reg >= `TJW_GROUP_MARKERS && !segment_recent_reg |-> take != 0)
+  else $error("items waiting with credits and nothing issued");
+
+endmodule
+
+bind tjw_lane_sched tjw_lane_sched_checker #(
+    .FLOW_ID_WIDTH  (FLOW_ID_WIDTH),
+    .DICT_ADDR_WIDTH(DICT_ADDR_WIDTH),
+    .LANES          (LANES),
+    .QUEUE_LOG2     (QUEUE_LOG2)
+) u_tjw_lane_sched_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_rec_valid       (s_rec_valid),
+    .s_rec_ready       (s_rec_ready),
+    .s_rec_mark_valid  (s_rec_mark_valid),
+    .m_grp_valid       (m_grp_valid),
+    .m_grp_lane_valid  (m_grp_lane_valid),
+    .m_grp_mark_valid  (m_grp_mark_valid),
+    .m_grp_mark        (m_grp_mark),
+    .m_grp_start       (m_grp_start),
+    .m_grp_switch      (m_grp_switch),
+    .m_grp_switch_pos  (m_grp_switch_pos),
+    .credit_return     (credit_return),
+    .ev_tokens         (ev_tokens),
+    .credit_reg        (credit_reg),
+    .count_reg         (count_reg),
+    .push_count        (push_count),
+    .take              (take),
+    .marks_taken       (marks_taken),
+    .segment_recent_reg(segment_recent_reg)
+);

@@ -1,0 +1,312 @@
+"""Unit tests of the lane scheduler: conservation, order, flows, spacing and credits."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+TOKEN_ENDS = 16
+MARKERS = 4
+MK_W = 32
+CREDITS = 64
+
+
+def parameter(dut, name, default):
+    try:
+        return int(getattr(dut, name).value)
+    except (AttributeError, ValueError, TypeError):
+        return default
+
+
+def make_traffic(rng, flow_width, segments, tr_w, full_rate=0.2, empty_rate=0.15, max_beats=3):
+    """Record beats and the item stream they stand for: segment starts, tokens, markers."""
+    beats = []
+    items = []
+    open_flows = set()
+    for _ in range(segments):
+        flow = rng.randrange(1 << flow_width)
+        init = flow not in open_flows or rng.random() < 0.1
+        open_flows.add(flow)
+        count = 1 if rng.random() < 0.4 else rng.randint(1, max_beats)
+        items.append(("segment", flow, int(init)))
+        for number in range(count):
+            roll = rng.random()
+            if roll < empty_rate:
+                slot_valid = 0
+            elif roll < empty_rate + full_rate:
+                slot_valid = (1 << TOKEN_ENDS) - 1
+            else:
+                slot_valid = rng.getrandbits(TOKEN_ENDS) & rng.getrandbits(TOKEN_ENDS)
+            mark_count = rng.choice([0, 0, 0, 1, 1, 2, MARKERS]) if roll >= empty_rate else 0
+            positions = sorted(rng.randint(0, TOKEN_ENDS) for _ in range(mark_count))
+            slots = 0
+            marks = 0
+            flat = []
+            for slot in range(TOKEN_ENDS + 1):
+                for marker, position in enumerate(positions):
+                    if position == slot:
+                        value = (rng.getrandbits(MK_W) & ~0x3F) | position
+                        marks |= value << (marker * MK_W)
+                        flat.append(("mark", value >> 6, flow))
+                if slot < TOKEN_ENDS and slot_valid >> slot & 1:
+                    record = rng.getrandbits(tr_w)
+                    slots |= record << (slot * tr_w)
+                    flat.append(("token", record, flow))
+            items.extend(flat)
+            beats.append({
+                "slot_valid": slot_valid, "slot": slots,
+                "mark_valid": (1 << mark_count) - 1, "mark": marks,
+                "flow": flow, "first": int(number == 0), "last": int(number == count - 1),
+                "init": int(init and number == 0), "close": 0,
+            })
+    return beats, items
+
+
+class LaneBench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.lanes = parameter(dut, "LANES", 8)
+        self.address_width = parameter(dut, "DICT_ADDR_WIDTH", 11)
+        self.flow_width = parameter(dut, "FLOW_ID_WIDTH", 12)
+        self.tr_w = 3 * self.address_width + 2
+        self.items = []
+        self.issued = []
+        self.errors = []
+        self.cycle = 0
+        self.last_segment_cycle = -10
+        self.outstanding = 0
+        self.decision_fifo = 0
+        self.return_rate = 0.5
+        self.flow = None
+        self.groups = 0
+        self.slow_cycles = 0
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        self.idle_inputs()
+        self.dut.credit_return.value = 0
+        await self.reset()
+        cocotb.start_soon(self.monitor())
+
+    def idle_inputs(self):
+        self.dut.s_rec_valid.value = 0
+        for name in ("slot_valid", "slot", "mark_valid", "mark", "flow", "first", "last",
+                     "init", "close"):
+            getattr(self.dut, "s_rec_" + name).value = 0
+
+    async def reset(self, cycles=4):
+        self.dut.rst_n.value = 0
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+            assert str(self.dut.s_rec_ready.value) == "0", "ready not low during reset"
+            assert str(self.dut.m_grp_valid.value) in ("0", "x", "X"), "group during reset"
+        self.dut.rst_n.value = 1
+        self.outstanding = 0
+        self.decision_fifo = 0
+        self.last_segment_cycle = -10
+        self.flow = None
+        await Timer(1, "ps")
+
+    async def drive(self, beats, valid_rate=0.9):
+        dut = self.dut
+        for beat in beats:
+            while True:
+                if self.rng.random() < valid_rate:
+                    for name, value in beat.items():
+                        getattr(dut, "s_rec_" + name).value = value
+                    dut.s_rec_valid.value = 1
+                    taken = int(dut.s_rec_ready.value) == 1
+                else:
+                    dut.s_rec_valid.value = 0
+                    taken = False
+                await FallingEdge(dut.clk)
+                if taken:
+                    break
+        dut.s_rec_valid.value = 0
+
+    async def monitor(self):
+        """Reads one group per cycle and returns credits from a model of the decision FIFO."""
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            pop = self.decision_fifo > 0 and self.rng.random() < self.return_rate
+            if pop:
+                self.decision_fifo -= 1
+                self.outstanding -= 1
+            dut.credit_return.value = int(pop)
+            if str(dut.rst_n.value) != "1":
+                continue
+            if int(dut.ev_slow.value):
+                self.slow_cycles += 1
+            if int(dut.m_grp_valid.value):
+                self.group(dut)
+            elif int(dut.ev_tokens.value) != 0:
+                self.errors.append(f"cycle {self.cycle}: ev_tokens without a group")
+
+    def group(self, dut):
+        self.groups += 1
+        lane_valid = int(dut.m_grp_lane_valid.value)
+        lanes = int(dut.m_grp_lane.value)
+        mark_valid = int(dut.m_grp_mark_valid.value)
+        marks = int(dut.m_grp_mark.value)
+        start = int(dut.m_grp_start.value)
+        switch = int(dut.m_grp_switch.value)
+        count = bin(lane_valid).count("1")
+        where = f"cycle {self.cycle}"
+        if lane_valid != (1 << count) - 1:
+            self.errors.append(f"{where}: lane_valid {lane_valid:#x} not dense")
+        if mark_valid not in (0, 1, 3):
+            self.errors.append(f"{where}: mark_valid {mark_valid:#x} not dense")
+        if int(dut.ev_tokens.value) != count:
+            self.errors.append(f"{where}: ev_tokens {int(dut.ev_tokens.value)} for {count} lanes")
+        if start and switch:
+            self.errors.append(f"{where}: start and switch in one group")
+        if start or switch:
+            if self.cycle - self.last_segment_cycle < 2:
+                self.errors.append(f"{where}: segment starts {self.cycle - self.last_segment_cycle} "
+                                   "cycle apart")
+            self.last_segment_cycle = self.cycle
+        mark_count = bin(mark_valid).count("1")
+        self.outstanding += mark_count
+        self.decision_fifo += mark_count
+        if self.outstanding > CREDITS:
+            self.errors.append(f"{where}: {self.outstanding} score records outstanding")
+
+        flow = int(dut.m_grp_flow.value)
+        if start:
+            self.flow = flow
+            self.issued.append(("segment", flow, int(dut.m_grp_init.value)))
+        elif flow != self.flow:
+            self.errors.append(f"{where}: group flow {flow:#x} while segment of {self.flow}")
+        markers = []
+        for number in range(mark_count):
+            value = marks >> (number * MK_W) & ((1 << MK_W) - 1)
+            markers.append((value & 0xF, value >> 5 & 1, value >> 6))
+            if value >> 4 & 1:
+                self.errors.append(f"{where}: marker bit 4 set")
+            if value >> 5 & 1 and not switch:
+                self.errors.append(f"{where}: marker after a switch that is not there")
+        switch_pos = int(dut.m_grp_switch_pos.value)
+        for position in range(self.lanes + 1):
+            for lane_pos, after, tag in markers:
+                if lane_pos == position and not after:
+                    self.issued.append(("mark", tag, self.flow))
+            if switch and switch_pos == position:
+                self.flow = int(dut.m_grp_switch_flow.value)
+                self.issued.append(("segment", self.flow, int(dut.m_grp_switch_init.value)))
+            for lane_pos, after, tag in markers:
+                if lane_pos == position and after:
+                    self.issued.append(("mark", tag, self.flow))
+            if position < count:
+                record = lanes >> (position * self.tr_w) & ((1 << self.tr_w) - 1)
+                self.issued.append(("token", record, self.flow))
+        for lane_pos, _, _ in markers:
+            if lane_pos > count:
+                self.errors.append(f"{where}: marker after lane {lane_pos} of {count}")
+        if switch and switch_pos > count:
+            self.errors.append(f"{where}: switch after lane {switch_pos} of {count}")
+
+    def compare(self):
+        for number, (seen, expected) in enumerate(zip(self.issued, self.items)):
+            if seen != expected:
+                self.errors.append(f"item {number}: issued {seen} expected {expected}")
+                break
+        if len(self.issued) != len(self.items):
+            self.errors.append(f"{len(self.issued)} items issued for {len(self.items)} entered")
+
+    async def run(self, beats, items, valid_rate=0.9, drain=400):
+        self.items.extend(items)
+        await self.drive(beats, valid_rate)
+        for _ in range(drain):
+            await FallingEdge(self.dut.clk)
+            if len(self.issued) >= len(self.items):
+                break
+        self.return_rate = 1.0
+        for _ in range(2 * CREDITS + 10):
+            await FallingEdge(self.dut.clk)
+        self.compare()
+        assert not self.errors, "\n".join(self.errors[:20])
+        assert self.outstanding == 0, f"{self.outstanding} records still outstanding"
+
+
+@cocotb.test()
+async def test_first_cycle_after_reset(dut):
+    """A beat offered in the first cycle after reset is taken and issued."""
+    bench = LaneBench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    assert int(dut.s_rec_ready.value) == 1, "ready low in the first cycle after reset"
+    beats, items = make_traffic(bench.rng, bench.flow_width, 1, bench.tr_w, empty_rate=0.0)
+    await bench.run(beats, items, valid_rate=1.0)
+
+
+@cocotb.test()
+async def test_random_streams(dut):
+    """Random tokens, markers and segments with sparse credit returns."""
+    bench = LaneBench(dut, cocotb.RANDOM_SEED + 1)
+    await bench.start()
+    beats, items = make_traffic(bench.rng, bench.flow_width, 400, bench.tr_w)
+    await bench.run(beats, items)
+
+
+@cocotb.test()
+async def test_full_beats(dut):
+    """Sixteen tokens per beat at full input rate, the lanes are the limit."""
+    bench = LaneBench(dut, cocotb.RANDOM_SEED + 2)
+    await bench.start()
+    bench.return_rate = 1.0
+    beats, items = make_traffic(bench.rng, bench.flow_width, 100, bench.tr_w, full_rate=0.9,
+                                empty_rate=0.0, max_beats=6)
+    await bench.run(beats, items, valid_rate=1.0)
+    assert bench.slow_cycles > 0, "no held cycle counted with sixteen tokens per beat"
+
+
+@cocotb.test()
+async def test_empty_segments(dut):
+    """Back-to-back one-beat segments, most of them empty, keep their two-cycle spacing."""
+    bench = LaneBench(dut, cocotb.RANDOM_SEED + 3)
+    await bench.start()
+    beats, items = make_traffic(bench.rng, bench.flow_width, 300, bench.tr_w, empty_rate=0.7,
+                                max_beats=1)
+    await bench.run(beats, items, valid_rate=1.0)
+
+
+@cocotb.test()
+async def test_credit_starvation(dut):
+    """No credits return for long stretches, nothing past the credits is issued."""
+    bench = LaneBench(dut, cocotb.RANDOM_SEED + 4)
+    await bench.start()
+    bench.return_rate = 0.0
+    beats, items = make_traffic(bench.rng, bench.flow_width, 200, bench.tr_w, full_rate=0.05)
+    bench.items.extend(items)
+    driver = cocotb.start_soon(bench.drive(beats, 1.0))
+    for _ in range(600):
+        await FallingEdge(dut.clk)
+    marks = sum(1 for item in items if item[0] == "mark")
+    assert marks > CREDITS, "stream too short to run out of credits"
+    assert bench.outstanding == CREDITS, f"{bench.outstanding} records issued without returns"
+    bench.return_rate = 0.3
+    await driver
+    bench.items = bench.items[:0]
+    await bench.run([], items, drain=4000)
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset with items queued, then a new stream passes from an empty queue and full credits."""
+    bench = LaneBench(dut, cocotb.RANDOM_SEED + 5)
+    await bench.start()
+    beats, _ = make_traffic(bench.rng, bench.flow_width, 60, bench.tr_w)
+    bench.return_rate = 0.0
+    driver = cocotb.start_soon(bench.drive(beats, 1.0))
+    for _ in range(40):
+        await FallingEdge(dut.clk)
+    driver.cancel()
+    bench.idle_inputs()
+    await bench.reset()
+    bench.issued = []
+    bench.return_rate = 0.5
+    beats, items = make_traffic(bench.rng, bench.flow_width, 200, bench.tr_w)
+    await bench.run(beats, items)
