@@ -61,7 +61,10 @@ mutant-test:
 	  -b $(MUTANT_BUILD) -s $(SEED) -f $(MUTANT_RTL)/tjw_waf.f -f $(CHECKERS_F)
 
 formal:
-	@set -e; for d in formal/*/; do sby -f -d $(BUILD)/formal/$$(basename $$d) $$d*.sby; done
+	@set -e; mkdir -p $(BUILD)/formal; for d in formal/*/; do \
+	  name=$$(basename $$d); \
+	  (cd $$d && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$name.sby); \
+	done
 
 synth:
 	$(SYNTH) $(BUILD)/synth
