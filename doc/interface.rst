@@ -297,9 +297,11 @@ ends with TRUNCATED and EXPIRED and its remaining bytes are muted. Requests
 that hold the active image, and flows with no open request, are untouched.
 While the sweep runs, ``STATUS.RELEASE_BUSY`` reads 1. At its end
 ``IRQ_RELEASE_DONE`` is raised. A write to ``DICT_RELEASE`` during a sweep
-is ignored. The sweep takes at most one cycle in which a payload beat could
-have been accepted for each flow it expires, and makes progress under full
-load.
+is ignored. The sweep sends one expire step through the pipeline for every
+open flow, whatever image its request holds, because only the framer knows
+that. Each step takes one cycle in which a payload beat could have been
+accepted, so a sweep over N open flows costs at most N input cycles
+(``SLOW_INGRESS``), and it makes progress under full load.
 
 Normalization
 -------------

@@ -1,0 +1,313 @@
+#!/usr/bin/env python3
+"""Synthetic labelled HTTP requests: valid traffic and inert attack strings."""
+
+import argparse
+import logging
+import os
+import random
+import sys
+import urllib.parse
+
+logging.getLogger("scapy.runtime").setLevel(logging.ERROR)
+
+from scapy.layers.http import HTTPRequest  # noqa: E402
+from scapy.packet import Raw  # noqa: E402
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from tjw_dict import CLASS_NAMES  # noqa: E402
+
+SEEDS = {"train": 1, "heldout": 2}
+
+# Template pools
+PATHS = ["/index.php", "/search", "/shop/item", "/cart/add", "/account/profile", "/news/view",
+         "/login", "/api/v1/orders", "/blog/post", "/forum/thread", "/catalog/list",
+         "/help/article", "/user/settings", "/download", "/gallery/photo", "/support/ticket",
+         "/event/calendar", "/products/detail", "/reports/monthly", "/wiki/page"]
+PARAMS = ["id", "q", "page", "name", "user", "item", "sort", "category", "lang", "ref",
+          "file", "query", "title", "filter", "session", "mode", "city", "tag", "comment", "view"]
+HOSTS = ["www.example.com", "shop.example.org", "intranet.example.net", "portal.example.com",
+         "news.example.org", "api.example.net", "blog.example.com", "store.example.org"]
+AGENTS = ["Mozilla/5.0 (X11; Linux x86_64) Gecko/20100101 Firefox/115.0",
+          "Mozilla/5.0 (Windows NT 10.0; Win64; x64) AppleWebKit/537.36 Chrome/120.0",
+          "curl/8.4.0", "Mozilla/5.0 (Macintosh; Intel Mac OS X 13_5) Safari/605.1.15",
+          "Wget/1.21.4", "Mozilla/5.0 (iPhone; CPU iPhone OS 17_0) Mobile/15E148",
+          "python-requests/2.31", "Opera/9.80 (Windows NT 6.1) Presto/2.12"]
+LANGUAGES = ["en-US,en;q=0.9", "de-DE,de;q=0.8", "fr-FR", "es-ES,es;q=0.7", "ja-JP"]
+
+WORDS = ["blue", "shirt", "garden", "table", "coffee", "winter", "river", "travel", "camera",
+         "music", "orange", "pencil", "window", "summer", "guitar", "bicycle", "kitchen",
+         "yellow", "mountain", "holiday", "report", "invoice", "meeting", "ticket", "printer",
+         "laptop", "market", "weather", "recipe", "history", "science", "football", "paris",
+         "berlin", "madrid", "tokyo", "alice", "bob", "carol", "dave", "newsletter", "draft"]
+TABLES = ["users", "accounts", "orders", "products", "members", "customers", "sessions"]
+COLUMNS = ["username", "password", "email", "id", "name", "balance", "role"]
+FILES = ["etc/passwd", "etc/shadow", "etc/hosts", "windows/win.ini", "boot.ini",
+         "proc/self/environ", "etc/group", "var/log/messages"]
+COMMANDS = ["ls -la", "id", "whoami", "uname -a", "cat /etc/hostname", "ps aux", "echo test",
+            "dir c:\\", "ping -c 1 127.0.0.1", "netstat -an"]
+
+
+def pick(generator, pool):
+    return generator.choice(pool)
+
+
+def word(generator):
+    return pick(generator, WORDS)
+
+
+# Payloads per class
+
+def valid_value(generator):
+    shape = generator.randrange(6)
+    if shape == 0:
+        return str(generator.randrange(1, 100000))
+    if shape == 1:
+        return " ".join(word(generator) for _ in range(generator.randint(1, 4)))
+    if shape == 2:
+        return f"{word(generator)}.{word(generator)}@example.com"
+    if shape == 3:
+        return f"2024-{generator.randint(1, 12):02d}-{generator.randint(1, 28):02d}"
+    if shape == 4:
+        return f"{word(generator)}-{generator.randrange(100)}"
+    return word(generator).capitalize()
+
+
+def xss(generator):
+    tag = pick(generator, ["script", "img", "svg", "iframe", "body", "a", "div"])
+    handler = pick(generator, ["onerror", "onload", "onmouseover", "onclick", "onfocus"])
+    call = pick(generator, ["alert(1)", "alert(document.cookie)", "prompt('x')",
+                            "confirm(document.domain)", "alert(String.fromCharCode(88))"])
+    shape = generator.randrange(5)
+    if shape == 0:
+        return f"<script>{call}</script>"
+    if shape == 1:
+        return f"<{tag} src=x {handler}={call}>"
+    if shape == 2:
+        return f"\"><{tag} {handler}=\"{call}\">"
+    if shape == 3:
+        return f"javascript:{call}"
+    return f"{word(generator)}<script src=http://{word(generator)}.test/x.js></script>"
+
+
+def sqli(generator):
+    table = pick(generator, TABLES)
+    column = pick(generator, COLUMNS)
+    number = generator.randrange(1, 10)
+    shape = generator.randrange(6)
+    if shape == 0:
+        return f"' or '{number}'='{number}"
+    if shape == 1:
+        return f"{number} union select {column},{pick(generator, COLUMNS)} from {table}--"
+    if shape == 2:
+        return f"'; drop table {table}; --"
+    if shape == 3:
+        return f"{number}' and {number}={number} --"
+    if shape == 4:
+        return "admin' or 1=1 limit 1 --"
+    return f"' union all select null,version(),user() from {table} where '1'='1"
+
+
+def ldapi(generator):
+    attribute = pick(generator, ["uid", "cn", "mail", "objectClass", "userPassword", "sn"])
+    value = word(generator)
+    shape = generator.randrange(5)
+    if shape == 0:
+        return f"*)({attribute}=*))(|({attribute}=*"
+    if shape == 1:
+        return f"{value})(&({attribute}=*))"
+    if shape == 2:
+        return f"*)(objectClass=*)(|(cn={value}"
+    if shape == 3:
+        return f"(|(cn=*)({attribute}=*))"
+    return f"(&(uid={value})(|(userPassword=*)({attribute}=*)))"
+
+
+def xpathi(generator):
+    name = word(generator)
+    shape = generator.randrange(5)
+    if shape == 0:
+        return "' or count(/child::node())=0 or '"
+    if shape == 1:
+        return f"' or name()='{name}' or 'x'='y"
+    if shape == 2:
+        return f"//user[name/text()='{name}' and position()=1]"
+    if shape == 3:
+        return f"x' or string-length(//user[position()={generator.randint(1, 9)}])>0 or 'a'='b"
+    return f"' and substring(//{name}/child::text(),1,1)='a"
+
+
+def traversal(generator):
+    depth = generator.randint(2, 7)
+    target = pick(generator, FILES)
+    shape = generator.randrange(4)
+    if shape == 0:
+        return "../" * depth + target
+    if shape == 1:
+        return "..\\" * depth + target.replace("/", "\\")
+    if shape == 2:
+        return "....//" * depth + target
+    return "/" + "%2e%2e/" * depth + target
+
+
+def cmdexec(generator):
+    command = pick(generator, COMMANDS)
+    shape = generator.randrange(5)
+    value = word(generator)
+    if shape == 0:
+        return f"{value}; {command}"
+    if shape == 1:
+        return f"{value} | {command}"
+    if shape == 2:
+        return f"`{command}`"
+    if shape == 3:
+        return f"$({command})"
+    return f"{value} && {command}"
+
+
+def ssi(generator):
+    shape = generator.randrange(5)
+    if shape == 0:
+        return f"<!--#exec cmd=\"{pick(generator, COMMANDS)}\" -->"
+    if shape == 1:
+        return f"<!--#include virtual=\"/{pick(generator, FILES)}\" -->"
+    if shape == 2:
+        return "<!--#echo var=\"" + pick(generator, ["DATE_LOCAL", "DOCUMENT_NAME",
+                                                     "REMOTE_ADDR"]) + "\" -->"
+    if shape == 3:
+        return "<!--#config timefmt=\"%A %B\" --><!--#printenv -->"
+    return f"<!--#fsize file=\"{word(generator)}.html\" -->"
+
+
+# Classes as in Ulmer et al., "Massively parallel acceleration of a document-similarity
+# classifier to detect web attacks" (J. Parallel Distrib. Comput. 71, 2011), section 2.2.
+# The strings only look like attacks to the tokenizer and do nothing anywhere.
+PAYLOADS = [valid_value, xss, sqli, ldapi, xpathi, traversal, cmdexec, ssi]
+
+
+# Requests
+
+def encode(generator, value, form):
+    """Percent-encode as a client would, with some variation in what is kept literal."""
+    safe = pick(generator, ["", "/", "/()", "'*"])
+    if form:
+        return urllib.parse.quote_plus(value, safe=safe)
+    return urllib.parse.quote(value, safe=safe)
+
+
+def chunked(generator, body):
+    out = b""
+    position = 0
+    while position < len(body):
+        size = min(generator.randint(1, 24), len(body) - position)
+        extension = b";x=1" if generator.random() < 0.2 else b""
+        out += b"%x%s\r\n%s\r\n" % (size, extension, body[position:position + size])
+        position += size
+    return out + b"0\r\n\r\n"
+
+
+# Training and held-out sets draw from disjoint halves of the template pools
+class Templates:
+    def __init__(self, split):
+        part = 0 if split == "train" else 1
+        self.paths = PATHS[part::2]
+        self.params = PARAMS[part::2]
+        self.hosts = HOSTS[part::2]
+        self.agents = AGENTS[part::2]
+
+
+def fields(generator, templates, values):
+    names = generator.sample(templates.params, len(values))
+    return list(zip(names, values))
+
+
+def request(generator, templates, cls):
+    payload = PAYLOADS[cls]
+    count = generator.randint(1, 3)
+    values = [valid_value(generator) for _ in range(count)]
+    if cls:
+        values[generator.randrange(count)] = payload(generator)
+    pairs = fields(generator, templates, values)
+    headers = {
+        "Host": pick(generator, templates.hosts).encode(),
+        "User_Agent": pick(generator, templates.agents).encode(),
+        "Accept": b"*/*",
+    }
+    if generator.random() < 0.5:
+        headers["Accept_Language"] = pick(generator, LANGUAGES).encode()
+    if generator.random() < 0.4:
+        headers["Cookie"] = b"session=%016x" % generator.getrandbits(64)
+    if generator.random() < 0.3:
+        headers["X_Request_ID"] = b"%08x-%04x" % (generator.getrandbits(32), generator.getrandbits(16))
+    path = pick(generator, templates.paths)
+    if cls == 5 and generator.random() < 0.3:
+        path = path.rsplit("/", 1)[0] + "/" + urllib.parse.quote(payload(generator), safe="/.")
+    shape = generator.randrange(4)
+    body = None
+    unknown = {}
+
+    if shape == 0:
+        target = path + "?" + "&".join(f"{name}={encode(generator, value, False)}"
+                                       for name, value in pairs)
+        method = b"GET"
+    elif shape == 3:
+        target = path
+        method = b"GET"
+        name, value = pairs[0]
+        header = pick(generator, ["Cookie", "Referer", "User_Agent"])
+        if header == "Cookie":
+            headers["Cookie"] = f"{name}={encode(generator, value, False)}".encode()
+        elif header == "Referer":
+            headers["Referer"] = (f"http://{pick(generator, templates.hosts)}{path}?{name}="
+                                  + encode(generator, value, False)).encode()
+        else:
+            headers["User_Agent"] = value.encode()
+    else:
+        target = path
+        method = b"POST"
+        body = "&".join(f"{name}={encode(generator, value, True)}" for name, value in pairs)
+        body = body.encode()
+        headers["Content_Type"] = b"application/x-www-form-urlencoded"
+        if shape == 1:
+            headers["Content_Length"] = str(len(body)).encode()
+        else:
+            unknown[b"Transfer-Encoding"] = b"chunked"
+            body = chunked(generator, body)
+
+    packet = HTTPRequest(Method=method, Path=target.encode(), Http_Version=b"HTTP/1.1",
+                         Unknown_Headers=unknown or None, **headers)
+    if body is not None:
+        packet = packet / Raw(load=body)
+    return bytes(packet)
+
+
+def generate(split, per_class, seed=None):
+    """(class, request) pairs of one set, classes interleaved."""
+    generator = random.Random(SEEDS[split] if seed is None else seed)
+    templates = Templates(split)
+    return [(cls, request(generator, templates, cls))
+            for _ in range(per_class) for cls in range(len(PAYLOADS))]
+
+
+def write(root, split, requests):
+    for number, (cls, data) in enumerate(requests):
+        folder = os.path.join(root, split, f"{cls}-{CLASS_NAMES[cls]}")
+        os.makedirs(folder, exist_ok=True)
+        with open(os.path.join(folder, f"{number:05d}.http"), "wb") as handle:
+            handle.write(data)
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Write the synthetic training and held-out sets.")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--train", type=int, default=300, help="training requests per class")
+    parser.add_argument("--heldout", type=int, default=100, help="held-out requests per class")
+    args = parser.parse_args(argv)
+    for split, count in (("train", args.train), ("heldout", args.heldout)):
+        write(args.out, split, generate(split, count))
+    print(f"wrote {8 * args.train} training and {8 * args.heldout} held-out requests "
+          f"under {args.out}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,108 @@
+#!/usr/bin/env python3
+"""Double-precision cosine TF-IDF classifier and the label agreement with the model."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from tjw_dict import CLASS_NAMES, Statistics, build, read_corpus  # noqa: E402
+from tjw_model import DICT_COMMIT, Model, request_tokens  # noqa: E402
+
+TARGET = 0.95
+
+
+class CosineClassifier:
+    def __init__(self, stats):
+        self.stats = stats
+        # Class reference vectors: tf-idf of each class document
+        totals = stats.class_counts.sum(axis=1, keepdims=True)
+        tf = np.divide(stats.class_counts, totals, out=np.zeros_like(stats.class_counts),
+                       where=totals > 0)
+        self.references = tf * stats.idf
+
+    def similarities(self, data):
+        counts = self.stats.vector(request_tokens(data))
+        total = counts.sum()
+        if total == 0:
+            return np.zeros(len(self.references))
+        document = counts / total * self.stats.idf
+        norms = np.linalg.norm(self.references, axis=1) * np.linalg.norm(document)
+        dots = self.references @ document
+        return np.divide(dots, norms, out=np.zeros_like(dots), where=norms > 0)
+
+    def classify(self, data):
+        # argmax takes the first maximum, so ties go to the lower class
+        return int(np.argmax(self.similarities(data)))
+
+
+def model_labels(image, requests, dict_addr_width=11, beat_bytes=32):
+    """Verdicts of the model with the image loaded, one flow per request."""
+    model = Model(dict_addr_width=dict_addr_width)
+    model.load_image(1, image)
+    model.reg_write(DICT_COMMIT, 1)
+    verdicts = []
+    for number, (_, data) in enumerate(requests):
+        flow = number % 4096
+        chunks = [data[start:start + beat_bytes]
+                  for start in range(0, len(data), beat_bytes)] or [b""]
+        found = []
+        for position, chunk in enumerate(chunks):
+            last = position == len(chunks) - 1
+            found += model.beat(flow, chunk, position == 0, last, open=position == 0,
+                                close=last)
+        assert len(found) == 1, f"request {number}: {len(found)} verdicts"
+        model.verdict_delivered(found[0])
+        verdicts.append(found[0])
+    return verdicts
+
+
+def agreement(train, heldout, image=None, dict_addr_width=11):
+    """Agreement of the model with the cosine classifier, and the misses."""
+    if image is None:
+        image, stats, _ = build(train, dict_addr_width=dict_addr_width)
+    else:
+        stats = Statistics(train)
+    cosine = CosineClassifier(stats)
+    verdicts = model_labels(image, heldout, dict_addr_width)
+    results = []
+    for number, ((label, data), verdict) in enumerate(zip(heldout, verdicts)):
+        results.append((number, label, cosine.classify(data), verdict.cls, verdict))
+    matches = sum(reference == hardware for _, _, reference, hardware, _ in results)
+    misses = [result for result in results if result[2] != result[3]]
+    return matches / len(results), misses, results
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Label agreement of the model and the cosine classifier.")
+    parser.add_argument("--train", required=True)
+    parser.add_argument("--heldout", required=True)
+    parser.add_argument("--dict", help="image file; built from --train when left out")
+    parser.add_argument("--dict-addr-width", type=int, default=11)
+    args = parser.parse_args(argv)
+
+    train = read_corpus(args.train)
+    heldout = read_corpus(args.heldout)
+    image = None
+    if args.dict:
+        with open(args.dict, "rb") as handle:
+            image = handle.read()
+    rate, misses, results = agreement(train, heldout, image, args.dict_addr_width)
+
+    cosine_right = sum(label == reference for _, label, reference, _, _ in results)
+    model_right = sum(label == hardware for _, label, _, hardware, _ in results)
+    print(f"held-out requests   {len(results)}")
+    print(f"agreement           {rate:.4f} (target {TARGET})")
+    print(f"cosine vs labels    {cosine_right / len(results):.4f}")
+    print(f"model vs labels     {model_right / len(results):.4f}")
+    for number, label, reference, hardware, verdict in misses:
+        print(f"miss {number:5d} label {CLASS_NAMES[label]:9s} cosine {CLASS_NAMES[reference]:9s} "
+              f"model {CLASS_NAMES[hardware]:9s} scores {verdict.scores}")
+    return 0 if rate >= TARGET else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,235 @@
+#!/usr/bin/env python3
+"""Dictionary image builder.
+
+The corpus root holds one directory per class, named by the class number with
+an optional suffix (0-valid, 3-ldapi), and every ``*.http`` file in it is one
+raw HTTP/1.1 request. Training follows Ulmer et al., "Massively parallel
+acceleration of a document-similarity classifier to detect web attacks"
+(J. Parallel Distrib. Comput. 71, 2011), sections 2.4 and 5. The requests of a
+class form its reference document, idf is taken over the training requests,
+and a term's category weight is its tf-idf in the class document divided by
+that document's tf-idf norm.
+"""
+
+import argparse
+import os
+import re
+import sys
+from collections import Counter
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from tjw_model import (  # noqa: E402
+    CLASSES, CODEBOOK, IMAGE_BYTES, LEVELS, PARTITION_SPAN, PARTITIONS, VECTORS,
+    request_tokens, token_indices)
+
+CLASS_NAMES = ["valid", "xss", "sqli", "ldapi", "xpathi", "traversal", "cmdexec", "ssi"]
+
+
+def read_corpus(root):
+    """(class, request bytes) pairs in a fixed order."""
+    requests = []
+    for entry in sorted(os.listdir(root)):
+        match = re.match(r"(\d+)", entry)
+        folder = os.path.join(root, entry)
+        if not match or not os.path.isdir(folder):
+            continue
+        cls = int(match.group(1))
+        if cls >= CLASSES:
+            raise SystemExit(f"{folder}: class {cls} out of range")
+        for name in sorted(os.listdir(folder)):
+            if name.endswith(".http"):
+                with open(os.path.join(folder, name), "rb") as handle:
+                    requests.append((cls, handle.read()))
+    return requests
+
+
+class Statistics:
+    """Full, unquantized TF-IDF statistics of a training set."""
+
+    def __init__(self, requests):
+        documents = [(cls, Counter(request_tokens(data))) for cls, data in requests]
+        vocabulary = sorted(set().union(*(counts for _, counts in documents)))
+        self.terms = vocabulary
+        self.index = {term: position for position, term in enumerate(vocabulary)}
+        size = len(vocabulary)
+
+        # Document frequency and class term counts
+        document_frequency = np.zeros(size)
+        self.class_counts = np.zeros((CLASSES, size))
+        for cls, counts in documents:
+            positions = [self.index[term] for term in counts]
+            document_frequency[positions] += 1
+            self.class_counts[cls, positions] += list(counts.values())
+        self.idf = np.log(len(documents) / document_frequency)
+
+        # Category weights with the class norm folded in
+        totals = self.class_counts.sum(axis=1, keepdims=True)
+        tfidf = np.divide(self.class_counts, totals, out=np.zeros_like(self.class_counts),
+                          where=totals > 0) * self.idf
+        norms = np.linalg.norm(tfidf, axis=1, keepdims=True)
+        self.weights = np.divide(tfidf, norms, out=np.zeros_like(tfidf), where=norms > 0)
+
+    def vector(self, tokens):
+        """Term counts of a request over the vocabulary (unknown terms dropped)."""
+        counts = np.zeros(len(self.terms))
+        for term, count in Counter(tokens).items():
+            position = self.index.get(term)
+            if position is not None:
+                counts[position] = count
+        return counts
+
+
+def select_terms(stats, count):
+    """Round robin over the classes, each taking its next most significant term."""
+    relevance = stats.weights * stats.idf
+    orders = [iter(np.argsort(-relevance[cls], kind="stable")) for cls in range(CLASSES)]
+    chosen = []
+    seen = set()
+    active = list(range(CLASSES))
+    while len(chosen) < count and active:
+        for cls in list(active):
+            for position in orders[cls]:
+                if relevance[cls, position] <= 0:
+                    active.remove(cls)
+                    break
+                if position not in seen:
+                    seen.add(position)
+                    chosen.append(position)
+                    break
+            else:
+                active.remove(cls)
+            if len(chosen) == count:
+                break
+    return np.array(sorted(chosen), dtype=int)
+
+
+def lloyd(values, weights, levels, iterations=100):
+    """Weighted 1-D k-means; returns sorted centers and each value's level."""
+    distinct = np.unique(values)
+    if len(distinct) <= levels:
+        centers = distinct
+    else:
+        order = np.argsort(values)
+        cumulative = np.cumsum(weights[order])
+        targets = (np.arange(levels) + 0.5) / levels * cumulative[-1]
+        centers = np.unique(values[order][np.searchsorted(cumulative, targets)])
+        for _ in range(iterations):
+            edges = (centers[1:] + centers[:-1]) / 2
+            assignment = np.searchsorted(edges, values)
+            updated = np.array([
+                np.average(values[assignment == level], weights=weights[assignment == level])
+                if np.any(assignment == level) else centers[level]
+                for level in range(len(centers))])
+            if np.allclose(updated, centers):
+                break
+            centers = np.unique(updated)
+    edges = (centers[1:] + centers[:-1]) / 2
+    return centers, np.searchsorted(edges, values)
+
+
+def to_bytes(centers, scale):
+    return np.clip(np.rint(centers * scale), 1, 255).astype(int)
+
+
+class Quantized:
+    """Levels and 8-bit codebooks of the kept terms."""
+
+    def __init__(self, stats, chosen, levels):
+        self.terms = [stats.terms[position] for position in chosen]
+        self.levels = np.full((VECTORS, len(chosen)), -1, dtype=int)
+        self.codebook = np.zeros((VECTORS, LEVELS), dtype=int)
+        vectors = [stats.idf[chosen]] + [stats.weights[cls, chosen] for cls in range(CLASSES)]
+        frequency = [stats.class_counts[:, chosen].sum(axis=0)] + \
+            [stats.class_counts[cls, chosen] for cls in range(CLASSES)]
+        centers = []
+        for vector, (values, counts) in enumerate(zip(vectors, frequency)):
+            present = values > 0
+            if not np.any(present):
+                centers.append(np.zeros(0))
+                continue
+
+            # Weighted by term frequency, so the common terms keep their balance
+            level_centers, assignment = lloyd(values[present], counts[present], levels)
+
+            # A Bloom collision can only raise a level, so the crowded levels get the low
+            # numbers and the sparse ones (the frequent terms) cannot be overridden.
+            population = np.bincount(assignment, minlength=len(level_centers))
+            order = np.argsort(-population, kind="stable")
+            rank = np.empty_like(order)
+            rank[order] = np.arange(len(order))
+            self.levels[vector, present] = rank[assignment]
+            centers.append(level_centers[order])
+
+        idf_scale = 255 / centers[0].max()
+        class_max = max((c.max() for c in centers[1:] if len(c)), default=1.0)
+        for vector, level_centers in enumerate(centers):
+            scale = idf_scale if vector == 0 else 255 / class_max
+            self.codebook[vector, :len(level_centers)] = to_bytes(level_centers, scale)
+
+
+def build_image(quantized, k=3, dict_addr_width=11):
+    words_per_partition = 1 << dict_addr_width
+    words = np.zeros((PARTITIONS, words_per_partition), dtype=object)
+    for part in range(k, PARTITIONS):
+        words[part, :] = (1 << 72) - 1
+    for position, term in enumerate(quantized.terms):
+        word = 0
+        for vector in range(VECTORS):
+            level = int(quantized.levels[vector, position])
+            if level >= 0:
+                word |= 1 << (8 * vector + level)
+        for part, index in enumerate(token_indices(term, dict_addr_width)[:k]):
+            words[part, index] |= word
+
+    # Every alias of a word carries it, since a layout-size block folds the index
+    image = bytearray(IMAGE_BYTES)
+    for part in range(PARTITIONS):
+        for address in range(PARTITION_SPAN // 16):
+            word = int(words[part, address % words_per_partition])
+            offset = PARTITION_SPAN * part + 16 * address
+            image[offset:offset + 8] = (word & ((1 << 64) - 1)).to_bytes(8, "little")
+            image[offset + 8] = word >> 64
+    for vector in range(VECTORS):
+        image[CODEBOOK + 8 * vector:CODEBOOK + 8 * vector + 8] = bytes(
+            int(value) for value in quantized.codebook[vector])
+    return bytes(image)
+
+
+def build(requests, terms=4096, levels=8, k=3, dict_addr_width=11):
+    stats = Statistics(requests)
+    quantized = Quantized(stats, select_terms(stats, terms), levels)
+    return build_image(quantized, k, dict_addr_width), stats, quantized
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Build a Tejat-WAF dictionary image.")
+    parser.add_argument("--train", required=True, help="corpus root, one folder per class")
+    parser.add_argument("--terms", type=int, default=4096)
+    parser.add_argument("--levels", type=int, default=8)
+    parser.add_argument("--k", type=int, default=3, help="partitions a term is inserted in")
+    parser.add_argument("--dict-addr-width", type=int, default=11)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args(argv)
+    if not 1 <= args.levels <= LEVELS:
+        parser.error(f"--levels must be 1 to {LEVELS}")
+    if not 1 <= args.k <= PARTITIONS:
+        parser.error(f"--k must be 1 to {PARTITIONS}")
+    if not 1 <= args.dict_addr_width <= 11:
+        parser.error("--dict-addr-width must be 1 to 11")
+
+    requests = read_corpus(args.train)
+    if not requests:
+        parser.error(f"no requests under {args.train}")
+    image, stats, quantized = build(requests, args.terms, args.levels, args.k,
+                                    args.dict_addr_width)
+    with open(args.out, "wb") as handle:
+        handle.write(image)
+    print(f"{len(requests)} requests, {len(stats.terms)} terms, {len(quantized.terms)} kept, "
+          f"{len(image)} bytes to {args.out}")
+
+
+if __name__ == "__main__":
+    main()

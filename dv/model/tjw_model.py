@@ -1,0 +1,621 @@
+"""Transaction-level reference model of Tejat-WAF."""
+
+import zlib
+from dataclasses import dataclass, field
+from typing import List
+
+import crc32c
+
+from tjw_framing import (
+    DROP, MALFORMED_CHUNK, MALFORMED_LENGTH, MALFORMED_LINE, NO_DICT, PARITY, SATURATED, SEP,
+    FByte, FlowFramer)
+
+# Register map
+ID = 0x000
+CONTROL = 0x004
+STATUS = 0x008
+DICT_COMMIT = 0x010
+DICT_ACTIVE = 0x014
+DICT_RELEASE = 0x018
+DICT_VALID = 0x01C
+DICT_REFCOUNT0 = 0x020
+DICT_REFCOUNT1 = 0x024
+IRQ_STATUS = 0x030
+IRQ_ENABLE = 0x034
+SECTION_MASK = 0x040
+MIN_TOKEN_LEN = 0x044
+THRESH = 0x080
+DELIM_CLASS = 0x400
+COUNTER = 0x800
+
+ID_VALUE = 0x544A5701
+NO_IMAGE = 0x80000000
+OKAY = 0
+SLVERR = 2
+
+CONTROL_PARITY_INJECT = 1 << 0
+CONTROL_COUNTER_CLEAR = 1 << 1
+STATUS_COMMIT_PENDING = 1 << 0
+STATUS_RELEASE_BUSY = 1 << 1
+
+# Dictionary address map
+DICT_IMG0 = 0x00000
+DICT_IMG1 = 0x20000
+IMAGE_SPAN = 0x20000
+IMAGE_BYTES = 0x18048
+PARTITION_SPAN = 0x8000
+CODEBOOK = 0x18000
+PARTITIONS = 3
+VECTORS = 9
+LEVELS = 8
+CLASSES = 8
+
+# Interrupt causes
+IRQ_FRAMING = 1 << 0
+IRQ_DICT_REFUSED = 1 << 1
+IRQ_REG_ERROR = 1 << 2
+IRQ_PARITY = 1 << 3
+IRQ_SATURATED = 1 << 4
+IRQ_MALFORMED = 1 << 5
+IRQ_COMMIT_DONE = 1 << 6
+IRQ_RELEASE_DONE = 1 << 7
+
+# Counter indices
+CNT_CLASS0 = 0
+CNT_FLAG0 = 8
+CNT_IMPLICIT_OPENS = 17
+CNT_FRAMING_REPAIRS = 18
+CNT_DISCARDED_BYTES = 19
+CNT_DICT_REFUSED = 20
+CNT_REG_ERRORS = 21
+CNT_BYTES = 22
+CNT_REQUESTS = 23
+CNT_TOKENS = 24
+CNT_ATTACKS = 31
+COUNTERS = 32
+
+# Cycle counters read 0 in the model, so testbenches skip them
+TIMING_COUNTERS = frozenset(range(25, 31))
+
+SCORE_MAX = (1 << 32) - 1
+COUNT_MAX = 0xFFFF
+MALFORMED = MALFORMED_LINE | MALFORMED_CHUNK | MALFORMED_LENGTH
+
+# Section mask bit of a section code
+MASK_BIT = {2: 0, 3: 1, 4: 2, 5: 3, 6: 4}
+
+
+def default_delim_class():
+    table = [0] * 256
+    for value in list(range(0x21)) + [0x7F] + list(b"\"&'()*+,/:;<=>?[\\]^`{|}"):
+        table[value] = 0x1F
+    return table
+
+
+DEFAULT_DELIM_CLASS = default_delim_class()
+
+
+def token_hashes(token):
+    """h1 and h2 of a token: CRC-32 and CRC-32C over the bytes and two length bytes."""
+    length = min(len(token), COUNT_MAX)
+    message = bytes(token) + bytes([length & 0xFF, length >> 8])
+    return zlib.crc32(message), crc32c.crc32c(message)
+
+
+def token_indices(token, dict_addr_width):
+    h1, h2 = token_hashes(token)
+    mask = (1 << dict_addr_width) - 1
+    return [((h1 + part * h2) & 0xFFFFFFFF) & mask for part in range(PARTITIONS)]
+
+
+def word_levels(word):
+    """Level of each of the nine vectors in an ANDed word, or None on a miss."""
+    levels = []
+    for vector in range(VECTORS):
+        column = (word >> (LEVELS * vector)) & 0xFF
+        levels.append(column.bit_length() - 1 if column else None)
+    return levels
+
+
+def odd_parity(value):
+    return bin(value).count("1") & 1
+
+
+@dataclass
+class Verdict:
+    flow: int
+    request: int
+    cls: int
+    attack: bool
+    image: int
+    tokens: int
+    flags: int
+    scores: List[int] = field(default_factory=lambda: [0] * CLASSES)
+
+    def pack(self):
+        value = self.flow & 0xFFFF
+        value |= (self.request & 0xFFFF) << 16
+        value |= (self.cls & 7) << 32
+        value |= int(bool(self.attack)) << 35
+        value |= (self.image & 1) << 36
+        value |= (self.tokens & 0xFFFF) << 48
+        value |= (self.flags & 0x1FF) << 64
+        for cls, score in enumerate(self.scores):
+            value |= (score & SCORE_MAX) << (128 + 32 * cls)
+        return value
+
+    @classmethod
+    def unpack(cls, value):
+        return cls(
+            flow=value & 0xFFFF,
+            request=(value >> 16) & 0xFFFF,
+            cls=(value >> 32) & 7,
+            attack=bool((value >> 35) & 1),
+            image=(value >> 36) & 1,
+            tokens=(value >> 48) & 0xFFFF,
+            flags=(value >> 64) & 0x1FF,
+            scores=[(value >> (128 + 32 * c)) & SCORE_MAX for c in range(CLASSES)])
+
+    @staticmethod
+    def reserved(value):
+        """Reserved bits of a packed record (must be zero)."""
+        return ((value >> 37) & 0x7FF) | (((value >> 73) & ((1 << 55) - 1)) << 11)
+
+
+class Image:
+    def __init__(self, dict_addr_width):
+        words = 1 << dict_addr_width
+        self.words = [[0] * words for _ in range(PARTITIONS)]
+        self.parity = [[0] * words for _ in range(PARTITIONS)]
+        self.codebook = [[0] * LEVELS for _ in range(VECTORS)]
+
+
+class RequestScore:
+    """Running scores of one request."""
+
+    def __init__(self, image, no_dict):
+        self.image = image
+        self.no_dict = no_dict
+        self.scores = [0] * CLASSES
+        self.tokens = 0
+        self.flags = 0
+
+
+class FlowState:
+    def __init__(self):
+        self.framer = FlowFramer()
+        self.fresh()
+
+    def fresh(self):
+        self.run_section = None
+        self.pending = bytearray()
+        self.token = bytearray()
+        self.token_section = None
+        self.request = None
+
+
+class Model:
+    def __init__(self, flow_id_width=12, dict_addr_width=11):
+        self.flow_id_width = flow_id_width
+        self.dict_addr_width = dict_addr_width
+        self.images = [Image(dict_addr_width) for _ in range(2)]
+        self.low_half = 0
+        self.reset()
+
+    def reset(self):
+        """rst_n: everything but the dictionary contents."""
+        self.control = 0
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.section_mask = 0x1F
+        self.min_token_len = 1
+        self.thresh = [0] * CLASSES
+        self.delim_class = list(DEFAULT_DELIM_CLASS)
+        self.counters = [0] * COUNTERS
+        self.counter_high = 0
+        self.valid = [False, False]
+        self.active = None
+        self.refcount = [0, 0]
+        self.release_pending = False
+        self.flows = {}
+        self.open_flows = set()
+        self.segment_flow = None
+        self.deferred_expire = None
+
+    @property
+    def irq(self):
+        return bool(self.irq_status & self.irq_enable)
+
+    def _count(self, index, amount=1):
+        self.counters[index] += amount
+
+    def _flow(self, flow):
+        state = self.flows.get(flow)
+        if state is None:
+            state = self.flows[flow] = FlowState()
+        return state
+
+    # Registers
+
+    def _listed(self, addr):
+        if addr in (ID, CONTROL, STATUS, DICT_COMMIT, DICT_ACTIVE, DICT_RELEASE, DICT_VALID,
+                    DICT_REFCOUNT0, DICT_REFCOUNT1, IRQ_STATUS, IRQ_ENABLE, SECTION_MASK,
+                    MIN_TOKEN_LEN):
+            return True
+        return THRESH <= addr < THRESH + 4 * CLASSES or DELIM_CLASS <= addr < COUNTER \
+            or COUNTER <= addr < COUNTER + 8 * COUNTERS
+
+    def _reg_error(self):
+        self._count(CNT_REG_ERRORS)
+        self.irq_status |= IRQ_REG_ERROR
+        return SLVERR
+
+    # The low two address bits select a byte lane and are ignored
+    def reg_write(self, addr, value):
+        addr &= 0xFFC
+        value &= 0xFFFFFFFF
+        if not self._listed(addr):
+            return self._reg_error()
+        if addr == CONTROL:
+            self.control = value & CONTROL_PARITY_INJECT
+            if value & CONTROL_COUNTER_CLEAR:
+                self.counters = [0] * COUNTERS
+        elif addr == DICT_COMMIT:
+            self._commit(value & 1)
+        elif addr == DICT_RELEASE:
+            if value & 1:
+                self.release_pending = True
+        elif addr == IRQ_STATUS:
+            self.irq_status &= ~value & 0xFF
+        elif addr == IRQ_ENABLE:
+            self.irq_enable = value & 0xFF
+        elif addr == SECTION_MASK:
+            self.section_mask = value & 0x1F
+        elif addr == MIN_TOKEN_LEN:
+            self.min_token_len = value & 0xFFFF
+        elif THRESH <= addr < THRESH + 4 * CLASSES:
+            self.thresh[(addr - THRESH) // 4] = value
+        elif DELIM_CLASS <= addr < COUNTER:
+            self.delim_class[(addr - DELIM_CLASS) // 4] = value & 0x1F
+        return OKAY
+
+    def reg_read(self, addr):
+        addr &= 0xFFC
+        if not self._listed(addr):
+            return 0, self._reg_error()
+        if addr == ID:
+            return ID_VALUE, OKAY
+        if addr == CONTROL:
+            return self.control, OKAY
+        if addr == STATUS:
+            return STATUS_RELEASE_BUSY if self.release_pending else 0, OKAY
+        if addr == DICT_ACTIVE:
+            return NO_IMAGE if self.active is None else self.active, OKAY
+        if addr == DICT_VALID:
+            return int(self.valid[0]) | int(self.valid[1]) << 1, OKAY
+        if addr in (DICT_REFCOUNT0, DICT_REFCOUNT1):
+            return self.refcount[(addr - DICT_REFCOUNT0) // 4] & 0xFFFF, OKAY
+        if addr == IRQ_STATUS:
+            return self.irq_status, OKAY
+        if addr == IRQ_ENABLE:
+            return self.irq_enable, OKAY
+        if addr == SECTION_MASK:
+            return self.section_mask, OKAY
+        if addr == MIN_TOKEN_LEN:
+            return self.min_token_len, OKAY
+        if THRESH <= addr < THRESH + 4 * CLASSES:
+            return self.thresh[(addr - THRESH) // 4], OKAY
+        if DELIM_CLASS <= addr < COUNTER:
+            return self.delim_class[(addr - DELIM_CLASS) // 4], OKAY
+        if COUNTER <= addr < COUNTER + 8 * COUNTERS:
+            index = (addr - COUNTER) // 8
+            if addr & 4:
+                return self.counter_high, OKAY
+            value = self.counters[index]
+            self.counter_high = (value >> 32) & 0xFFFFFFFF
+            return value & 0xFFFFFFFF, OKAY
+        return 0, OKAY
+
+    # Dictionary
+
+    def _acceptable(self, image):
+        if not self.valid[image]:
+            return True
+        return self.active != image and self.refcount[image] == 0
+
+    def dict_write(self, addr, data, awsize=3, burst=1, strobes=None):
+        """One s_axi_dict burst; burst is the AXI awburst code (1 INCR)."""
+        data = bytes(data)
+        beats = len(data) // 8
+        image = addr // IMAGE_SPAN
+        offset = addr % IMAGE_SPAN
+        good = (awsize == 3 and burst == 1 and len(data) % 8 == 0 and 1 <= beats <= 256
+                and addr % 8 == 0 and image < 2 and offset + 8 * beats <= IMAGE_BYTES
+                and (strobes is None or all(strobe == 0xFF for strobe in strobes)))
+        if not good or not self._acceptable(image):
+            self._count(CNT_DICT_REFUSED)
+            self.irq_status |= IRQ_DICT_REFUSED
+            return SLVERR
+        target = self.images[image]
+        mask = (1 << self.dict_addr_width) - 1
+        for beat in range(beats):
+            where = offset + 8 * beat
+            value = int.from_bytes(data[8 * beat:8 * beat + 8], "little")
+            if where >= CODEBOOK:
+                vector = (where - CODEBOOK) // 8
+                target.codebook[vector] = list(data[8 * beat:8 * beat + 8])
+            elif where & 8:
+                part = where // PARTITION_SPAN
+                word_index = (where >> 4) & mask
+                word = ((value & 0xFF) << 64) | self.low_half
+                parity = odd_parity(word) ^ (self.control & CONTROL_PARITY_INJECT)
+                target.words[part][word_index] = word
+                target.parity[part][word_index] = parity
+            else:
+                self.low_half = value
+        return OKAY
+
+    def load_image(self, image, data):
+        """Write a whole image file in 256-beat bursts, as a loader would."""
+        responses = []
+        for start in range(0, len(data), 2048):
+            responses.append(self.dict_write(IMAGE_SPAN * image + start, data[start:start + 2048]))
+        return responses
+
+    # A commit takes effect at once, as every earlier burst has been written
+    def _commit(self, image):
+        self.valid[image] = True
+        self.active = image
+        self.irq_status |= IRQ_COMMIT_DONE
+
+    # Release sweep
+
+    def release(self):
+        """A whole sweep, for the testbench to call once the DUT's sweep has started.
+
+        A flow in the middle of a segment is reached after that segment's last beat,
+        and its verdict is returned by the beat() call of that beat.
+        """
+        verdicts = []
+        for flow in sorted(self.open_flows):
+            if flow == self.segment_flow:
+                self.deferred_expire = flow
+            else:
+                verdicts += self._expire(flow)
+        self.release_pending = False
+        self.irq_status |= IRQ_RELEASE_DONE
+        return verdicts
+
+    def _expire(self, flow):
+        state = self.flows[flow]
+        return [self._end(flow, state, item) for item in state.framer.expire(self.active)]
+
+    def _segment_end(self):
+        flow = self.segment_flow
+        self.segment_flow = None
+        if flow is not None and flow == self.deferred_expire:
+            self.deferred_expire = None
+            if flow in self.open_flows:
+                return self._expire(flow)
+        return []
+
+    # Payload
+
+    def beat(self, flow, data, first, last, open=False, close=False, abort=False):
+        flow &= (1 << self.flow_id_width) - 1
+        data = bytes(data)
+        verdicts = []
+        self._count(CNT_BYTES, len(data))
+
+        # Segment framing repair
+        starts = self.segment_flow is None
+        repaired = False
+        if self.segment_flow is not None:
+            if flow != self.segment_flow or first or open:
+                repaired = True
+                starts = True
+        elif not first:
+            repaired = True
+        if repaired:
+            self._count(CNT_FRAMING_REPAIRS)
+            self.irq_status |= IRQ_FRAMING
+        if starts:
+            verdicts += self._segment_end()
+        self.segment_flow = flow
+        state = self._flow(flow)
+
+        # Opens
+        if starts:
+            if open and flow in self.open_flows:
+                verdicts += self._feed(flow, state, b"", close=True)
+            if open or flow not in self.open_flows:
+                if not open:
+                    self._count(CNT_IMPLICIT_OPENS)
+                self.open_flows.add(flow)
+                state.framer.reset()
+                state.fresh()
+
+        # Bytes and the segment end
+        ending = last and (close or abort)
+        verdicts += self._feed(flow, state, data, close=ending and not abort, abort=last and abort)
+        if ending:
+            self.open_flows.discard(flow)
+        if last:
+            verdicts += self._segment_end()
+        return verdicts
+
+    def _feed(self, flow, state, data, close=False, abort=False):
+        framer = state.framer
+        starts = framer.starts
+        discarded = framer.discarded
+        verdicts = []
+        items = framer.feed(data, self.active, close=close, abort=abort)
+        if framer.starts != starts and self.active is not None:
+            self.refcount[self.active] += framer.starts - starts
+        self._count(CNT_DISCARDED_BYTES, framer.discarded - discarded)
+        for item in items:
+            if isinstance(item, FByte):
+                self._byte(state, item)
+            else:
+                verdicts.append(self._end(flow, state, item))
+        return verdicts
+
+    # Normalization
+
+    def _byte(self, state, item):
+        if state.request is None:
+            state.request = RequestScore(item.image, item.no_dict)
+        section = item.section
+        if section == DROP:
+            return
+        if section != state.run_section:
+            self._flush_run(state)
+            state.run_section = section
+        if section == SEP:
+            self._token_byte(state, item.value, SEP)
+            return
+        value = item.value
+        if item.plus and value == 0x2B:
+            value = 0x20
+        pending = state.pending
+        if pending or value == 0x25:
+            pending.append(value)
+            self._decode_pending(state)
+        else:
+            self._token_byte(state, value, section)
+
+    def _decode_pending(self, state):
+        """Decode the held escape once it is complete; a bad escape leaves its percent literal."""
+        pending = state.pending
+        while pending:
+            if len(pending) >= 2 and not _is_hex(pending[1]) or \
+                    len(pending) >= 3 and not _is_hex(pending[2]):
+                self._token_byte(state, pending.pop(0), state.run_section)
+                while pending and pending[0] != 0x25:
+                    self._token_byte(state, pending.pop(0), state.run_section)
+                continue
+            if len(pending) == 3:
+                self._token_byte(state, int(pending[1:3].decode(), 16), state.run_section)
+                pending.clear()
+            return
+
+    def _flush_run(self, state):
+        for value in state.pending:
+            self._token_byte(state, value, state.run_section)
+        state.pending.clear()
+
+    # Tokenization
+
+    def _token_byte(self, state, value, section):
+        if 0x41 <= value <= 0x5A:
+            value |= 0x20
+        if section == SEP or (self.delim_class[value] >> MASK_BIT[section]) & 1:
+            self._token_end(state)
+            return
+        if state.token and state.token_section != section:
+            self._token_end(state)
+        state.token.append(value)
+        state.token_section = section
+
+    def _token_end(self, state):
+        token = state.token
+        if not token:
+            return
+        length = min(len(token), COUNT_MAX)
+        section = state.token_section
+        if (self.section_mask >> MASK_BIT[section]) & 1 and length >= self.min_token_len:
+            self._count(CNT_TOKENS)
+            self._score(state.request, bytes(token))
+        state.token = bytearray()
+        state.token_section = None
+
+    # Lookup and scoring
+
+    def lookup(self, image, token):
+        """ANDed word and parity error of a token in an image."""
+        target = self.images[image]
+        word = (1 << 72) - 1
+        parity_error = False
+        for part, index in enumerate(token_indices(token, self.dict_addr_width)):
+            stored = target.words[part][index]
+            if odd_parity(stored) != target.parity[part][index]:
+                parity_error = True
+                stored = 0
+            word &= stored
+        return word, parity_error
+
+    def _score(self, request, token):
+        request.tokens += 1
+        if request.no_dict:
+            return
+        word, parity_error = self.lookup(request.image, token)
+        if parity_error:
+            request.flags |= PARITY
+        levels = word_levels(word)
+        if levels[0] is None:
+            return
+        codebook = self.images[request.image].codebook
+        weight = codebook[0][levels[0]]
+        for cls in range(CLASSES):
+            level = levels[1 + cls]
+            if level is None:
+                continue
+            score = request.scores[cls] + weight * codebook[1 + cls][level]
+            if score > SCORE_MAX:
+                score = SCORE_MAX
+                request.flags |= SATURATED
+            request.scores[cls] = score
+
+    # Request end
+
+    def _end(self, flow, state, end):
+        self._flush_run(state)
+        self._token_end(state)
+        request = state.request or RequestScore(end.image, bool(end.flags & NO_DICT))
+        state.fresh()
+        effective = [score if score >= self.thresh[cls] else 0
+                     for cls, score in enumerate(request.scores)]
+        winner = effective.index(max(effective))
+        return Verdict(flow=flow, request=end.reqnum, cls=winner, attack=winner != 0,
+                       image=end.image, tokens=min(request.tokens, COUNT_MAX),
+                       flags=end.flags | request.flags, scores=list(request.scores))
+
+    def verdict_delivered(self, verdict):
+        if not verdict.flags & NO_DICT:
+            self.refcount[verdict.image] -= 1
+        self._count(CNT_CLASS0 + verdict.cls)
+        for flag in range(9):
+            if verdict.flags >> flag & 1:
+                self._count(CNT_FLAG0 + flag)
+        self._count(CNT_REQUESTS)
+        if verdict.attack:
+            self._count(CNT_ATTACKS)
+        if verdict.flags & PARITY:
+            self.irq_status |= IRQ_PARITY
+        if verdict.flags & SATURATED:
+            self.irq_status |= IRQ_SATURATED
+        if verdict.flags & MALFORMED:
+            self.irq_status |= IRQ_MALFORMED
+
+
+def _is_hex(value):
+    return value in b"0123456789abcdefABCDEF"
+
+
+class TokenCollector(Model):
+    """A model that records the kept tokens of each request instead of scoring them."""
+
+    def __init__(self, **kwargs):
+        super().__init__(**kwargs)
+        self.collected = []
+
+    def _score(self, request, token):
+        request.tokens += 1
+        self.collected.append(token)
+
+
+def request_tokens(data, **kwargs):
+    """Kept tokens of a flow's payload under the reset register values."""
+    collector = TokenCollector(**kwargs)
+    collector.beat(0, data, True, True, close=True)
+    return collector.collected

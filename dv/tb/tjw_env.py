@@ -1,0 +1,366 @@
+"""Top-level testbench environment for tjw_waf."""
+
+import logging
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge
+from cocotbext.axi import (AxiBurstType, AxiLiteBus, AxiLiteMaster, AxiMasterWrite, AxiStreamBus,
+                           AxiStreamFrame, AxiStreamSink, AxiStreamSource, AxiWriteBus)
+
+from tjw_model import Model, Verdict
+import tjw_http as http
+import tjw_regs as regs
+from tjw_scoreboard import Scoreboard
+import tjw_traffic as traffic
+
+CLOCK_PERIOD_PS = 2604
+
+
+def parameter(dut, name, default):
+    try:
+        return int(getattr(dut, name).value)
+    except (AttributeError, TypeError, ValueError):
+        return int(os.environ.get(name, default))
+
+
+def pause_pattern(rng, probability=0.0, long_chance=0.0, long_cycles=(200, 2000)):
+    """tready pause generator: random short gaps and, with long_chance per cycle, long stalls."""
+    while True:
+        if long_chance and rng.random() < long_chance:
+            for _ in range(rng.randint(*long_cycles)):
+                yield True
+        yield probability > 0 and rng.random() < probability
+
+
+class TjwEnv:
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.log = logging.getLogger("cocotb.tjw")
+        self.flow_id_width = len(dut.s_axis_seg_tuser) - 5
+        self.dict_addr_width = parameter(dut, "DICT_ADDR_WIDTH", 11)
+        self.flows = 1 << self.flow_id_width
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.model = self.new_model()
+        self.scoreboard = Scoreboard(self.log, Verdict, self.model)
+        self.watchdog_limit = 4000
+        self.idle_cycles = 0
+        self.accepted_beats = 0
+        self.offered_cycles = 0
+        self.accepted_bytes = 0
+        self.stall_cycles = 0
+        self.scoreboard.keep_received = True
+        self.drivers_up = False
+
+    def new_model(self):
+        return Model(flow_id_width=self.flow_id_width, dict_addr_width=self.dict_addr_width)
+
+    # Bring-up
+    def start_clock(self):
+        cocotb.start_soon(Clock(self.dut.clk, CLOCK_PERIOD_PS, unit="ps").start())
+
+    def idle_inputs(self):
+        dut = self.dut
+        for name in ("s_axis_seg_tvalid", "s_axil_awvalid", "s_axil_wvalid", "s_axil_arvalid",
+                     "s_axi_dict_awvalid", "s_axi_dict_wvalid", "s_axil_bready", "s_axil_rready",
+                     "s_axi_dict_bready", "m_axis_verdict_tready"):
+            getattr(dut, name).value = 0
+
+    def start_drivers(self):
+        dut = self.dut
+        self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_seg"), dut.clk, dut.rst_n,
+                                      reset_active_level=False)
+        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis_verdict"), dut.clk, dut.rst_n,
+                                  reset_active_level=False)
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
+                                  reset_active_level=False)
+        self.dict_master = AxiMasterWrite(AxiWriteBus.from_prefix(dut, "s_axi_dict"), dut.clk, dut.rst_n,
+                                          reset_active_level=False)
+        for name in ("cocotb.tjw_waf.s_axis_seg", "cocotb.tjw_waf.m_axis_verdict", "cocotb.tjw_waf.s_axil",
+                     "cocotb.tjw_waf.s_axi_dict"):
+            logging.getLogger(name).setLevel(logging.WARNING)
+        for driver in (self.source, self.sink, self.axil.write_if, self.axil.read_if, self.dict_master):
+            driver.log.setLevel(logging.WARNING)
+        self.drivers_up = True
+        cocotb.start_soon(self.monitor())
+
+    async def start(self, reset_cycles=10):
+        self.start_clock()
+        self.dut.rst_n.value = 0
+        self.idle_inputs()
+        self.start_drivers()
+        await ClockCycles(self.dut.clk, reset_cycles)
+        self.dut.rst_n.value = 1
+        await RisingEdge(self.dut.clk)
+
+    async def reset(self, cycles=10):
+        """Reset in the middle of whatever runs. In-flight requests and verdicts are dropped."""
+        self.dut.rst_n.value = 0
+        await RisingEdge(self.dut.clk)
+        self.scoreboard.clear()
+        self.model.reset()
+        self.stall_cycles = 0
+        await ClockCycles(self.dut.clk, cycles)
+        self.dut.rst_n.value = 1
+        await RisingEdge(self.dut.clk)
+
+    # Monitor of both streams, with the watchdog
+    async def monitor(self):
+        dut = self.dut
+        clock = RisingEdge(dut.clk)
+        fw = self.flow_id_width
+        flow_mask = (1 << fw) - 1
+        while True:
+            await clock
+            self.cycle += 1
+            if not dut.rst_n.value:
+                continue
+            progress = False
+            seg_valid = bool(dut.s_axis_seg_tvalid.value)
+            if seg_valid:
+                self.offered_cycles += 1
+                if not dut.s_axis_seg_tready.value:
+                    self.stall_cycles += 1
+                else:
+                    progress = True
+                    self.input_beat(int(dut.s_axis_seg_tdata.value), int(dut.s_axis_seg_tkeep.value),
+                                    int(dut.s_axis_seg_tuser.value), fw, flow_mask)
+            out_ready = bool(dut.m_axis_verdict_tready.value)
+            if out_ready and dut.m_axis_verdict_tvalid.value:
+                progress = True
+                value = dut.m_axis_verdict_tdata.value
+                if not value.is_resolvable:
+                    self.scoreboard.error(f"cycle {self.cycle}: verdict with unknown bits {value}")
+                else:
+                    self.scoreboard.observe(int(value), self.cycle)
+                if self.sink.count() > 64:
+                    self.sink.clear()
+            if progress or not out_ready or not (seg_valid or self.scoreboard.pending):
+                self.idle_cycles = 0
+            else:
+                self.idle_cycles += 1
+                if self.idle_cycles == self.watchdog_limit:
+                    self.scoreboard.error(f"cycle {self.cycle}: no progress for {self.watchdog_limit} cycles, "
+                                          f"{self.scoreboard.outstanding()} verdicts outstanding, "
+                                          f"input valid {seg_valid}")
+
+    def input_beat(self, tdata, tkeep, tuser, fw, flow_mask):
+        kept = bytearray()
+        for lane in range(32):
+            if (tkeep >> lane) & 1:
+                kept.append((tdata >> (8 * lane)) & 0xFF)
+        flow = tuser & flow_mask
+        self.accepted_beats += 1
+        self.accepted_bytes += len(kept)
+        verdicts = self.model.beat(flow, bytes(kept), bool((tuser >> fw) & 1), bool((tuser >> (fw + 1)) & 1),
+                                   open=bool((tuser >> (fw + 2)) & 1), close=bool((tuser >> (fw + 3)) & 1),
+                                   abort=bool((tuser >> (fw + 4)) & 1))
+        if verdicts:
+            self.scoreboard.expect(verdicts, self.cycle)
+
+    # Payload
+    def send(self, beats):
+        fw = self.flow_id_width
+        for beat in beats:
+            tdata, tkeep = beat.lanes()
+            self.source.send_nowait(AxiStreamFrame(tdata, tkeep=tkeep, tuser=beat.tuser(fw)))
+
+    async def send_wait(self, beats):
+        self.send(beats)
+        await self.source.wait()
+
+    async def wait_cycles(self, count):
+        await ClockCycles(self.dut.clk, count)
+
+    async def drain(self, limit=20000):
+        """Wait until every beat went in and every expected verdict came out."""
+        start = self.cycle
+        while not self.source.empty() or self.source.active or self.scoreboard.pending:
+            await RisingEdge(self.dut.clk)
+            if self.idle_cycles >= self.watchdog_limit:
+                break
+            if self.cycle - start > limit or len(self.scoreboard.errors) > 200:
+                self.scoreboard.error(f"drain: {self.scoreboard.outstanding()} verdicts still outstanding "
+                                      f"after {self.cycle - start} cycles")
+                break
+        await ClockCycles(self.dut.clk, 4)
+
+    def set_backpressure(self, probability=0.0, long_chance=0.0, long_cycles=(200, 2000), seed=None):
+        rng = random.Random(self.rng.random() if seed is None else seed)
+        if probability or long_chance:
+            self.sink.set_pause_generator(pause_pattern(rng, probability, long_chance, long_cycles))
+        else:
+            self.sink.clear_pause_generator()
+            self.sink.pause = False
+
+    def checker_failures(self):
+        try:
+            return int(self.dut.u_tjw_waf_checker.failure_count.value)
+        except (AttributeError, ValueError):
+            return None
+
+    def set_input_gaps(self, probability=0.0, seed=None):
+        """Random cycles with s_axis_seg_tvalid low, also between the beats of a segment."""
+        rng = random.Random(self.rng.random() if seed is None else seed)
+        if probability:
+            self.source.set_pause_generator(pause_pattern(rng, probability))
+        else:
+            self.source.clear_pause_generator()
+            self.source.pause = False
+
+    def check(self):
+        failures = self.checker_failures()
+        if failures is None:
+            self.log.warning("port checker not bound")
+        elif failures:
+            self.scoreboard.error(f"{failures} port assertion failures, see the simulator log")
+        self.log.info("%d verdicts checked, %s", self.scoreboard.matched, self.latency_summary())
+        self.scoreboard.check()
+
+    # Registers
+    async def reg_write(self, address, value, expect_resp=None, model=True):
+        response = await self.axil.write(address, int(value).to_bytes(4, "little"))
+        resp = int(response.resp)
+        if address == regs.CONTROL and value & regs.CONTROL_COUNTER_CLEAR:
+            self.stall_cycles = 0
+        if model:
+            model_resp = self.model.reg_write(address, value)
+            if expect_resp is None:
+                expect_resp = model_resp
+        if expect_resp is not None and resp != expect_resp:
+            self.scoreboard.error(f"write {address:#05x}={value:#x}: bresp {resp} expected {expect_resp}")
+        return resp
+
+    async def reg_read(self, address, check=True, expect=None):
+        response = await self.axil.read(address, 4)
+        value = int.from_bytes(response.data, "little")
+        resp = int(response.resp)
+        if check:
+            model_value, model_resp = self.model.reg_read(address)
+            if expect is None:
+                expect = model_value
+            if (value, resp) != (expect, model_resp):
+                self.scoreboard.error(f"read {address:#05x}: {value:#x} resp {resp}, "
+                                      f"expected {expect:#x} resp {model_resp}")
+        return value, resp
+
+    async def read_counter(self, index, check=True):
+        low, _ = await self.reg_read(regs.counter(index), check=False)
+        high, _ = await self.reg_read(regs.counter(index) + 4, check=False)
+        value = low | (high << 32)
+        if check:
+            model_low, _ = self.model.reg_read(regs.counter(index))
+            model_high, _ = self.model.reg_read(regs.counter(index) + 4)
+            expected = model_low | (model_high << 32)
+            if value != expected:
+                self.scoreboard.error(f"counter {index}: {value} expected {expected}")
+        return value
+
+    async def check_counters(self, indices=regs.MODEL_COUNTERS):
+        """Counters against the model, and INPUT_STALLS against the monitor's own count."""
+        for index in indices:
+            await self.read_counter(index)
+        stalls = await self.read_counter(regs.CNT_INPUT_STALLS, check=False)
+        if stalls != self.stall_cycles:
+            self.scoreboard.error(f"INPUT_STALLS {stalls}, the monitor saw {self.stall_cycles}")
+
+    async def poll(self, address, mask, value, limit=2000):
+        for _ in range(limit):
+            read, _ = await self.reg_read(address, check=False)
+            if read & mask == value:
+                return read
+        self.scoreboard.error(f"poll {address:#05x}: never read {value:#x} under mask {mask:#x}")
+        return None
+
+    # Dictionary
+    async def dict_write(self, address, data, size=None, burst=AxiBurstType.INCR, expect_resp=None,
+                         model=True):
+        """One burst on s_axi_dict; the model judges it when it is a legal INCR burst."""
+        response = await self.dict_master.write(address, data, size=size, burst=burst)
+        if response is None:
+            return None
+        resp = int(response.resp)
+        if model:
+            model_resp = self.model.dict_write(address, bytes(data), awsize=3 if size is None else size,
+                                               burst=int(burst))
+            if expect_resp is None:
+                expect_resp = model_resp
+        if expect_resp is not None and resp != expect_resp:
+            self.scoreboard.error(f"dictionary burst at {address:#07x}: bresp {resp} expected {expect_resp}")
+        return resp
+
+    async def load_image(self, image, data):
+        for address, chunk in traffic.bursts(regs.image_base(image), data):
+            await self.dict_write(address, chunk)
+
+    async def commit(self, image, limit=2000):
+        await self.reg_write(regs.DICT_COMMIT, image)
+        await self.poll(regs.DICT_ACTIVE, 0xFFFFFFFF, image, limit)
+        await self.poll(regs.STATUS, regs.STATUS_COMMIT_PENDING, 0, limit)
+
+    async def load_and_commit(self, image, data):
+        await self.load_image(image, data)
+        await self.commit(image)
+
+    async def release(self, limit=20000, sweep=True):
+        """A release sweep. Expire verdicts may leave in any order against other flows, so they
+        are parked until the model has swept too."""
+        self.scoreboard.parking = True
+        await self.reg_write(regs.DICT_RELEASE, 1)
+        if sweep:
+            self.model_release()
+        await self.poll(regs.STATUS, regs.STATUS_RELEASE_BUSY, 0, limit)
+
+    def model_release(self):
+        verdicts = self.model.release()
+        self.scoreboard.expect(verdicts, self.cycle, free=True)
+        return verdicts
+
+    # Common set-ups
+    async def setup(self, image_seed=7, image=0, data=None):
+        """Reset, then load and commit one dictionary image."""
+        await self.start()
+        if data is None:
+            data = traffic.random_image(image_seed, self.dict_addr_width)
+        await self.load_and_commit(image, data)
+
+    def flow_segments(self, flow, data, cuts=None, open=True, close=False, abort=False, holes=0.0,
+                      low=64, high=1460):
+        """Segments (lists of beats) of one flow's bytes, cut at the given offsets or at random."""
+        pieces = traffic.cut(data, self.rng, low, high, cuts)
+        segments = []
+        for index, piece in enumerate(pieces):
+            final = index == len(pieces) - 1
+            segments.append(traffic.segment_beats(flow, piece, open=open and index == 0,
+                                                  close=close and final, abort=abort and final,
+                                                  rng=self.rng, holes=holes))
+        return segments
+
+    def flow_beats(self, flow, data, **options):
+        return [beat for segment in self.flow_segments(flow, data, **options) for beat in segment]
+
+    def other_flows(self, count, exclude=()):
+        """Segments of short complete requests on other flows, to put between two segments."""
+        segments = []
+        for _ in range(count):
+            flow = self.rng.randrange(self.flows)
+            while flow in exclude:
+                flow = self.rng.randrange(self.flows)
+            request = http.random_request(self.rng)
+            segments += self.flow_segments(flow, request, close=True, low=16, high=200)
+        return segments
+
+    def verdicts(self, flow):
+        """Checked verdicts of one flow, in the order they left."""
+        return [verdict for _, verdict in self.scoreboard.received if verdict.flow == flow]
+
+    # Figures
+    def latency_summary(self):
+        values = sorted(self.scoreboard.latencies)
+        if not values:
+            return "no verdicts"
+        return (f"{len(values)} verdicts, latency min {values[0]} median {values[len(values) // 2]} "
+                f"max {values[-1]} cycles")

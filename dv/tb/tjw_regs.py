@@ -1,0 +1,104 @@
+"""Register and dictionary address map of tjw_waf."""
+
+ID = 0x000
+CONTROL = 0x004
+STATUS = 0x008
+DICT_COMMIT = 0x010
+DICT_ACTIVE = 0x014
+DICT_RELEASE = 0x018
+DICT_VALID = 0x01C
+DICT_REFCOUNT0 = 0x020
+DICT_REFCOUNT1 = 0x024
+IRQ_STATUS = 0x030
+IRQ_ENABLE = 0x034
+SECTION_MASK = 0x040
+MIN_TOKEN_LEN = 0x044
+
+ID_VALUE = 0x544A5701
+NO_IMAGE = 0x80000000
+
+CONTROL_PARITY_INJECT = 1 << 0
+CONTROL_COUNTER_CLEAR = 1 << 1
+
+STATUS_COMMIT_PENDING = 1 << 0
+STATUS_RELEASE_BUSY = 1 << 1
+STATUS_LOADER_BUSY = 1 << 2
+
+SECTION_LINE = 1 << 0
+SECTION_URI = 1 << 1
+SECTION_QUERY = 1 << 2
+SECTION_HDR = 1 << 3
+SECTION_BODY = 1 << 4
+SECTION_ALL = 0x1F
+
+
+def thresh(cls):
+    return 0x080 + 4 * cls
+
+
+def delim_class(byte):
+    return 0x400 + 4 * byte
+
+
+def counter(index):
+    return 0x800 + 8 * index
+
+
+# Interrupt causes
+IRQ_FRAMING = 1 << 0
+IRQ_DICT_REFUSED = 1 << 1
+IRQ_REG_ERROR = 1 << 2
+IRQ_PARITY = 1 << 3
+IRQ_SATURATED = 1 << 4
+IRQ_MALFORMED = 1 << 5
+IRQ_COMMIT_DONE = 1 << 6
+IRQ_RELEASE_DONE = 1 << 7
+
+# Counter indices
+CNT_VERDICTS = 0
+CNT_FLAG = 8
+CNT_IMPLICIT_OPENS = 17
+CNT_FRAMING_REPAIRS = 18
+CNT_DISCARDED_BYTES = 19
+CNT_DICT_REFUSED = 20
+CNT_REG_ERRORS = 21
+CNT_BYTES = 22
+CNT_REQUESTS = 23
+CNT_TOKENS = 24
+CNT_INPUT_STALLS = 25
+CNT_SLOW_FRAMER = 26
+CNT_SLOW_TOKENIZER = 27
+CNT_SLOW_LANES = 28
+CNT_SLOW_INGRESS = 29
+CNT_SLICE_WAITS = 30
+CNT_ATTACKS = 31
+
+# Counters whose value follows from the traffic alone
+MODEL_COUNTERS = list(range(0, 25)) + [CNT_ATTACKS]
+
+# Verdict flags
+TRUNCATED = 1 << 0
+ABORTED = 1 << 1
+EXPIRED = 1 << 2
+MALFORMED_LINE = 1 << 3
+MALFORMED_CHUNK = 1 << 4
+MALFORMED_LENGTH = 1 << 5
+PARITY = 1 << 6
+SATURATED = 1 << 7
+NO_DICT = 1 << 8
+
+# Dictionary image layout
+DICT_IMG0 = 0x00000
+DICT_IMG1 = 0x20000
+IMAGE_BYTES = 0x18048
+PARTITION_STRIDE = 0x8000
+CODEBOOK_OFFSET = 0x18000
+
+
+def image_base(image):
+    return DICT_IMG1 if image else DICT_IMG0
+
+
+# AXI responses
+OKAY = 0
+SLVERR = 2

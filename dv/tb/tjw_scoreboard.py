@@ -1,0 +1,113 @@
+"""Verdict scoreboard: per flow in order, globally in request-end order."""
+
+from collections import deque
+
+VERDICT_FIELDS = ("flow", "request", "cls", "attack", "image", "tokens", "flags", "scores")
+
+
+class Expected:
+    __slots__ = ("verdict", "packed", "cycle", "free", "done", "tag")
+
+    def __init__(self, verdict, cycle, free, tag=None):
+        self.verdict = verdict
+        self.packed = verdict.pack()
+        self.cycle = cycle
+        self.free = free
+        self.done = False
+        self.tag = tag
+
+
+class Scoreboard:
+    def __init__(self, log, verdict_class, model=None, max_errors=20):
+        self.log = log
+        self.verdict_class = verdict_class
+        self.model = model
+        self.max_errors = max_errors
+        self.pending = {}
+        self.order = deque()
+        self.errors = []
+        self.matched = 0
+        self.latencies = []
+        self.received = []
+        self.keep_received = False
+        self.tags = {}
+        self.parking = False
+        self.parked = {}
+
+    # Expected side
+    def expect(self, verdicts, cycle, free=False):
+        for verdict in verdicts:
+            entry = Expected(verdict, cycle, free, self.tags.get((verdict.flow, verdict.request)))
+            self.pending.setdefault(verdict.flow, deque()).append(entry)
+            if not free:
+                self.order.append(entry)
+            parked = self.parked.get(verdict.flow)
+            if parked:
+                packed, seen = parked.pop(0)
+                if not parked:
+                    del self.parked[verdict.flow]
+                self.observe(packed, seen)
+
+    def outstanding(self):
+        return sum(len(queue) for queue in self.pending.values())
+
+    def clear(self):
+        self.pending.clear()
+        self.order.clear()
+        self.parked.clear()
+
+    # Observed side
+    def observe(self, packed, cycle):
+        verdict = self.verdict_class.unpack(packed)
+        if self.keep_received:
+            self.received.append((cycle, verdict))
+        queue = self.pending.get(verdict.flow)
+        if not queue and self.parking:
+            self.parked.setdefault(verdict.flow, []).append((packed, cycle))
+            return None
+        if not queue:
+            self.error(f"cycle {cycle}: unexpected verdict {verdict}")
+            return None
+        entry = queue.popleft()
+        if not queue:
+            del self.pending[verdict.flow]
+        if entry.packed != packed:
+            self.error(f"cycle {cycle}: flow {verdict.flow:#x} request {entry.verdict.request}: "
+                       + self.difference(entry.verdict, verdict))
+        if not entry.free:
+            while self.order and self.order[0].done:
+                self.order.popleft()
+            if self.order and self.order[0] is not entry:
+                head = self.order[0].verdict
+                self.error(f"cycle {cycle}: flow {verdict.flow:#x} request {verdict.request} left "
+                           f"before flow {head.flow:#x} request {head.request}, which ended earlier")
+            entry.done = True
+            if self.order and self.order[0] is entry:
+                self.order.popleft()
+            self.latencies.append(cycle - entry.cycle)
+        if self.model is not None:
+            self.model.verdict_delivered(entry.verdict)
+        self.matched += 1
+        return entry
+
+    def difference(self, expected, seen):
+        parts = []
+        for name in VERDICT_FIELDS:
+            want = getattr(expected, name)
+            got = getattr(seen, name)
+            if want != got:
+                parts.append(f"{name} expected {want} seen {got}")
+        return ", ".join(parts) or "reserved bits differ"
+
+    def error(self, text):
+        self.errors.append(text)
+        if len(self.errors) <= self.max_errors:
+            self.log.error(text)
+
+    def check(self):
+        if self.pending:
+            missing = [entry.verdict for queue in self.pending.values() for entry in queue]
+            self.error(f"{len(missing)} verdicts never left, first {missing[:3]}")
+        if self.parked:
+            self.error(f"verdicts that the model never produced: {self.parked}")
+        assert not self.errors, f"{len(self.errors)} scoreboard errors, first: {self.errors[0]}"
