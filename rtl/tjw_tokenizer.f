@@ -1,1 +1,2 @@
 tjw_tokenizer.v
+tjw_tokenizer_ends.v

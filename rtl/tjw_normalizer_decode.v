@@ -1,0 +1,206 @@
+// Percent-decoding and case folding of one compacted beat.
+// We put the held bytes of an unfinished escape in front of the beat, so an
+// escape decodes the same wherever a beat or segment end cuts it. Every '%'
+// followed by two hex digits of one run is an escape, and a '%' that may still
+// become one at the end of the beat is held back for the next beat.
+
+`include "tjw_defs.vh"
+
+module tjw_normalizer_decode #(
+    parameter HOLD_W = 15
+) (
+    input  wire [                   `TJW_DATA_W-1:0] in_data,
+    input  wire [    `TJW_BEAT_BYTES*`TJW_SEC_W-1:0] in_section,
+    input  wire [               `TJW_BEAT_BYTES-1:0] in_image,
+    input  wire [               `TJW_BEAT_BYTES-1:0] in_no_dict,
+    input  wire [                    `TJW_POS_W-1:0] in_count,
+    input  wire [                  `TJW_MARKERS-1:0] in_mark_valid,
+    input  wire [        `TJW_MARKERS*`TJW_MK_W-1:0] in_mark,
+    input  wire                                      flush,
+    input  wire [                        HOLD_W-1:0] hold_in,
+    output reg  [         (`TJW_BEAT_BYTES+2)*8-1:0] out_data,
+    output wire [(`TJW_BEAT_BYTES+2)*`TJW_SEC_W-1:0] out_section,
+    output wire [             `TJW_BEAT_BYTES+2-1:0] out_image,
+    output wire [             `TJW_BEAT_BYTES+2-1:0] out_no_dict,
+    output reg  [             `TJW_BEAT_BYTES+2-1:0] out_alive,
+    output reg  [        `TJW_MARKERS*`TJW_MK_W-1:0] out_mark,
+    output reg  [                        HOLD_W-1:0] hold_out
+);
+
+  localparam BYTES = `TJW_BEAT_BYTES;
+  localparam LANES = BYTES + 2;
+  localparam SEC_W = `TJW_SEC_W;
+  localparam POS_W = `TJW_POS_W;
+  localparam MK_W = `TJW_MK_W;
+  localparam PERCENT = 8'h25;
+
+  // Held escape fields
+  localparam HOLD_COUNT = 0;
+  localparam HOLD_DIGIT = 2;
+  localparam HOLD_SECTION = 10;
+  localparam HOLD_IMAGE = 13;
+  localparam HOLD_NO_DICT = 14;
+
+  function is_hex;
+    input [7:0] value;
+    begin
+      is_hex = ((value >= 8'h30) && (value <= 8'h39)) || ((value >= 8'h41) && (value <= 8'h46)) ||
+          ((value >= 8'h61) && (value <= 8'h66));
+    end
+  endfunction
+
+  function [3:0] hex_value;
+    input [7:0] value;
+    begin
+      if (value <= 8'h39) begin
+        hex_value = value[3:0];
+      end else begin
+        hex_value = value[3:0] + 4'd9;
+      end
+    end
+  endfunction
+
+  wire    [            1:0] hold_count = hold_in[HOLD_COUNT+:2];
+  wire    [            7:0] hold_digit = hold_in[HOLD_DIGIT+:8];
+  wire    [      SEC_W-1:0] hold_section = hold_in[HOLD_SECTION+:SEC_W];
+  wire    [           31:0] hold_wide = {30'd0, hold_count};
+
+  reg     [    LANES*8-1:0] lane_data;
+  reg     [LANES*SEC_W-1:0] lane_section;
+  reg     [      LANES-1:0] lane_image;
+  reg     [      LANES-1:0] lane_no_dict;
+  reg     [      LANES-1:0] lane_hex;
+  reg     [      POS_W-1:0] length;
+  reg     [           31:0] length_wide;
+  reg     [      POS_W-1:0] out_mark_pos;
+  reg     [        LANES:0] mark_at;
+  reg     [      LANES-1:0] run_break;
+  reg     [      LANES-1:0] escape;
+  reg     [      LANES-1:0] consumed;
+  reg     [      LANES-1:0] tail_one;
+  reg     [      LANES-1:0] tail_two;
+  reg                       hold_one;
+  reg                       hold_two;
+  reg     [      POS_W-1:0] mark_pos;
+  integer                   k;
+  integer                   m;
+
+  // Held bytes go in front of the beat
+  always @* begin
+    lane_data    = {(LANES * 8) {1'b0}};
+    lane_section = {(LANES * SEC_W) {1'b0}};
+    lane_image   = {LANES{1'b0}};
+    lane_no_dict = {LANES{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (k < hold_wide) begin
+        lane_data[k*8+:8]            = (k == 0) ? PERCENT : hold_digit;
+        lane_section[k*SEC_W+:SEC_W] = hold_section;
+        lane_image[k]                = hold_in[HOLD_IMAGE];
+        lane_no_dict[k]              = hold_in[HOLD_NO_DICT];
+      end else if (k - hold_wide < BYTES) begin
+        lane_data[k*8+:8]            = in_data[(k-hold_wide)*8+:8];
+        lane_section[k*SEC_W+:SEC_W] = in_section[(k-hold_wide)*SEC_W+:SEC_W];
+        lane_image[k]                = in_image[k-hold_wide];
+        lane_no_dict[k]              = in_no_dict[k-hold_wide];
+      end
+    end
+    length = in_count + {{(POS_W - 2) {1'b0}}, hold_count};
+    length_wide = {{(32 - POS_W) {1'b0}}, length};
+  end
+
+  // Run breaks: section change or a request end between two lanes
+  always @* begin
+    mark_at = {(LANES + 1) {1'b0}};
+    for (m = 0; m < `TJW_MARKERS; m = m + 1) begin
+      mark_pos = in_mark[m*MK_W+:POS_W] + {{(POS_W - 2) {1'b0}}, hold_count};
+      if (in_mark_valid[m] && (mark_pos <= LANES[POS_W-1:0])) begin
+        mark_at[mark_pos] = 1'b1;
+      end
+    end
+    run_break = {LANES{1'b1}};
+    for (k = 1; k < LANES; k = k + 1) begin
+      run_break[k] = (lane_section[k*SEC_W+:SEC_W] != lane_section[(k-1)*SEC_W+:SEC_W]) ||
+          mark_at[k];
+    end
+    for (k = 0; k < LANES; k = k + 1) begin
+      lane_hex[k] = is_hex(lane_data[k*8+:8]);
+    end
+  end
+
+  // Escapes, and a possible escape at the tail
+  always @* begin
+    escape   = {LANES{1'b0}};
+    tail_one = {LANES{1'b0}};
+    tail_two = {LANES{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      if ((lane_data[k*8+:8] == PERCENT) && (lane_section[k*SEC_W+:SEC_W] != `TJW_SEC_SEP)) begin
+        if (k + 2 < LANES) begin
+          escape[k] = (k + 2 < length_wide) && lane_hex[k+1] && lane_hex[k+2] && !run_break[k+1] &&
+              !run_break[k+2];
+        end
+        if (k + 1 < LANES) begin
+          tail_two[k] = (k + 2 == length_wide) && lane_hex[k+1] && !run_break[k+1];
+        end
+        tail_one[k] = (k + 1 == length_wide);
+      end
+    end
+    hold_one = !flush && !mark_at[length] && (|tail_one);
+    hold_two = !flush && !mark_at[length] && (|tail_two);
+    consumed = {escape[LANES-3:0], 2'b00} | {escape[LANES-2:0], 1'b0};
+    for (k = 0; k < LANES; k = k + 1) begin
+      out_alive[k] = (k < length_wide) && !consumed[k] && !(hold_one && (k + 1 == length_wide)) &&
+          !(hold_two && (k + 2 >= length_wide));
+    end
+  end
+
+  // Decoded and folded values
+  always @* begin
+    for (k = 0; k < LANES; k = k + 1) begin
+      out_data[k*8+:8] = lane_data[k*8+:8];
+      if (escape[k]) begin
+        out_data[k*8+:8] = {hex_value(lane_data[(k+1)*8+:8]), hex_value(lane_data[(k+2)*8+:8])};
+      end
+      if ((lane_section[k*SEC_W+:SEC_W] != `TJW_SEC_SEP) && (out_data[k*8+:8] >= 8'h41) &&
+          (out_data[k*8+:8] <= 8'h5A)) begin
+        out_data[k*8+5] = 1'b1;
+      end
+    end
+  end
+
+  // Markers move behind the held bytes
+  always @* begin
+    out_mark = in_mark;
+    for (m = 0; m < `TJW_MARKERS; m = m + 1) begin
+      out_mark_pos = in_mark[m*MK_W+:POS_W] + {{(POS_W - 2) {1'b0}}, hold_count};
+      if (out_mark_pos > LANES[POS_W-1:0]) begin
+        out_mark_pos = LANES[POS_W-1:0];
+      end
+      out_mark[m*MK_W+:POS_W] = out_mark_pos;
+    end
+  end
+
+  assign out_section = lane_section;
+  assign out_image   = lane_image;
+  assign out_no_dict = lane_no_dict;
+
+  // Next held escape
+  always @* begin
+    hold_out = {HOLD_W{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (hold_two && tail_two[k]) begin
+        hold_out[HOLD_COUNT+:2]       = 2'd2;
+        hold_out[HOLD_DIGIT+:8]       = lane_data[(k+1)*8+:8];
+        hold_out[HOLD_SECTION+:SEC_W] = lane_section[k*SEC_W+:SEC_W];
+        hold_out[HOLD_IMAGE]          = lane_image[k];
+        hold_out[HOLD_NO_DICT]        = lane_no_dict[k];
+      end
+      if (hold_one && tail_one[k]) begin
+        hold_out[HOLD_COUNT+:2]       = 2'd1;
+        hold_out[HOLD_SECTION+:SEC_W] = lane_section[k*SEC_W+:SEC_W];
+        hold_out[HOLD_IMAGE]          = lane_image[k];
+        hold_out[HOLD_NO_DICT]        = lane_no_dict[k];
+      end
+    end
+  end
+
+endmodule

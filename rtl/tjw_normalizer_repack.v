@@ -1,0 +1,389 @@
+// Repacker and output buffer of the normalizer.
+// Decoded chunks of up to 34 bytes are appended to a residual of fewer than 32
+// bytes, and every cycle up to two dense beats are cut from the front and
+// written to a four-entry output FIFO. The residual is flushed at a segment end
+// and whenever no chunk is taken, so bytes never wait for later traffic.
+
+`include "tjw_defs.vh"
+
+module tjw_normalizer_repack #(
+    parameter FLOW_ID_WIDTH = 12
+) (
+    input  wire                                      clk,
+    input  wire                                      rst_n,
+    input  wire                                      s_valid,
+    output wire                                      s_ready,
+    input  wire [         (`TJW_BEAT_BYTES+2)*8-1:0] s_data,
+    input  wire [(`TJW_BEAT_BYTES+2)*`TJW_SEC_W-1:0] s_section,
+    input  wire [             `TJW_BEAT_BYTES+2-1:0] s_image,
+    input  wire [             `TJW_BEAT_BYTES+2-1:0] s_no_dict,
+    input  wire [                    `TJW_POS_W-1:0] s_count,
+    input  wire [                  `TJW_MARKERS-1:0] s_mark_valid,
+    input  wire [        `TJW_MARKERS*`TJW_MK_W-1:0] s_mark,
+    input  wire [                 FLOW_ID_WIDTH-1:0] s_flow,
+    input  wire                                      s_first,
+    input  wire                                      s_last,
+    input  wire                                      s_init,
+    input  wire                                      s_close,
+    output wire                                      m_valid,
+    input  wire                                      m_ready,
+    output wire [                   `TJW_DATA_W-1:0] m_data,
+    output wire [               `TJW_BEAT_BYTES-1:0] m_keep,
+    output wire [    `TJW_BEAT_BYTES*`TJW_SEC_W-1:0] m_section,
+    output wire [               `TJW_BEAT_BYTES-1:0] m_image,
+    output wire [               `TJW_BEAT_BYTES-1:0] m_no_dict,
+    output wire [                  `TJW_MARKERS-1:0] m_mark_valid,
+    output wire [        `TJW_MARKERS*`TJW_MK_W-1:0] m_mark,
+    output wire [                 FLOW_ID_WIDTH-1:0] m_flow,
+    output wire                                      m_first,
+    output wire                                      m_last,
+    output wire                                      m_init,
+    output wire                                      m_close
+);
+
+  localparam BYTES = `TJW_BEAT_BYTES;
+  localparam IN_LANES = BYTES + 2;
+  localparam POOL_LANES = 2 * BYTES + 1;
+  localparam SEC_W = `TJW_SEC_W;
+  localparam POS_W = `TJW_POS_W;
+  localparam MARKERS = `TJW_MARKERS;
+  localparam MK_W = `TJW_MK_W;
+  localparam LANE_W = 8 + SEC_W + 2;
+  localparam POOL_POS_W = 7;
+  localparam DEPTH = 4;
+  localparam PTR_W = 2;
+
+  // Output FIFO entry fields
+  localparam E_DATA = 0;
+  localparam E_SECTION = E_DATA + `TJW_DATA_W;
+  localparam E_IMAGE = E_SECTION + BYTES * SEC_W;
+  localparam E_NO_DICT = E_IMAGE + BYTES;
+  localparam E_COUNT = E_NO_DICT + BYTES;
+  localparam E_MARK_VALID = E_COUNT + POS_W;
+  localparam E_MARK = E_MARK_VALID + MARKERS;
+  localparam E_FLOW = E_MARK + MARKERS * MK_W;
+  localparam E_FIRST = E_FLOW + FLOW_ID_WIDTH;
+  localparam E_LAST = E_FIRST + 1;
+  localparam E_INIT = E_LAST + 1;
+  localparam E_CLOSE = E_INIT + 1;
+  localparam ENTRY_W = E_CLOSE + 1;
+
+  // Residual
+  reg [BYTES*LANE_W-1:0] res_lane_reg;
+  reg [POS_W-1:0] res_count_reg;
+  reg [2:0] res_mark_count_reg;
+  reg [MARKERS*MK_W-1:0] res_mark_reg;
+  reg [FLOW_ID_WIDTH-1:0] res_flow_reg;
+  reg res_first_reg;
+  reg res_init_reg;
+  reg res_close_reg;
+  reg res_ended_reg;
+
+  // Output FIFO
+  reg [ENTRY_W-1:0] fifo_mem[0:DEPTH-1];
+  reg [PTR_W-1:0] wr_ptr_reg;
+  reg [PTR_W-1:0] rd_ptr_reg;
+  reg [PTR_W:0] fifo_count_reg;
+
+  reg [IN_LANES*LANE_W-1:0] in_lane;
+  reg [2:0] in_mark_count;
+  reg [POOL_LANES*LANE_W-1:0] pool_lane;
+  reg [POOL_POS_W-1:0] pool_count;
+  reg [2:0] pool_mark_count;
+  reg [MARKERS*MK_W-1:0] pool_mark;
+  reg [MARKERS*POOL_POS_W-1:0] pool_mark_pos;
+  reg [MARKERS-1:0] pool_mark_valid;
+  reg pool_first;
+  reg pool_ended;
+  reg pool_init;
+  reg pool_close;
+  reg [FLOW_ID_WIDTH-1:0] pool_flow;
+  reg flush;
+  reg emit_one;
+  reg emit_two;
+  reg last_one;
+  reg last_two;
+  reg [POOL_POS_W-1:0] cut;
+  reg [POS_W-1:0] count_one;
+  reg [POS_W-1:0] count_two;
+  reg [POS_W-1:0] count_rest;
+  reg [ENTRY_W-1:0] entry_one;
+  reg [ENTRY_W-1:0] entry_two;
+  reg [BYTES*LANE_W-1:0] beat_lane;
+  reg [BYTES*LANE_W-1:0] rest_lane;
+  reg [MARKERS-1:0] mark_one;
+  reg [MARKERS-1:0] mark_two;
+  reg [MARKERS-1:0] mark_rest;
+  reg [MARKERS*MK_W-1:0] slots_two;
+  reg [MARKERS*MK_W-1:0] slots_rest;
+  reg [2:0] count_mark_one;
+  reg [2:0] count_mark_two;
+  reg [2:0] count_mark_rest;
+  reg [2:0] count_mark_done;
+  reg [POOL_POS_W-1:0] position;
+  integer q;
+  integer k;
+  integer m;
+
+  wire [31:0] res_count_wide = {{(32 - POS_W) {1'b0}}, res_count_reg};
+  wire [31:0] res_mark_count_wide = {29'd0, res_mark_count_reg};
+  wire room = (fifo_count_reg <= DEPTH - 2);
+  wire take = s_valid && room && !res_ended_reg && (({1'b0, res_mark_count_reg} + {1'b0, in_mark_count}) <= MARKERS);
+
+  // A chunk waits while the pool would hold more than four markers, so that a
+  // beat never needs a fifth marker slot. This costs a cycle only on short requests.
+  assign s_ready = take;
+
+  // Input lanes and marker count
+  always @* begin
+    for (k = 0; k < IN_LANES; k = k + 1) begin
+      in_lane[k*LANE_W+:LANE_W] = {
+        s_no_dict[k], s_image[k], s_section[k*SEC_W+:SEC_W], s_data[k*8+:8]
+      };
+    end
+    in_mark_count = 3'd0;
+    for (m = 0; m < MARKERS; m = m + 1) begin
+      in_mark_count = in_mark_count + {2'b00, s_mark_valid[m]};
+    end
+  end
+
+  // Pool: residual followed by the taken chunk
+  always @* begin
+    pool_lane = {(POOL_LANES * LANE_W) {1'b0}};
+    for (q = 0; q < BYTES; q = q + 1) begin
+      if (q < res_count_reg) begin
+        pool_lane[q*LANE_W+:LANE_W] = res_lane_reg[q*LANE_W+:LANE_W];
+      end
+    end
+    for (q = 0; q < POOL_LANES; q = q + 1) begin
+      for (k = 0; k < IN_LANES; k = k + 1) begin
+        if (take && (k < s_count) && (k + res_count_wide == q)) begin
+          pool_lane[q*LANE_W+:LANE_W] = in_lane[k*LANE_W+:LANE_W];
+        end
+      end
+    end
+    pool_count      = {1'b0, res_count_reg} + (take ? {1'b0, s_count} : {POOL_POS_W{1'b0}});
+
+    pool_mark       = {(MARKERS * MK_W) {1'b0}};
+    pool_mark_pos   = {(MARKERS * POOL_POS_W) {1'b0}};
+    pool_mark_valid = {MARKERS{1'b0}};
+    for (m = 0; m < MARKERS; m = m + 1) begin
+      if (m < res_mark_count_reg) begin
+        pool_mark[m*MK_W+:MK_W] = res_mark_reg[m*MK_W+:MK_W];
+        pool_mark_pos[m*POOL_POS_W+:POOL_POS_W] = {1'b0, res_mark_reg[m*MK_W+:POS_W]};
+        pool_mark_valid[m] = 1'b1;
+      end
+      for (k = 0; k < MARKERS; k = k + 1) begin
+        if (take && s_mark_valid[k] && (k + res_mark_count_wide == m)) begin
+          pool_mark[m*MK_W+:MK_W] = s_mark[k*MK_W+:MK_W];
+          pool_mark_pos[m*POOL_POS_W+:POOL_POS_W] = {1'b0, s_mark[k*MK_W+:POS_W]} +
+              {1'b0, res_count_reg};
+          pool_mark_valid[m] = 1'b1;
+        end
+      end
+    end
+    pool_mark_count = res_mark_count_reg + (take ? in_mark_count : 3'd0);
+
+    pool_first = (take && s_first) ? 1'b1 : res_first_reg;
+    pool_init = (take && s_first) ? s_init : res_init_reg;
+    pool_flow = (take && s_first) ? s_flow : res_flow_reg;
+    pool_ended = res_ended_reg || (take && s_last);
+    pool_close = (take && s_last) ? s_close : res_close_reg;
+  end
+
+  // Beats to cut this cycle
+  always @* begin
+    flush = pool_ended || !take;
+    emit_one = room && ((pool_count >= BYTES) ||
+        (flush && ((pool_count != 0) || (pool_mark_count != 0) || pool_ended)));
+    emit_two = room && ((pool_count >= 2 * BYTES) || (flush && (pool_count > BYTES)));
+    last_one = pool_ended && (pool_count <= BYTES);
+    last_two = pool_ended && (pool_count <= 2 * BYTES);
+    count_rest = pool_count[POS_W-1:0] - BYTES[POS_W-1:0];
+    count_one = (pool_count >= BYTES) ? BYTES[POS_W-1:0] : pool_count[POS_W-1:0];
+    count_two = (pool_count >= 2 * BYTES) ? BYTES[POS_W-1:0] : count_rest;
+    if (emit_two) begin
+      cut = 2 * BYTES;
+    end else if (emit_one) begin
+      cut = BYTES;
+    end else begin
+      cut = 0;
+    end
+  end
+
+  // Marker split between the two beats and the residual
+  always @* begin
+    for (m = 0; m < MARKERS; m = m + 1) begin
+      position    = pool_mark_pos[m*POOL_POS_W+:POOL_POS_W];
+      mark_one[m] = pool_mark_valid[m] && (position <= BYTES);
+      mark_two[m] = pool_mark_valid[m] && (position > BYTES) && (position <= 2 * BYTES);
+      mark_rest[m] = pool_mark_valid[m] && (position > cut);
+      if (!emit_one) begin
+        mark_rest[m] = pool_mark_valid[m];
+      end
+    end
+    count_mark_one  = 3'd0;
+    count_mark_two  = 3'd0;
+    count_mark_rest = 3'd0;
+    count_mark_done = 3'd0;
+    for (m = 0; m < MARKERS; m = m + 1) begin
+      count_mark_one  = count_mark_one + {2'b00, mark_one[m]};
+      count_mark_two  = count_mark_two + {2'b00, mark_two[m]};
+      count_mark_rest = count_mark_rest + {2'b00, mark_rest[m]};
+      count_mark_done = count_mark_done + {2'b00, pool_mark_valid[m] && !mark_rest[m]};
+    end
+    slots_two  = {(MARKERS * MK_W) {1'b0}};
+    slots_rest = {(MARKERS * MK_W) {1'b0}};
+    for (k = 0; k < MARKERS; k = k + 1) begin
+      for (m = k; m < MARKERS; m = m + 1) begin
+        if (mark_two[m] && (m - k == {29'd0, count_mark_one})) begin
+          slots_two[k*MK_W+:MK_W] = pool_mark[m*MK_W+:MK_W];
+          position = pool_mark_pos[m*POOL_POS_W+:POOL_POS_W] - BYTES[POOL_POS_W-1:0];
+          slots_two[k*MK_W+:POS_W] = position[POS_W-1:0];
+        end
+        if (mark_rest[m] && (m - k == {29'd0, count_mark_done})) begin
+          slots_rest[k*MK_W+:MK_W] = pool_mark[m*MK_W+:MK_W];
+          position = pool_mark_pos[m*POOL_POS_W+:POOL_POS_W] - cut;
+          slots_rest[k*MK_W+:POS_W] = position[POS_W-1:0];
+        end
+      end
+    end
+  end
+
+  // FIFO entries
+  always @* begin
+    entry_one = {ENTRY_W{1'b0}};
+    for (k = 0; k < BYTES; k = k + 1) begin
+      entry_one[E_DATA+k*8+:8] = pool_lane[k*LANE_W+:8];
+      entry_one[E_SECTION+k*SEC_W+:SEC_W] = pool_lane[k*LANE_W+8+:SEC_W];
+      entry_one[E_IMAGE+k] = pool_lane[k*LANE_W+8+SEC_W];
+      entry_one[E_NO_DICT+k] = pool_lane[k*LANE_W+9+SEC_W];
+    end
+    entry_one[E_COUNT+:POS_W] = count_one;
+    for (m = 0; m < MARKERS; m = m + 1) begin
+      entry_one[E_MARK_VALID+m] = mark_one[m];
+      if (mark_one[m]) begin
+        entry_one[E_MARK+m*MK_W+:MK_W]  = pool_mark[m*MK_W+:MK_W];
+        entry_one[E_MARK+m*MK_W+:POS_W] = pool_mark_pos[m*POOL_POS_W+:POS_W];
+      end
+    end
+    entry_one[E_FLOW+:FLOW_ID_WIDTH] = pool_flow;
+    entry_one[E_FIRST] = pool_first;
+    entry_one[E_LAST] = last_one;
+    entry_one[E_INIT] = pool_first && pool_init;
+    entry_one[E_CLOSE] = last_one && pool_close;
+
+    for (k = 0; k < BYTES; k = k + 1) begin
+      beat_lane[k*LANE_W+:LANE_W] = pool_lane[(BYTES+k)*LANE_W+:LANE_W];
+    end
+    entry_two = {ENTRY_W{1'b0}};
+    for (k = 0; k < BYTES; k = k + 1) begin
+      entry_two[E_DATA+k*8+:8] = beat_lane[k*LANE_W+:8];
+      entry_two[E_SECTION+k*SEC_W+:SEC_W] = beat_lane[k*LANE_W+8+:SEC_W];
+      entry_two[E_IMAGE+k] = beat_lane[k*LANE_W+8+SEC_W];
+      entry_two[E_NO_DICT+k] = beat_lane[k*LANE_W+9+SEC_W];
+    end
+    entry_two[E_COUNT+:POS_W] = count_two;
+    for (m = 0; m < MARKERS; m = m + 1) begin
+      entry_two[E_MARK_VALID+m] = (m < count_mark_two);
+    end
+    entry_two[E_MARK+:MARKERS*MK_W] = slots_two;
+    entry_two[E_FLOW+:FLOW_ID_WIDTH] = pool_flow;
+    entry_two[E_LAST] = last_two;
+    entry_two[E_CLOSE] = last_two && pool_close;
+  end
+
+  // What stays behind
+  always @* begin
+    rest_lane = {(BYTES * LANE_W) {1'b0}};
+    for (k = 0; k < BYTES; k = k + 1) begin
+      if (cut == 0) begin
+        rest_lane[k*LANE_W+:LANE_W] = pool_lane[k*LANE_W+:LANE_W];
+      end else if (cut == BYTES) begin
+        rest_lane[k*LANE_W+:LANE_W] = pool_lane[(BYTES+k)*LANE_W+:LANE_W];
+      end else if (2 * BYTES + k < POOL_LANES) begin
+        rest_lane[k*LANE_W+:LANE_W] = pool_lane[(2*BYTES+k)*LANE_W+:LANE_W];
+      end
+    end
+  end
+
+  // Residual update
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      res_count_reg      <= {POS_W{1'b0}};
+      res_mark_count_reg <= 3'd0;
+      res_first_reg      <= 1'b0;
+      res_init_reg       <= 1'b0;
+      res_close_reg      <= 1'b0;
+      res_ended_reg      <= 1'b0;
+      res_flow_reg       <= {FLOW_ID_WIDTH{1'b0}};
+    end else begin
+      if (flush && emit_one && (pool_count <= cut)) begin
+        res_count_reg <= {POS_W{1'b0}};
+      end else begin
+        res_count_reg <= pool_count[POS_W-1:0] - cut[POS_W-1:0];
+      end
+      res_mark_count_reg <= count_mark_rest;
+      res_first_reg      <= pool_first && !emit_one;
+      res_init_reg       <= pool_init;
+      res_close_reg      <= pool_close;
+      res_ended_reg      <= pool_ended && !((emit_one && last_one) || (emit_two && last_two));
+      res_flow_reg       <= pool_flow;
+    end
+  end
+
+  always @(posedge clk) begin
+    res_lane_reg <= rest_lane;
+    res_mark_reg <= slots_rest;
+  end
+
+  // FIFO pointers
+  wire pop = m_valid && m_ready;
+  wire [PTR_W:0] push_count = {{PTR_W{1'b0}}, emit_one} + {{PTR_W{1'b0}}, emit_two};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr_reg     <= {PTR_W{1'b0}};
+      rd_ptr_reg     <= {PTR_W{1'b0}};
+      fifo_count_reg <= {(PTR_W + 1) {1'b0}};
+    end else begin
+      wr_ptr_reg     <= wr_ptr_reg + push_count[PTR_W-1:0];
+      rd_ptr_reg     <= rd_ptr_reg + {{(PTR_W - 1) {1'b0}}, pop};
+      fifo_count_reg <= fifo_count_reg + push_count - {{PTR_W{1'b0}}, pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (emit_one) begin
+      fifo_mem[wr_ptr_reg] <= entry_one;
+    end
+    if (emit_two) begin
+      fifo_mem[wr_ptr_reg+1'b1] <= entry_two;
+    end
+  end
+
+  // Output
+  wire [ENTRY_W-1:0] head = fifo_mem[rd_ptr_reg];
+  wire [  POS_W-1:0] head_count = head[E_COUNT+:POS_W];
+
+  genvar g;
+  generate
+    for (g = 0; g < BYTES; g = g + 1) begin : g_keep
+      assign m_keep[g] = (g < head_count);
+    end
+  endgenerate
+
+  assign m_valid      = (fifo_count_reg != 0);
+  assign m_data       = head[E_DATA+:`TJW_DATA_W];
+  assign m_section    = head[E_SECTION+:BYTES*SEC_W];
+  assign m_image      = head[E_IMAGE+:BYTES];
+  assign m_no_dict    = head[E_NO_DICT+:BYTES];
+  assign m_mark_valid = head[E_MARK_VALID+:MARKERS];
+  assign m_mark       = head[E_MARK+:MARKERS*MK_W];
+  assign m_flow       = head[E_FLOW+:FLOW_ID_WIDTH];
+  assign m_first      = head[E_FIRST];
+  assign m_last       = head[E_LAST];
+  assign m_init       = head[E_INIT];
+  assign m_close      = head[E_CLOSE];
+
+endmodule

@@ -1,0 +1,398 @@
+// Tokenizer: delimiter classes, token starts and ends, lengths and the keep
+// decision for every normalized beat.
+// The first stage looks up DELIM_CLASS for all 32 bytes, the second finds every
+// token end of the beat against the token left open by the flow's earlier
+// bytes. That open token is the per-flow state and sits in the context slice
+// between segments. A beat with more than 16 listed ends leaves in pieces.
+
+`include "tjw_defs.vh"
+
+module tjw_tokenizer #(
+    parameter FLOW_ID_WIDTH = 12
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire                                  s_norm_valid,
+    output wire                                  s_norm_ready,
+    input  wire [               `TJW_DATA_W-1:0] s_norm_data,
+    input  wire [           `TJW_BEAT_BYTES-1:0] s_norm_keep,
+    input  wire [`TJW_BEAT_BYTES*`TJW_SEC_W-1:0] s_norm_section,
+    input  wire [           `TJW_BEAT_BYTES-1:0] s_norm_image,
+    input  wire [           `TJW_BEAT_BYTES-1:0] s_norm_no_dict,
+    input  wire [              `TJW_MARKERS-1:0] s_norm_mark_valid,
+    input  wire [    `TJW_MARKERS*`TJW_MK_W-1:0] s_norm_mark,
+    input  wire [             FLOW_ID_WIDTH-1:0] s_norm_flow,
+    input  wire                                  s_norm_first,
+    input  wire                                  s_norm_last,
+    input  wire                                  s_norm_init,
+    input  wire                                  s_norm_close,
+
+    input wire [`TJW_DELIM_TABLE_W-1:0] cfg_delim,
+    input wire [       `TJW_MASK_W-1:0] cfg_section_mask,
+    input wire [  `TJW_TOKEN_LEN_W-1:0] cfg_min_len,
+
+    output reg                                  m_tok_valid,
+    input  wire                                 m_tok_ready,
+    output reg  [              `TJW_DATA_W-1:0] m_tok_data,
+    output reg  [          `TJW_BEAT_BYTES-1:0] m_tok_keep,
+    output reg  [          `TJW_BEAT_BYTES-1:0] m_tok_member,
+    output reg  [          `TJW_BEAT_BYTES-1:0] m_tok_start,
+    output reg  [          `TJW_TOKEN_ENDS-1:0] m_tok_end_valid,
+    output reg  [`TJW_TOKEN_ENDS*`TJW_TE_W-1:0] m_tok_end,
+    output reg  [             `TJW_MARKERS-1:0] m_tok_mark_valid,
+    output reg  [   `TJW_MARKERS*`TJW_MK_W-1:0] m_tok_mark,
+    output reg  [            FLOW_ID_WIDTH-1:0] m_tok_flow,
+    output reg                                  m_tok_first,
+    output reg                                  m_tok_last,
+    output reg                                  m_tok_init,
+    output reg                                  m_tok_close,
+
+    output reg  ev_slow,
+    output wire ev_slice_wait
+);
+
+  localparam BYTES = `TJW_BEAT_BYTES;
+  localparam SEC_W = `TJW_SEC_W;
+  localparam POS_W = `TJW_POS_W;
+  localparam MARKERS = `TJW_MARKERS;
+  localparam MK_W = `TJW_MK_W;
+  localparam SLOTS = `TJW_TOKEN_ENDS;
+  localparam TE_W = `TJW_TE_W;
+  localparam DELIM_W = `TJW_MASK_W;
+  localparam CARRY_W = 22;
+  localparam SKID_W = `TJW_DATA_W + BYTES * (SEC_W + 3) + MARKERS * (MK_W + 1) + FLOW_ID_WIDTH + 4;
+
+  // Input skid buffer
+  wire                     in_valid;
+  wire                     in_ready;
+  wire [       SKID_W-1:0] in_bus;
+  wire [  `TJW_DATA_W-1:0] in_data;
+  wire [        BYTES-1:0] in_keep;
+  wire [  BYTES*SEC_W-1:0] in_section;
+  wire [        BYTES-1:0] in_image;
+  wire [        BYTES-1:0] in_no_dict;
+  wire [      MARKERS-1:0] in_mark_valid;
+  wire [ MARKERS*MK_W-1:0] in_mark;
+  wire [FLOW_ID_WIDTH-1:0] in_flow;
+  wire                     in_first;
+  wire                     in_last;
+  wire                     in_init;
+  wire                     in_close;
+
+  tjw_skid #(
+      .WIDTH(SKID_W)
+  ) u_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(s_norm_valid),
+      .s_ready(s_norm_ready),
+      .s_data({
+        s_norm_data,
+        s_norm_keep,
+        s_norm_section,
+        s_norm_image,
+        s_norm_no_dict,
+        s_norm_mark_valid,
+        s_norm_mark,
+        s_norm_flow,
+        s_norm_first,
+        s_norm_last,
+        s_norm_init,
+        s_norm_close
+      }),
+      .m_valid(in_valid),
+      .m_ready(in_ready),
+      .m_data(in_bus)
+  );
+
+  assign {in_data, in_keep, in_section, in_image, in_no_dict, in_mark_valid, in_mark, in_flow,
+          in_first, in_last, in_init, in_close} = in_bus;
+
+  // Delimiter lookup
+  reg     [  BYTES-1:0] token;
+  reg     [  BYTES-1:0] link;
+  reg     [    BYTES:0] mark_at;
+  reg     [  POS_W-1:0] mark_pos;
+  reg     [  POS_W-1:0] count;
+  reg     [DELIM_W-1:0] delim_class;
+  reg     [  SEC_W-1:0] section;
+  integer               i;
+  integer               m;
+
+  always @* begin
+    count = {POS_W{1'b0}};
+    for (i = 0; i < BYTES; i = i + 1) begin
+      delim_class = cfg_delim[in_data[i*8+:8]*DELIM_W+:DELIM_W];
+      section     = in_section[i*SEC_W+:SEC_W];
+      case (section)
+        `TJW_SEC_LINE:  token[i] = in_keep[i] && !delim_class[`TJW_MASK_LINE];
+        `TJW_SEC_URI:   token[i] = in_keep[i] && !delim_class[`TJW_MASK_URI];
+        `TJW_SEC_QUERY: token[i] = in_keep[i] && !delim_class[`TJW_MASK_QUERY];
+        `TJW_SEC_HDR:   token[i] = in_keep[i] && !delim_class[`TJW_MASK_HDR];
+        `TJW_SEC_BODY:  token[i] = in_keep[i] && !delim_class[`TJW_MASK_BODY];
+        default:        token[i] = 1'b0;
+      endcase
+      if (in_keep[i]) begin
+        count = i[POS_W-1:0] + 1'b1;
+      end
+    end
+  end
+
+  // Request ends and in-beat continuity, ahead of the carried token
+  wire [31:0] count_wide = {{(32 - POS_W) {1'b0}}, count};
+
+  always @* begin
+    mark_at = {(BYTES + 1) {1'b0}};
+    for (m = 0; m < MARKERS; m = m + 1) begin
+      mark_pos = in_mark[m*MK_W+:POS_W];
+      if (in_mark_valid[m] && (mark_pos <= BYTES[POS_W-1:0])) begin
+        mark_at[mark_pos] = 1'b1;
+      end
+    end
+    link[0] = token[0] && !mark_at[0];
+    for (i = 1; i < BYTES; i = i + 1) begin
+      link[i] = token[i] && token[i-1] &&
+          (in_section[i*SEC_W+:SEC_W] == in_section[(i-1)*SEC_W+:SEC_W]) && !mark_at[i];
+    end
+  end
+
+  // Ends that do not depend on the carried token, and their prefix count
+  reg     [            BYTES:0] end_inner;
+  reg     [            BYTES:0] listed_inner;
+  reg     [(BYTES+2)*POS_W-1:0] prefix_inner;
+  reg                           boundary;
+  reg                           masked;
+  integer                       p;
+  integer                       d;
+
+  always @* begin
+    boundary     = mark_at[count] || (in_last && in_close);
+    end_inner    = {(BYTES + 1) {1'b0}};
+    listed_inner = {(BYTES + 1) {1'b0}};
+    for (p = 1; p <= BYTES; p = p + 1) begin
+      if (p < count_wide) begin
+        end_inner[p] = token[p-1] && !link[p];
+      end else if (p == count_wide) begin
+        end_inner[p] = token[p-1] && boundary;
+      end
+      case (in_section[(p-1)*SEC_W+:SEC_W])
+        `TJW_SEC_LINE:  masked = cfg_section_mask[`TJW_MASK_LINE];
+        `TJW_SEC_URI:   masked = cfg_section_mask[`TJW_MASK_URI];
+        `TJW_SEC_QUERY: masked = cfg_section_mask[`TJW_MASK_QUERY];
+        `TJW_SEC_HDR:   masked = cfg_section_mask[`TJW_MASK_HDR];
+        `TJW_SEC_BODY:  masked = cfg_section_mask[`TJW_MASK_BODY];
+        default:        masked = 1'b0;
+      endcase
+      listed_inner[p] = end_inner[p] && masked;
+    end
+    prefix_inner = {((BYTES + 2) * POS_W) {1'b0}};
+    for (p = 1; p <= BYTES + 1; p = p + 1) begin
+      prefix_inner[p*POS_W+:POS_W] = {{(POS_W - 1) {1'b0}}, listed_inner[p-1]};
+    end
+    for (d = 1; d <= BYTES + 1; d = d * 2) begin
+      for (p = BYTES + 1; p >= d; p = p - 1) begin
+        prefix_inner[p*POS_W+:POS_W] = prefix_inner[p*POS_W+:POS_W] +
+            prefix_inner[(p-d)*POS_W+:POS_W];
+      end
+    end
+  end
+
+  // Classified beat
+  reg                        t_valid_reg;
+  reg  [    `TJW_DATA_W-1:0] t_data_reg;
+  reg  [          POS_W-1:0] t_count_reg;
+  reg  [          BYTES-1:0] t_token_reg;
+  reg  [          BYTES-1:0] t_link_reg;
+  reg  [            BYTES:0] t_end_reg;
+  reg  [            BYTES:0] t_listed_reg;
+  reg  [(BYTES+2)*POS_W-1:0] t_prefix_reg;
+  reg  [    `TJW_MASK_W-1:0] t_mask_reg;
+  reg                        t_boundary_reg;
+  reg  [    BYTES*SEC_W-1:0] t_section_reg;
+  reg  [          BYTES-1:0] t_image_reg;
+  reg  [          BYTES-1:0] t_no_dict_reg;
+  reg  [        MARKERS-1:0] t_mark_valid_reg;
+  reg  [   MARKERS*MK_W-1:0] t_mark_reg;
+  reg  [  FLOW_ID_WIDTH-1:0] t_flow_reg;
+  reg                        t_first_reg;
+  reg                        t_last_reg;
+  reg                        t_init_reg;
+  reg                        t_close_reg;
+
+  // Split state and the open token
+  reg  [          POS_W-1:0] skip_reg;
+  reg  [          POS_W-1:0] ends_done_reg;
+  reg  [                2:0] marks_done_reg;
+  reg  [        CARRY_W-1:0] carry_reg;
+  reg                        store_valid_reg;
+  reg  [  FLOW_ID_WIDTH-1:0] store_flow_reg;
+
+  wire                       out_free = !m_tok_valid || m_tok_ready;
+  wire                       t_fire = t_valid_reg && out_free;
+  wire                       more;
+  wire                       t_done = t_fire && !more;
+  wire                       t_free = !t_valid_reg || t_done;
+  wire                       lookup_ready;
+
+  assign in_ready = t_free && (!in_first || lookup_ready);
+
+  wire t_load = in_valid && in_ready;
+
+  // Context slice
+  wire [CARRY_W-1:0] ctx_data;
+
+  tjw_ctx_slice #(
+      .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
+      .DATA_WIDTH   (CARRY_W)
+  ) u_slice (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lookup_valid(in_valid && in_first && t_free),
+      .lookup_flow (in_flow),
+      .lookup_ready(lookup_ready),
+      .ctx_data    (ctx_data),
+      .store_valid (store_valid_reg),
+      .store_flow  (store_flow_reg),
+      .store_data  (carry_reg),
+      .wait_event  (ev_slice_wait)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t_valid_reg <= 1'b0;
+    end else if (t_free) begin
+      t_valid_reg <= t_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (t_load) begin
+      t_data_reg       <= in_data;
+      t_count_reg      <= count;
+      t_token_reg      <= token;
+      t_link_reg       <= link;
+
+      t_boundary_reg   <= boundary;
+      t_end_reg        <= end_inner;
+      t_listed_reg     <= listed_inner;
+      t_prefix_reg     <= prefix_inner;
+      t_mask_reg       <= cfg_section_mask;
+      t_section_reg    <= in_section;
+      t_image_reg      <= in_image;
+      t_no_dict_reg    <= in_no_dict;
+      t_mark_valid_reg <= in_mark_valid;
+      t_mark_reg       <= in_mark;
+      t_flow_reg       <= in_flow;
+      t_first_reg      <= in_first;
+      t_last_reg       <= in_last;
+      t_init_reg       <= in_init;
+      t_close_reg      <= in_close;
+    end
+  end
+
+  // Token ends
+  wire [CARRY_W-1:0] carry_in = t_first_reg ? (t_init_reg ? {CARRY_W{1'b0}} : ctx_data) : carry_reg;
+  wire [CARRY_W-1:0] carry_out;
+  wire [`TJW_DATA_W-1:0] ends_data;
+  wire [BYTES-1:0] ends_keep;
+  wire [BYTES-1:0] ends_member;
+  wire [BYTES-1:0] ends_start;
+  wire [SLOTS-1:0] ends_valid;
+  wire [SLOTS*TE_W-1:0] ends_slot;
+  wire [MARKERS-1:0] ends_mark_valid;
+  wire [MARKERS*MK_W-1:0] ends_mark;
+  wire [POS_W-1:0] next_skip;
+  wire [2:0] next_marks_done;
+
+  tjw_tokenizer_ends #(
+      .CARRY_W(CARRY_W)
+  ) u_ends (
+      .in_data         (t_data_reg),
+      .in_count        (t_count_reg),
+      .in_token        (t_token_reg),
+      .in_link         (t_link_reg),
+      .in_boundary     (t_boundary_reg),
+      .in_section      (t_section_reg),
+      .in_image        (t_image_reg),
+      .in_no_dict      (t_no_dict_reg),
+      .in_mark_valid   (t_mark_valid_reg),
+      .in_mark         (t_mark_reg),
+      .carry_in        (carry_in),
+      .cfg_section_mask(t_mask_reg),
+      .in_end          (t_end_reg),
+      .in_listed       (t_listed_reg),
+      .in_prefix       (t_prefix_reg),
+      .cfg_min_len     (cfg_min_len),
+      .skip            (skip_reg),
+      .ends_done       (ends_done_reg),
+      .marks_done      (marks_done_reg),
+      .out_data        (ends_data),
+      .out_keep        (ends_keep),
+      .out_member      (ends_member),
+      .out_start       (ends_start),
+      .out_end_valid   (ends_valid),
+      .out_end         (ends_slot),
+      .out_mark_valid  (ends_mark_valid),
+      .out_mark        (ends_mark),
+      .more            (more),
+      .next_skip       (next_skip),
+      .next_marks_done (next_marks_done),
+      .carry_out       (carry_out)
+  );
+
+  // Split progress, open token and write-back
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      skip_reg        <= {POS_W{1'b0}};
+      ends_done_reg   <= {POS_W{1'b0}};
+      marks_done_reg  <= 3'd0;
+      carry_reg       <= {CARRY_W{1'b0}};
+      store_valid_reg <= 1'b0;
+      store_flow_reg  <= {FLOW_ID_WIDTH{1'b0}};
+      ev_slow         <= 1'b0;
+    end else begin
+      if (t_done) begin
+        skip_reg       <= {POS_W{1'b0}};
+        ends_done_reg  <= {POS_W{1'b0}};
+        marks_done_reg <= 3'd0;
+        carry_reg      <= carry_out;
+        store_flow_reg <= t_flow_reg;
+      end else if (t_fire) begin
+        skip_reg       <= next_skip;
+        ends_done_reg  <= ends_done_reg + SLOTS[POS_W-1:0];
+        marks_done_reg <= next_marks_done;
+      end
+      store_valid_reg <= t_done && t_last_reg;
+      ev_slow         <= t_fire && more;
+    end
+  end
+
+  // Output register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_tok_valid <= 1'b0;
+    end else if (out_free) begin
+      m_tok_valid <= t_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (t_fire) begin
+      m_tok_data       <= ends_data;
+      m_tok_keep       <= ends_keep;
+      m_tok_member     <= ends_member;
+      m_tok_start      <= ends_start;
+      m_tok_end_valid  <= ends_valid;
+      m_tok_end        <= ends_slot;
+      m_tok_mark_valid <= ends_mark_valid;
+      m_tok_mark       <= ends_mark;
+      m_tok_flow       <= t_flow_reg;
+      m_tok_first      <= t_first_reg && (ends_done_reg == 0);
+      m_tok_last       <= t_last_reg && !more;
+      m_tok_init       <= t_init_reg && (ends_done_reg == 0);
+      m_tok_close      <= t_close_reg && t_last_reg && !more;
+    end
+  end
+
+endmodule
