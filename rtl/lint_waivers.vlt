@@ -1,2 +1,4 @@
 `verilator_config
 // Each waiver names the file and the reason.
+// At layout size the dictionary word index is 9 bits, so the loader's upper address bits are ignored
+lint_off -rule UNUSEDSIGNAL -file "*tjw_ctrl_loader.v" -match "*beat_addr_reg*"

@@ -1,0 +1,122 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and who worked concrete cases through it. A
+second reading of the plan added five cases, and one more was found while the
+control unit was designed. Each row below is a case that
+broke the plan as it stood, with the change that was made and the run that
+now covers it. Test names are cocotb tests under ``dv/tests`` (run by
+``make test``) unless a proof is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 32 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A POST whose body ends in a token (``cmd=cat+/etc/passwd``) and no
+       further traffic. The token is still open at the request end, so the
+       verdict waits for more data or the token is charged to the next
+       request.
+     - serious
+     - A request-end marker always ends the open token first, and the token
+       belongs to the ending request. The normalizer flushes partial beats
+       when no input follows.
+     - ``test_body_ends_in_token`` (also a line cut by MALFORMED_LINE in
+       mid-token), verdict latency checked against 48 cycles
+   * - Credits counted per lane group while a group makes zero to two score
+       records. With the verdict port stalled, two-end groups overflow the
+       decision FIFO and groups without ends never return credits.
+     - serious
+     - Credits are counted in score records, one spent per marker issued and
+       one returned per record popped.
+     - ``test_verdict_port_stalls``, credit assertions in the lane scheduler
+       and decision checkers
+   * - After backpressure, one-group segments of flows of one bank reach the
+       scoring unit on consecutive cycles. Reads take the bank every cycle,
+       write-backs cannot retire, and state is lost. A stalled front stage
+       can also starve its own write-back.
+     - serious
+     - Segment starts are at least two cycles apart. A full write buffer takes
+       the port ahead of the read and the stage waits a cycle.
+     - ``test_same_bank_burst``, the context-slice proof (``make formal``,
+       full buffer included, and the spaced case that never waits)
+   * - Traffic in the first cycle after reset reads dictionary words that
+       were never written, and a reset in the middle of a load leaves a
+       half-written image live.
+     - serious
+     - A valid bit per image, cleared by reset and set by commit. Requests
+       that start with no active image do no lookups and are flagged
+       NO_DICT. Writes go only to invalid images or to inactive ones without
+       references.
+     - ``test_first_cycle_after_reset``, ``test_reset_mid_load``
+   * - A slow client keeps a request open on image 0 after a commit to image
+       1, so image 0 can never be reloaded.
+     - serious
+     - ``DICT_RELEASE`` sweeps the open flows. A request holding the inactive
+       image ends with TRUNCATED and EXPIRED, and its remaining bytes are
+       muted so that later requests are classified normally.
+     - ``test_commit_with_open_requests``
+   * - One-character tokens in 1,460-byte segments fill lane groups only to
+       the segment end, which gives 49.6% of line rate.
+     - serious
+     - A lane group carries one segment switch, so groups fill across segment
+       ends.
+     - ``test_one_character_tokens``
+   * - A chunked form body ``4\r\nq=%2\r\n6\r\n7or1=1\r\n0\r\n\r\n``. Treating
+       chunk framing as a section change emits ``%2`` literally and loses the
+       SQL token.
+     - serious
+     - DROP bytes are removed before decoding and tokenizing, and an escape
+       cut by a segment end inside chunk framing is held in the slice.
+     - ``test_escape_split_by_chunk_framing``
+   * - ``GET /s?q=%E9t%E9`` decodes to 3 bytes in hardware and to 7 with a
+       UTF-8 decoder, so hashes differ from the dictionary builder.
+     - moderate
+     - Decoding is bytewise, as ``urllib.parse.unquote_to_bytes``, in the
+       block, the model and the builder.
+     - ``test_non_utf8_escapes``, model self-tests
+   * - A 9,000-byte Cookie line ends request 0 with MALFORMED_LINE, and the
+       discard that followed left every later request of the flow without a
+       verdict.
+     - serious
+     - After MALFORMED_LINE the rest of the request is muted but still
+       framed, and the next request is classified normally. Only a lost body
+       length discards the flow.
+     - ``test_long_cookie_then_injection``
+   * - A chunked body ending in ``union`` and a trailer ``select: 1``. With
+       the chunk framing removed, the two tokens join into ``unionselect``.
+     - moderate
+     - A change of section always ends a token.
+     - ``test_chunk_then_trailer``
+   * - A release sweep injects another flow's expire beat inside a segment
+       that has a gap in ``tvalid``, so later stages frame the rest of the
+       segment with the wrong flow's state.
+     - serious
+     - Expire beats go only between segments, and the sweep holds off the
+       next segment for a cycle to make progress under load.
+     - ``test_release_during_tvalid_gap``, ``test_release_under_load``,
+       ingress checker assertion on expire placement
+   * - ``Transfer-Encoding: gzip`` then ``Transfer-Encoding: chunked``, or two
+       differing ``Content-Length`` lines followed by a chunked coding. Judged
+       line by line these discard the flow, judged at the end they are valid.
+     - moderate
+     - The body length is judged once at the blank line, and a final chunked
+       coding wins over any Content-Length error.
+     - ``test_transfer_encoding_lines``
+   * - A token longer than 65,535 bytes has no defined length, so the
+       minimum-length check and the hash differ between readings.
+     - moderate
+     - The length saturates at 65,535, and that value is used for the check
+       and the two hashed length bytes.
+     - ``test_huge_tokens``, hash unit testbench
+   * - The framer samples the active image and its reference arrives a cycle
+       later. A commit in between lets the loader accept a write to the old
+       image while a request that took it is still uncounted.
+     - serious
+     - The loader refuses writes to the old image for a few cycles after a
+       switch, longer than the reference delay.
+     - Bound control checker assertion on writes to referenced images

@@ -1,0 +1,12 @@
+tjw_ctrl_checker.sv
+tjw_ctx_slice_checker.sv
+tjw_decision_checker.sv
+tjw_dict_lookup_checker.sv
+tjw_framer_checker.sv
+tjw_hash_checker.sv
+tjw_ingress_checker.sv
+tjw_lane_sched_checker.sv
+tjw_normalizer_checker.sv
+tjw_score_checker.sv
+tjw_tokenizer_checker.sv
+tjw_waf_checker.sv
