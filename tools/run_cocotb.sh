@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
 # Runs one cocotb test module on the simulator and checks its results file.
 # Usage: run_cocotb.sh -t TOP -m MODULE -p PYTHONPATH -b BUILD_DIR [-f FILES.f]... [-G NAME=VALUE]...
-#        [-D MACRO[=VALUE]]... [-s SEED] [-k TESTCASE_FILTER] [-x KNOWN_FAILURES] [-r SUMMARY]
+#        [-D MACRO[=VALUE]]... [-s SEED] [-k TESTCASE_FILTER] [-x KNOWN_FAILURES] [-r SUMMARY] [-R STATE_SEED]
 #        [extra source files]
 set -euo pipefail
-top="" module="" pypath="" build="" seed=1 filter="" known=/dev/null summary=/dev/null
+random_state="" top="" module="" pypath="" build="" seed=1 filter="" known=/dev/null summary=/dev/null
 args=()
-while getopts "t:m:p:b:f:G:D:s:k:x:r:" opt; do
+while getopts "t:m:p:b:f:G:D:s:k:x:r:R:" opt; do
   case $opt in
     t) top=$OPTARG ;;
     m) module=$OPTARG ;;
@@ -19,11 +19,14 @@ while getopts "t:m:p:b:f:G:D:s:k:x:r:" opt; do
     k) filter=$OPTARG ;;
     x) known=$OPTARG ;;
     r) summary=$OPTARG ;;
+    R) random_state=$OPTARG ;;
     *) exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
 srcs=()
+# Random start state of every register of the top, drawn from the given seed
+[ -n "$random_state" ] && args+=("--two-state=random:$random_state" --two-state-module "$top")
 for f in "$@"; do srcs+=("$(realpath "$f")"); done
 [ -n "$top" ] && [ -n "$module" ] && [ -n "$build" ] || { echo "run_cocotb: -t, -m and -b are required" >&2; exit 2; }
 mkdir -p "$build"
