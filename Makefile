@@ -36,13 +36,13 @@ model-test:
 unit-test: model-test
 	@set -e; for u in $(UNIT_TESTS); do \
 	  $(SIM_COCOTB) -t tjw_$$u -m test_$$u -p dv/unit/$$u:dv/tb:dv/model -b $(BUILD)/test/unit_$$u \
-	    -s $(SEED) -x $(KNOWN) -r $(BUILD)/test/summary.txt -f $(RTL_F) -f $(CHECKERS_F); \
+	    -s $(SEED) -R $(SEED) -x $(KNOWN) -r $(BUILD)/test/summary.txt -f $(RTL_F) -f $(CHECKERS_F); \
 	done
 
 top-test: model-test
 	@set -e; for t in $(TOP_TESTS); do \
 	  $(SIM_COCOTB) -t tjw_waf -m $$t -p $(PY_PATH) -b $(BUILD)/test/$$t \
-	    -s $(SEED) -x $(KNOWN) -r $(BUILD)/test/summary.txt -f $(RTL_F) -f $(CHECKERS_F); \
+	    -s $(SEED) -R $(SEED) -x $(KNOWN) -r $(BUILD)/test/summary.txt -f $(RTL_F) -f $(CHECKERS_F); \
 	done
 
 # Whole-design elaboration check
