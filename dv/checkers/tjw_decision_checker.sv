@@ -1,0 +1,181 @@
+// Assertions on the decision unit: record FIFO, verdict stream and verdict order
+
+`include "tjw_defs.vh"
+
+module tjw_decision_checker #(
+    parameter FLOW_ID_WIDTH = 12,
+    parameter FIFO_DEPTH    = 64,
+    parameter PTR_W         = 7
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [                         1:0] s_sr_valid,
+    // Only flow and request number are followed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [`TJW_SR_W(FLOW_ID_WIDTH)-1:0] s_sr0,
+    input logic [`TJW_SR_W(FLOW_ID_WIDTH)-1:0] s_sr1,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic                      m_axis_verdict_tvalid,
+    input logic                      m_axis_verdict_tready,
+    input logic [`TJW_VERDICT_W-1:0] m_axis_verdict_tdata,
+
+    input logic credit_return,
+    input logic img_release,
+    input logic ev_verdict,
+
+    input logic [PTR_W-1:0] write_ptr_reg,
+    input logic [PTR_W-1:0] read_ptr_reg,
+    input logic             pop
+);
+
+  localparam TAG_W = FLOW_ID_WIDTH + 16;
+
+  wire [PTR_W-1:0] used = write_ptr_reg - read_ptr_reg;
+  wire [PTR_W:0] arriving = {{PTR_W{1'b0}}, s_sr_valid[0]} + {{PTR_W{1'b0}}, s_sr_valid[1]};
+  wire verdict_fire = m_axis_verdict_tvalid && m_axis_verdict_tready;
+  wire [TAG_W-1:0] verdict_tag = {
+    m_axis_verdict_tdata[FLOW_ID_WIDTH-1:0], m_axis_verdict_tdata[`TJW_VD_REQNUM]
+  };
+
+  // FIFO
+  a_sr_dense :
+  assert property (@(posedge clk) disable iff (!rst_n) s_sr_valid != 2'b10)
+  else $error("sr_valid not dense");
+
+  a_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, used} + arriving <= FIFO_DEPTH)
+  else
+    $error(
+        "score record FIFO overflow (%0d held, %0d arriving)", $sampled(used), $sampled(arriving)
+    );
+
+  a_credit_per_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |=> credit_return)
+  else $error("pop without a credit");
+
+  a_credit_only_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_return |-> $past(pop))
+  else $error("credit without a pop");
+
+  // Verdict stream
+  a_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_verdict_tvalid && !m_axis_verdict_tready |=> m_axis_verdict_tvalid &&
+      $stable(
+      m_axis_verdict_tdata
+  ))
+  else $error("verdict withdrawn or changed while stalled");
+
+  a_verdict_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_verdict_tvalid |-> !$isunknown(
+      m_axis_verdict_tdata
+  ))
+  else $error("verdict unknown");
+
+  a_reserved_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_verdict_tvalid |-> m_axis_verdict_tdata[47:37] == '0 &&
+      m_axis_verdict_tdata[127:73] == '0 && m_axis_verdict_tdata[15:FLOW_ID_WIDTH] == '0)
+  else $error("verdict reserved bits set");
+
+  a_event_per_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_fire |=> ev_verdict)
+  else $error("verdict without its event");
+
+  a_event_only_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_verdict |-> $past(verdict_fire))
+  else $error("event without a verdict");
+
+  a_release_with_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) img_release |-> ev_verdict)
+  else $error("image released without a verdict");
+
+  // Verdict order: every record leaves once, in the order it came in, which
+  // also keeps each flow's requests in order
+  logic [TAG_W-1:0] order_queue[$];
+  logic [TAG_W-1:0] expect_tag;
+  logic expect_valid;
+
+  wire [FLOW_ID_WIDTH-1:0] verdict_flow = verdict_tag[TAG_W-1:16];
+  wire [15:0] verdict_reqnum = verdict_tag[15:0];
+  wire [FLOW_ID_WIDTH-1:0] expect_flow = expect_tag[TAG_W-1:16];
+  wire [15:0] expect_reqnum = expect_tag[15:0];
+
+  always_comb begin
+    expect_valid = order_queue.size() != 0;
+    expect_tag   = expect_valid ? order_queue[0] : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_queue.delete();
+    end else begin
+      if (verdict_fire && expect_valid) begin
+        void'(order_queue.pop_front());
+      end
+      if (s_sr_valid[0]) begin
+        order_queue.push_back(
+            {s_sr0[`TJW_SR_FLOW(FLOW_ID_WIDTH)], s_sr0[`TJW_SR_REQNUM(FLOW_ID_WIDTH)]});
+      end
+      if (s_sr_valid[1]) begin
+        order_queue.push_back(
+            {s_sr1[`TJW_SR_FLOW(FLOW_ID_WIDTH)], s_sr1[`TJW_SR_REQNUM(FLOW_ID_WIDTH)]});
+      end
+    end
+  end
+
+  a_verdict_entered :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_fire |-> expect_valid)
+  else $error("verdict that no score record asked for");
+
+  a_verdict_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_fire && expect_valid |-> verdict_tag == expect_tag)
+  else
+    $error(
+        "verdict flow %0h request %0d out of order, expected flow %0h request %0d",
+        $sampled(
+            verdict_flow
+        ),
+        $sampled(
+            verdict_reqnum
+        ),
+        $sampled(
+            expect_flow
+        ),
+        $sampled(
+            expect_reqnum
+        )
+    );
+
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) used == FIFO_DEPTH);
+
+  c_stall :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axis_verdict_tvalid && !m_axis_verdict_tready);
+
+endmodule
+
+bind tjw_decision tjw_decision_checker #(
+    .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
+    .FIFO_DEPTH   (FIFO_DEPTH),
+    .PTR_W        (PTR_W)
+) u_decision_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .s_sr_valid           (s_sr_valid),
+    .s_sr0                (s_sr0),
+    .s_sr1                (s_sr1),
+    .m_axis_verdict_tvalid(m_axis_verdict_tvalid),
+    .m_axis_verdict_tready(m_axis_verdict_tready),
+    .m_axis_verdict_tdata (m_axis_verdict_tdata),
+    .credit_return        (credit_return),
+    .img_release          (img_release),
+    .ev_verdict           (ev_verdict),
+    .write_ptr_reg        (write_ptr_reg),
+    .read_ptr_reg         (read_ptr_reg),
+    .pop                  (pop)
+);

@@ -1,0 +1,268 @@
+// Decision unit. Score records land in a flop FIFO that takes two a cycle and
+// is sized for every credit, so it can never refuse one. One record a cycle
+// is popped into a three-stage verdict path (thresholds, pairwise compares,
+// winner and record build) that ends in a skid buffer on m_axis_verdict. The
+// whole verdict path holds when the skid buffer is full.
+
+`include "tjw_defs.vh"
+
+module tjw_decision #(
+    parameter FLOW_ID_WIDTH = 12,
+    parameter FIFO_DEPTH    = `TJW_CREDITS
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [                         1:0] s_sr_valid,
+    input wire [`TJW_SR_W(FLOW_ID_WIDTH)-1:0] s_sr0,
+    input wire [`TJW_SR_W(FLOW_ID_WIDTH)-1:0] s_sr1,
+
+    input wire [`TJW_SCORES_W-1:0] cfg_thresh,
+
+    output wire                      m_axis_verdict_tvalid,
+    input  wire                      m_axis_verdict_tready,
+    output wire [`TJW_VERDICT_W-1:0] m_axis_verdict_tdata,
+
+    output wire                   credit_return,
+    output wire                   img_release,
+    output wire                   img_release_image,
+    output wire                   ev_verdict,
+    output wire [            2:0] ev_verdict_class,
+    output wire                   ev_verdict_attack,
+    output wire [`TJW_FLAG_W-1:0] ev_verdict_flags
+);
+
+  localparam SR_W = `TJW_SR_W(FLOW_ID_WIDTH);
+  localparam ADDR_W = $clog2(FIFO_DEPTH);
+  localparam PTR_W = ADDR_W + 1;
+  localparam CLASSES = `TJW_CLASSES;
+  localparam SCORE_W = `TJW_SCORE_W;
+  localparam VERDICT_W = `TJW_VERDICT_W;
+  localparam FLAG_W = `TJW_FLAG_W;
+  localparam PAIRS = CLASSES * (CLASSES - 1) / 2;
+
+  // Index of the compare of classes high > low in the pair vector
+  function integer pair;
+    input integer high;
+    input integer low;
+    begin
+      pair = high * (high - 1) / 2 + low;
+    end
+  endfunction
+
+  // Record FIFO, one flat vector so that synthesis builds flops and no memory
+  reg [FIFO_DEPTH*SR_W-1:0] fifo_reg;
+  reg [PTR_W-1:0] write_ptr_reg;
+  reg [PTR_W-1:0] read_ptr_reg;
+
+  wire empty = write_ptr_reg == read_ptr_reg;
+  wire advance;
+  wire pop = advance && !empty;
+  wire [ADDR_W-1:0] write_addr = write_ptr_reg[ADDR_W-1:0];
+  wire [ADDR_W-1:0] write_addr_next = write_addr + 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr_reg <= {PTR_W{1'b0}};
+      read_ptr_reg  <= {PTR_W{1'b0}};
+    end else begin
+      write_ptr_reg <= write_ptr_reg + {{(PTR_W - 1) {1'b0}}, s_sr_valid[0]} +
+          {{(PTR_W - 1) {1'b0}}, s_sr_valid[1]};
+      if (pop) begin
+        read_ptr_reg <= read_ptr_reg + 1'b1;
+      end
+    end
+  end
+
+  // Entries and read mux, decoded per entry
+  reg [SR_W-1:0] head;
+  integer slot;
+
+  always @(*) begin
+    head = {SR_W{1'b0}};
+    for (slot = 0; slot < FIFO_DEPTH; slot = slot + 1) begin
+      if (read_ptr_reg[ADDR_W-1:0] == slot[ADDR_W-1:0]) begin
+        head = fifo_reg[slot*SR_W+:SR_W];
+      end
+    end
+  end
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < FIFO_DEPTH; entry = entry + 1) begin : g_entry
+      localparam [ADDR_W-1:0] ENTRY = entry;
+
+      always @(posedge clk) begin
+        if (s_sr_valid[0] && write_addr == ENTRY) begin
+          fifo_reg[entry*SR_W+:SR_W] <= s_sr0;
+        end else if (s_sr_valid[1] && write_addr_next == ENTRY) begin
+          fifo_reg[entry*SR_W+:SR_W] <= s_sr1;
+        end
+      end
+    end
+  endgenerate
+
+  // Stage 1: effective scores
+  reg                        valid1_reg;
+  reg  [           SR_W-1:0] record1_reg;
+  reg  [CLASSES*SCORE_W-1:0] effective1_reg;
+
+  wire [CLASSES*SCORE_W-1:0] head_scores = head[`TJW_SR_SCORES(FLOW_ID_WIDTH)];
+  wire [CLASSES*SCORE_W-1:0] effective;
+
+  genvar high;
+  genvar low;
+  generate
+    for (high = 0; high < CLASSES; high = high + 1) begin : g_threshold
+      wire [SCORE_W-1:0] score = head_scores[high*SCORE_W+:SCORE_W];
+
+      assign effective[high*SCORE_W+:SCORE_W] =
+          score >= cfg_thresh[high*SCORE_W+:SCORE_W] ? score : {SCORE_W{1'b0}};
+    end
+  endgenerate
+
+  // Stage 2: every pair compared
+  reg              valid2_reg;
+  reg  [ SR_W-1:0] record2_reg;
+  reg  [PAIRS-1:0] greater2_reg;
+
+  wire [PAIRS-1:0] greater;
+
+  generate
+    for (high = 1; high < CLASSES; high = high + 1) begin : g_high
+      for (low = 0; low < high; low = low + 1) begin : g_low
+        assign greater[pair(
+            high, low
+        )] = effective1_reg[high*SCORE_W+:SCORE_W] > effective1_reg[low*SCORE_W+:SCORE_W];
+      end
+    end
+  endgenerate
+
+  // Stage 3: winner and verdict record. A class wins when it beats every
+  // lower class and no higher class beats it.
+  reg [CLASSES-1:0] winner;
+  reg [2:0] winner_class;
+  integer candidate;
+  integer other;
+
+  always @(*) begin
+    for (candidate = 0; candidate < CLASSES; candidate = candidate + 1) begin
+      winner[candidate] = 1'b1;
+      for (other = 0; other < CLASSES; other = other + 1) begin
+        if (other < candidate) begin
+          winner[candidate] = winner[candidate] && greater2_reg[pair(candidate, other)];
+        end else if (other > candidate) begin
+          winner[candidate] = winner[candidate] && !greater2_reg[pair(other, candidate)];
+        end
+      end
+    end
+    winner_class = 3'd0;
+    for (candidate = 0; candidate < CLASSES; candidate = candidate + 1) begin
+      if (winner[candidate]) begin
+        winner_class = winner_class | candidate[2:0];
+      end
+    end
+  end
+
+  wire [FLAG_W-1:0] flags2 = record2_reg[`TJW_SR_FLAGS(FLOW_ID_WIDTH)];
+  reg [VERDICT_W-1:0] verdict;
+
+  always @(*) begin
+    verdict = {VERDICT_W{1'b0}};
+    verdict[`TJW_VD_FLOW] = {
+      {(16 - FLOW_ID_WIDTH) {1'b0}}, record2_reg[`TJW_SR_FLOW(FLOW_ID_WIDTH)]
+    };
+    verdict[`TJW_VD_REQNUM] = record2_reg[`TJW_SR_REQNUM(FLOW_ID_WIDTH)];
+    verdict[`TJW_VD_CLASS] = winner_class;
+    verdict[`TJW_VD_ATTACK] = winner_class != 3'd0;
+    verdict[`TJW_VD_IMAGE] = record2_reg[
+    `TJW_SR_IMAGE(FLOW_ID_WIDTH)
+    ] && !flags2[`TJW_FLAG_NO_DICT];
+    verdict[`TJW_VD_TOKENS] = record2_reg[`TJW_SR_TOKENS(FLOW_ID_WIDTH)];
+    verdict[`TJW_VD_FLAGS] = flags2;
+    verdict[`TJW_VD_SCORES] = record2_reg[`TJW_SR_SCORES(FLOW_ID_WIDTH)];
+  end
+
+  reg                 valid3_reg;
+  reg [VERDICT_W-1:0] verdict3_reg;
+
+  // Pipeline control, the whole path moves or holds together
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid1_reg <= 1'b0;
+      valid2_reg <= 1'b0;
+      valid3_reg <= 1'b0;
+    end else if (advance) begin
+      valid1_reg <= !empty;
+      valid2_reg <= valid1_reg;
+      valid3_reg <= valid2_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      record1_reg    <= head;
+      effective1_reg <= effective;
+      record2_reg    <= record1_reg;
+      greater2_reg   <= greater;
+      verdict3_reg   <= verdict;
+    end
+  end
+
+  // Output buffer
+  wire skid_ready;
+
+  tjw_skid #(
+      .WIDTH(VERDICT_W)
+  ) u_output (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(valid3_reg),
+      .s_ready(skid_ready),
+      .s_data (verdict3_reg),
+      .m_valid(m_axis_verdict_tvalid),
+      .m_ready(m_axis_verdict_tready),
+      .m_data (m_axis_verdict_tdata)
+  );
+
+  assign advance = skid_ready;
+
+  // Credits and events, one cycle after the pop or the transfer
+  wire              verdict_fire = m_axis_verdict_tvalid && m_axis_verdict_tready;
+  wire [FLAG_W-1:0] verdict_flags = m_axis_verdict_tdata[`TJW_VD_FLAGS];
+  reg               credit_reg;
+  reg               release_reg;
+  reg               event_reg;
+  reg               release_image_reg;
+  reg  [       2:0] event_class_reg;
+  reg               event_attack_reg;
+  reg  [FLAG_W-1:0] event_flags_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credit_reg  <= 1'b0;
+      release_reg <= 1'b0;
+      event_reg   <= 1'b0;
+    end else begin
+      credit_reg  <= pop;
+      release_reg <= verdict_fire && !verdict_flags[`TJW_FLAG_NO_DICT];
+      event_reg   <= verdict_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    release_image_reg <= m_axis_verdict_tdata[`TJW_VD_IMAGE];
+    event_class_reg   <= m_axis_verdict_tdata[`TJW_VD_CLASS];
+    event_attack_reg  <= m_axis_verdict_tdata[`TJW_VD_ATTACK];
+    event_flags_reg   <= verdict_flags;
+  end
+
+  assign credit_return     = credit_reg;
+  assign img_release       = release_reg;
+  assign img_release_image = release_image_reg;
+  assign ev_verdict        = event_reg;
+  assign ev_verdict_class  = event_class_reg;
+  assign ev_verdict_attack = event_attack_reg;
+  assign ev_verdict_flags  = event_flags_reg;
+
+endmodule
