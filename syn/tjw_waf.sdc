@@ -3,12 +3,7 @@ set clock_period 2604
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # Ports are registered on both sides, so they get a third of the cycle outside
-set data_inputs [remove_from_collection [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -clock clk -max 800 $data_inputs
-set_input_delay -clock clk -min 50 $data_inputs
+set_input_delay -clock clk -max 800 [all_inputs]
+set_input_delay -clock clk -min 50 [all_inputs]
 set_output_delay -clock clk -max 800 [all_outputs]
 set_output_delay -clock clk -min 50 [all_outputs]
-
-# Reset
-set_input_delay -clock clk -max 800 [get_ports rst_n]
-set_input_delay -clock clk -min 50 [get_ports rst_n]
