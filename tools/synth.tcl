@@ -36,6 +36,6 @@ read_sdc syn/tjw_waf.sdc
 synthesize
 report_results
 report_cell_usage > $out/cells.txt
-report_checks -path_count 40 -group_count 40 -format end > $out/endpoints.txt
+report_checks -path_count 100000 -group_count 100000 -format end > $out/endpoints.txt
 report_checks -path_count 10 > $out/paths.txt
 write_netlist $out/tjw_waf.v
