@@ -24,8 +24,13 @@ lint:
 	slang -q -Irtl -F $(RTL_F) --top tjw_waf $(LAYOUT_PARAMS)
 
 # Model self-tests, unit testbenches, then the top level
-test: model-test unit-test top-test
-	@python3 dv/results.py total $(BUILD)/test/summary.txt
+test:
+	@status=0; \
+	$(MAKE) -s model-test || status=1; \
+	$(MAKE) -s unit-test || status=1; \
+	$(MAKE) -s top-test || status=1; \
+	python3 dv/results.py total $(BUILD)/test/summary.txt || status=1; \
+	exit $$status
 
 model-test:
 	@mkdir -p $(BUILD)/test
@@ -33,17 +38,17 @@ model-test:
 	python3 -m pytest -q -p no:cacheprovider --junitxml=$(BUILD)/test/model.xml dv/model
 	@python3 dv/results.py check $(BUILD)/test/model.xml model $(KNOWN) $(BUILD)/test/summary.txt
 
-unit-test: model-test
-	@set -e; for u in $(UNIT_TESTS); do \
+unit-test:
+	@status=0; for u in $(UNIT_TESTS); do \
 	  $(SIM_COCOTB) -t tjw_$$u -m test_$$u -p dv/unit/$$u:dv/tb:dv/model -b $(BUILD)/test/unit_$$u \
-	    -s $(SEED) -R $(SEED) -x $(KNOWN) -r $(BUILD)/test/summary.txt -f $(RTL_F) -f $(CHECKERS_F); \
-	done
+	    -s $(SEED) -R $(SEED) -x $(KNOWN) -r $(BUILD)/test/summary.txt -f $(RTL_F) -f $(CHECKERS_F) || status=1; \
+	done; exit $$status
 
-top-test: model-test
-	@set -e; for t in $(TOP_TESTS); do \
+top-test:
+	@status=0; for t in $(TOP_TESTS); do \
 	  $(SIM_COCOTB) -t tjw_waf -m $$t -p $(PY_PATH) -b $(BUILD)/test/$$t \
-	    -s $(SEED) -R $(SEED) -x $(KNOWN) -r $(BUILD)/test/summary.txt -f $(RTL_F) -f $(CHECKERS_F); \
-	done
+	    -s $(SEED) -R $(SEED) -x $(KNOWN) -r $(BUILD)/test/summary.txt -f $(RTL_F) -f $(CHECKERS_F) || status=1; \
+	done; exit $$status
 
 # Whole-design elaboration check
 elab:
