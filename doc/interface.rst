@@ -34,12 +34,14 @@ Clock and reset
 There is one clock, ``clk`` (384 MHz), and one synchronous active-low reset,
 ``rst_n``. The block has a single clock domain, so a reset always resets the
 whole block. Reset clears every register, counter, pending commit, release
-sweep, image valid bit and reference count, and closes every flow. Dictionary
-contents are not cleared, but after reset no image is valid, so no word is
-read before it is written again. While ``rst_n`` is low every ready output
+sweep, image valid bit and reference count, and closes every flow, all at
+the first rising edge of ``clk`` with ``rst_n`` low. Dictionary contents are
+not cleared, but after reset no image is valid, so no word is read before it
+is written again. While ``rst_n`` is low every ready output
 (``s_axis_seg_tready``, ``s_axil_awready``, ``s_axil_wready``,
-``s_axil_arready``, ``s_axi_dict_awready``, ``s_axi_dict_wready``) is low and
-every valid output is low. A transfer may be offered in the first cycle after
+``s_axil_arready``, ``s_axi_dict_awready``, ``s_axi_dict_wready``) and every
+valid output (``m_axis_verdict_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid``,
+``s_axi_dict_bvalid``) is low, from the first cycle of reset on. A transfer may be offered in the first cycle after
 ``rst_n`` rises and is accepted as in any other cycle.
 
 Ports

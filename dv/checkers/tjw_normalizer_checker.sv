@@ -41,8 +41,12 @@ module tjw_normalizer_checker #(
   a_ready_after_reset :
   assert property (@(posedge clk) $past(!rst_n) && rst_n |-> s_byte_ready);
 
+  // The first edge of the simulation has no history for $past
+  logic reset_edge_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_edge_seen <= 1'b1;
+
   a_valid_low_after_reset :
-  assert property (@(posedge clk) $past(!rst_n) |-> !m_norm_valid);
+  assert property (@(posedge clk) $past(!rst_n) && reset_edge_seen |-> !m_norm_valid);
 
   // Output handshake
   a_out_stable :

@@ -6,7 +6,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import Timer, ClockCycles, RisingEdge
 from cocotbext.axi import (AxiBurstType, AxiLiteBus, AxiLiteMaster, AxiMasterWrite, AxiStreamBus,
                            AxiStreamFrame, AxiStreamSink, AxiStreamSource, AxiWriteBus)
 
@@ -39,6 +39,8 @@ class TjwEnv:
     def __init__(self, dut, seed=1):
         self.dut = dut
         self.log = logging.getLogger("cocotb.tjw")
+        # Failures of earlier tests in the same simulation are not this test's
+        self.checker_base = self.checker_failures() or 0
         self.flow_id_width = len(dut.s_axis_seg_tuser) - 5
         self.dict_addr_width = parameter(dut, "DICT_ADDR_WIDTH", 11)
         self.flows = 1 << self.flow_id_width
@@ -88,9 +90,11 @@ class TjwEnv:
         cocotb.start_soon(self.monitor())
 
     async def start(self, reset_cycles=10):
-        self.start_clock()
+        # Reset is driven before the first clock edge, so that edge already resets every register
         self.dut.rst_n.value = 0
         self.idle_inputs()
+        await Timer(1, unit="ns")
+        self.start_clock()
         self.start_drivers()
         await ClockCycles(self.dut.clk, reset_cycles)
         self.dut.rst_n.value = 1
@@ -214,8 +218,9 @@ class TjwEnv:
     def check(self):
         failures = self.checker_failures()
         if failures is None:
-            self.log.warning("port checker not bound")
-        elif failures:
+            self.scoreboard.error("port checker not bound")
+        elif failures > self.checker_base:
+            failures -= self.checker_base
             self.scoreboard.error(f"{failures} port assertion failures, see the simulator log")
         self.log.info("%d verdicts checked, %s", self.scoreboard.matched, self.latency_summary())
         self.scoreboard.check()

@@ -1,7 +1,7 @@
 """Resets, registers, counters, interrupts and dictionary loads."""
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from cocotbext.axi import AxiBurstType
 
 import tjw_http as http
@@ -15,9 +15,10 @@ from tjw_model import Verdict
 async def test_first_cycle_after_reset(dut):
     """A transfer on every port in the first cycle after reset, and a NO_DICT verdict."""
     env = TjwEnv(dut, seed=51)
-    env.start_clock()
     dut.rst_n.value = 0
     env.idle_inputs()
+    await Timer(1, unit="ns")
+    env.start_clock()
     await ClockCycles(dut.clk, 10)
 
     request = b"GET /first?q=1 HTTP/1.1\r\n\r\n"
