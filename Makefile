@@ -8,7 +8,7 @@ RTL_F := rtl/tjw_waf.f
 CHECKERS_F := dv/checkers/tjw_checkers.f
 KNOWN := dv/known_failures.txt
 PY_PATH := dv/tests:dv/tb:dv/model
-LAYOUT_PARAMS := -GFLOW_ID_WIDTH=8 -GDICT_ADDR_WIDTH=9
+LAYOUT_F := rtl/tjw_waf_layout.f
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS := $(sort $(basename $(notdir $(wildcard dv/tests/test_*.py))))
@@ -19,9 +19,9 @@ all: lint test elab
 # Lint both shipped builds
 lint:
 	verilator --lint-only -Wall -Irtl rtl/lint_waivers.vlt -F $(RTL_F) --top-module tjw_waf
-	verilator --lint-only -Wall -Irtl rtl/lint_waivers.vlt -F $(RTL_F) --top-module tjw_waf $(LAYOUT_PARAMS)
+	verilator --lint-only -Wall -Irtl rtl/lint_waivers.vlt -F $(LAYOUT_F) --top-module tjw_waf
 	slang -q -Irtl -F $(RTL_F) --top tjw_waf
-	slang -q -Irtl -F $(RTL_F) --top tjw_waf $(LAYOUT_PARAMS)
+	slang -q -Irtl -F $(LAYOUT_F) --top tjw_waf
 
 # Model self-tests, unit testbenches, then the top level
 test:
