@@ -298,9 +298,22 @@ module tjw_hash #(
   // Carry stage
   wire [BEAT_W-1:0] beat5 = stage_beat[5];
   wire [FLOW_ID_WIDTH-1:0] flow5 = beat5[FLOW_LO+:FLOW_ID_WIDTH];
-  wire bypass = work_valid_reg && (work_flow_reg == flow5);
+
+  // The bypass is decided as the beat enters the carry stage, against the
+  // flow the carry register will hold by then, to keep the compare out of
+  // the carry loop.
+  wire [FLOW_ID_WIDTH-1:0] flow4 = beat4[FLOW_LO+:FLOW_ID_WIDTH];
+  reg bypass_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bypass_reg <= 1'b0;
+    end else if (advance) begin
+      bypass_reg <= stage_valid[5] ? (flow5 == flow4) : (work_valid_reg && work_flow_reg == flow4);
+    end
+  end
+
   wire [CARRY_W-1:0] carry_in = (beat5[FIRST_BIT] && beat5[INIT_BIT]) ? {CARRY_W{1'b0}} :
-                                (beat5[FIRST_BIT] && !bypass) ? ctx_data : carry_reg;
+                                (beat5[FIRST_BIT] && !bypass_reg) ? ctx_data : carry_reg;
 
   wire [`TJW_BYTE_COUNT_W-1:0] count5 = beat5[COUNT_LO+:`TJW_BYTE_COUNT_W];
   wire [`TJW_POS_W-1:0] pos5 = beat5[END_LO+:`TJW_POS_W];

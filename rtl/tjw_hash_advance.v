@@ -30,23 +30,26 @@ module tjw_hash_advance #(
     end
   endfunction
 
-  // Power-of-two steps, applied for each set bit of the count
-  wire [31:0] partial[0:6];
-  assign partial[0] = state_in;
+  // Two table steps: 0 to 7 bytes, then 0 to 7 times eight bytes. Every
+  // candidate of a step is its own xor tree and the count only picks one,
+  // which is about half the depth of a binary ladder of six steps.
+  wire [31:0] near[0:7];
+  wire [31:0] far[0:7];
+  wire [31:0] partial = near[bytes[2:0]];
 
-  genvar step;
+  genvar count;
   genvar row;
   generate
-    for (step = 0; step < 6; step = step + 1) begin : g_step
-      localparam [1023:0] MATRIX = advance_matrix(POLY, 1 << step);
-      wire [31:0] advanced;
+    for (count = 0; count < 8; count = count + 1) begin : g_count
+      localparam [1023:0] NEAR = advance_matrix(POLY, count);
+      localparam [1023:0] FAR = advance_matrix(POLY, 8 * count);
       for (row = 0; row < 32; row = row + 1) begin : g_row
-        assign advanced[row] = ^(MATRIX[row*32+:32] & partial[step]);
+        assign near[count][row] = ^(NEAR[row*32+:32] & state_in);
+        assign far[count][row]  = ^(FAR[row*32+:32] & partial);
       end
-      assign partial[step+1] = bytes[step] ? advanced : partial[step];
     end
   endgenerate
 
-  assign state_out = partial[6];
+  assign state_out = far[bytes[5:3]];
 
 endmodule

@@ -24,6 +24,27 @@ module tjw_hash_chain #(
 );
 
   // Chains: low half CRC-32, high half CRC-32C
+  wire [255:0] crc32_states;
+  wire [255:0] crc32c_states;
+
+  tjw_hash_lookahead #(
+      .POLY(32'hEDB88320)
+  ) u_crc32 (
+      .state_in (chain_in[31:0]),
+      .data_in  (data_in),
+      .restart  (start_in),
+      .state_out(crc32_states)
+  );
+
+  tjw_hash_lookahead #(
+      .POLY(32'h82F63B78)
+  ) u_crc32c (
+      .state_in (chain_in[63:32]),
+      .data_in  (data_in),
+      .restart  (start_in),
+      .state_out(crc32c_states)
+  );
+
   wire [63:0] chain[0:8];
   wire [8:0] anchored;
   assign chain[0]    = chain_in;
@@ -32,24 +53,7 @@ module tjw_hash_chain #(
   genvar lane;
   generate
     for (lane = 0; lane < 8; lane = lane + 1) begin : g_lane
-      tjw_hash_step #(
-          .POLY(32'hEDB88320)
-      ) u_crc32 (
-          .state_in (chain[lane][31:0]),
-          .data_in  (data_in[lane*8+:8]),
-          .restart  (start_in[lane]),
-          .state_out(chain[lane+1][31:0])
-      );
-
-      tjw_hash_step #(
-          .POLY(32'h82F63B78)
-      ) u_crc32c (
-          .state_in (chain[lane][63:32]),
-          .data_in  (data_in[lane*8+:8]),
-          .restart  (start_in[lane]),
-          .state_out(chain[lane+1][63:32])
-      );
-
+      assign chain[lane+1]    = {crc32c_states[lane*32+:32], crc32_states[lane*32+:32]};
       assign anchored[lane+1] = anchored[lane] || start_in[lane];
     end
   endgenerate
