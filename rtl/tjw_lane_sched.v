@@ -158,12 +158,24 @@ module tjw_lane_sched #(
   reg segment_recent_reg;
   reg [FLOW_ID_WIDTH-1:0] flow_reg;
 
-  reg [ITEM_W-1:0] head_item;
+  reg [ITEM_W-1:0] window_item[0:WINDOW-1];
+  reg [WINDOW-1:0] is_token;
+  reg [WINDOW-1:0] is_mark;
+  reg [WINDOW-1:0] is_segment;
+  reg [3:0] tokens_before[0:WINDOW];
+  reg [3:0] marks_before[0:WINDOW];
+  reg [WINDOW-1:0] segment_before;
+  reg [WINDOW-1:0] switch_before;
+  reg [WINDOW-1:0] blocked;
+  reg [WINDOW-1:0] holds;
+  reg [WINDOW-1:0] taken;
+  reg [WINDOW:0] cut;
+  reg [1:0] mark_limit;
+
   reg [COUNT_W-1:0] take;
   reg [3:0] lanes_taken;
   reg [1:0] marks_taken;
   reg segment_taken;
-  reg stop;
   reg held;
   reg [LANES-1:0] lane_valid;
   reg [LANES*TR_W-1:0] lane;
@@ -178,93 +190,153 @@ module tjw_lane_sched #(
   reg switch_init;
 
   integer position;
+  integer other;
   integer lane_index;
+
+  // Window items and kinds
+  always @(*) begin
+    for (position = 0; position < WINDOW; position = position + 1) begin
+      window_item[position] = queue_reg[read_ptr_reg+position[QUEUE_LOG2-1:0]];
+      is_token[position] = position < count_reg && window_item[position][ITEM_W-1-:2] == KIND_TOKEN;
+      is_mark[position] = position < count_reg && window_item[position][ITEM_W-1-:2] == KIND_MARK;
+      is_segment[position] = position < count_reg && window_item[position][ITEM_W-1];
+    end
+  end
+
+  // Every position is judged on the items ahead of it alone, so the group
+  // is cut in a few levels of logic instead of a walk along the window.
+  always @(*) begin
+    mark_limit = (credit_reg >= 2) ? 2'd2 : credit_reg[1:0];
+    for (position = 0; position <= WINDOW; position = position + 1) begin
+      tokens_before[position] = 4'd0;
+      marks_before[position]  = 4'd0;
+      for (other = 0; other < WINDOW; other = other + 1) begin
+        if (other < position) begin
+          tokens_before[position] = tokens_before[position] + {3'd0, is_token[other]};
+          marks_before[position]  = marks_before[position] + {3'd0, is_mark[other]};
+        end
+      end
+    end
+
+    for (position = 0; position < WINDOW; position = position + 1) begin
+      segment_before[position] = 1'b0;
+      switch_before[position]  = 1'b0;
+      for (other = 0; other < WINDOW; other = other + 1) begin
+        if (other < position) begin
+          segment_before[position] = segment_before[position] || is_segment[other];
+          switch_before[position]  = switch_before[position] || (other > 0 && is_segment[other]);
+        end
+      end
+
+      holds[position] = (is_token[position] && tokens_before[position] == LANES_FULL) ||
+                        (is_segment[position] && (segment_before[position] || segment_recent_reg));
+      blocked[position] = holds[position] || (position >= count_reg) ||
+                          (is_mark[position] && marks_before[position] >= {2'd0, mark_limit});
+    end
+
+    held = 1'b0;
+    for (position = 0; position < WINDOW; position = position + 1) begin
+      taken[position] = !blocked[position] && (position == 0 || taken[position-1]);
+      if (holds[position] && (position == 0 || taken[position-1])) begin
+        held = 1'b1;
+      end
+    end
+
+    // One-hot place where the group ends
+    for (position = 0; position <= WINDOW; position = position + 1) begin
+      cut[position] = (position == 0 || taken[position-1]) && (position == WINDOW || !taken[position]);
+    end
+  end
+
+  // Group contents
   always @(*) begin
     take          = {COUNT_W{1'b0}};
     lanes_taken   = 4'd0;
     marks_taken   = 2'd0;
     segment_taken = 1'b0;
-    stop          = 1'b0;
-    held          = 1'b0;
     lane_valid    = {LANES{1'b0}};
     lane          = {(LANES * TR_W) {1'b0}};
     mark_valid    = {`TJW_GROUP_MARKERS{1'b0}};
     mark          = {(`TJW_GROUP_MARKERS * `TJW_MK_W) {1'b0}};
-    start         = 1'b0;
-    init          = 1'b0;
-    start_flow    = flow_reg;
+    start         = taken[0] && is_segment[0];
+    init          = start && window_item[0][FLOW_ID_WIDTH];
+    start_flow    = start ? window_item[0][FLOW_ID_WIDTH-1:0] : flow_reg;
     switch        = 1'b0;
     switch_pos    = {`TJW_LANE_POS_W{1'b0}};
     switch_flow   = {FLOW_ID_WIDTH{1'b0}};
     switch_init   = 1'b0;
 
-    for (position = 0; position < WINDOW; position = position + 1) begin
-      head_item = queue_reg[read_ptr_reg+position[QUEUE_LOG2-1:0]];
-      if (position >= count_reg) begin
-        stop = 1'b1;
+    for (position = 0; position <= WINDOW; position = position + 1) begin
+      if (cut[position]) begin
+        take        = take | position[COUNT_W-1:0];
+        lanes_taken = lanes_taken | tokens_before[position];
+        marks_taken = marks_taken | marks_before[position][1:0];
       end
-      if (!stop) begin
-        case (head_item[ITEM_W-1-:2])
-          KIND_TOKEN: begin
-            if (lanes_taken == LANES_FULL) begin
-              stop = 1'b1;
-              held = 1'b1;
-            end else begin
-              for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
-                if (lane_index[3:0] == lanes_taken) begin
-                  lane_valid[lane_index] = 1'b1;
-                  lane[lane_index*TR_W+:TR_W] = head_item[TR_W-1:0];
-                end
-              end
-              lanes_taken = lanes_taken + 4'd1;
-              take = take + 1'b1;
-            end
+    end
+
+    for (position = 0; position < WINDOW; position = position + 1) begin
+      if (taken[position] && is_token[position]) begin
+        for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
+          if (tokens_before[position] == lane_index[3:0]) begin
+            lane_valid[lane_index] = 1'b1;
+            lane[lane_index*TR_W+:TR_W] = window_item[position][TR_W-1:0];
           end
-          KIND_MARK: begin
-            if (marks_taken == `TJW_GROUP_MARKERS || {5'd0, marks_taken} >= credit_reg) begin
-              stop = 1'b1;
-            end else begin
-              if (marks_taken == 2'd0) begin
-                mark_valid[0] = 1'b1;
-                mark[0+:`TJW_MK_W] = {head_item[`TJW_MK_W-1:MARK_TAG_W], switch, 1'b0, lanes_taken};
-              end else begin
-                mark_valid[1] = 1'b1;
-                mark[`TJW_MK_W+:`TJW_MK_W] = {
-                  head_item[`TJW_MK_W-1:MARK_TAG_W], switch, 1'b0, lanes_taken
-                };
-              end
-              marks_taken = marks_taken + 2'd1;
-              take = take + 1'b1;
-            end
-          end
-          default: begin
-            if (segment_taken || segment_recent_reg) begin
-              stop = 1'b1;
-              held = 1'b1;
-            end else if (position == 0) begin
-              start = 1'b1;
-              init = head_item[FLOW_ID_WIDTH];
-              start_flow = head_item[FLOW_ID_WIDTH-1:0];
-              segment_taken = 1'b1;
-              take = take + 1'b1;
-            end else begin
-              switch = 1'b1;
-              switch_pos = lanes_taken;
-              switch_init = head_item[FLOW_ID_WIDTH];
-              switch_flow = head_item[FLOW_ID_WIDTH-1:0];
-              segment_taken = 1'b1;
-              take = take + 1'b1;
-            end
-          end
-        endcase
+        end
+      end
+      if (taken[position] && is_mark[position]) begin
+        if (marks_before[position] == 4'd0) begin
+          mark_valid[0] = 1'b1;
+          mark[0+:`TJW_MK_W] = {
+            window_item[position][`TJW_MK_W-1:MARK_TAG_W],
+            switch_before[position],
+            1'b0,
+            tokens_before[position]
+          };
+        end else begin
+          mark_valid[1] = 1'b1;
+          mark[`TJW_MK_W+:`TJW_MK_W] = {
+            window_item[position][`TJW_MK_W-1:MARK_TAG_W],
+            switch_before[position],
+            1'b0,
+            tokens_before[position]
+          };
+        end
+      end
+      if (taken[position] && is_segment[position]) begin
+        segment_taken = 1'b1;
+        if (position > 0) begin
+          switch      = 1'b1;
+          switch_pos  = tokens_before[position];
+          switch_init = window_item[position][FLOW_ID_WIDTH];
+          switch_flow = window_item[position][FLOW_ID_WIDTH-1:0];
+        end
       end
     end
   end
 
-  // Queue pointers, credits and ready
-  wire [COUNT_W-1:0] count_next = count_reg + push_count - take;
-  wire [`TJW_CREDIT_W-1:0] credit_next = credit_reg - {5'd0, marks_taken} +
-                                         {{(`TJW_CREDIT_W - 1) {1'b0}}, credit_return};
+  // Queue pointers, credits and ready, worked out for every possible cut
+  // ahead of time so that only a one-hot select follows the scan
+  wire [COUNT_W-1:0] count_pushed = count_reg + push_count;
+  reg [COUNT_W-1:0] count_next;
+  reg [QUEUE_LOG2-1:0] read_ptr_next;
+  reg ready_next;
+
+  always @(*) begin
+    count_next    = {COUNT_W{1'b0}};
+    read_ptr_next = {QUEUE_LOG2{1'b0}};
+    ready_next    = 1'b0;
+    for (position = 0; position <= WINDOW; position = position + 1) begin
+      if (cut[position]) begin
+        count_next    = count_next | (count_pushed - position[COUNT_W-1:0]);
+        read_ptr_next = read_ptr_next | (read_ptr_reg + position[QUEUE_LOG2-1:0]);
+        ready_next    = ready_next | (count_pushed - position[COUNT_W-1:0] <= DEPTH - BEAT_ITEMS);
+      end
+    end
+  end
+
+  wire [`TJW_CREDIT_W-1:0] credit_returned = credit_reg +
+                                             {{(`TJW_CREDIT_W - 1) {1'b0}}, credit_return};
+  wire [`TJW_CREDIT_W-1:0] credit_next = credit_returned - {{(`TJW_CREDIT_W - 2) {1'b0}}, marks_taken};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -277,9 +349,9 @@ module tjw_lane_sched #(
       flow_reg           <= {FLOW_ID_WIDTH{1'b0}};
     end else begin
       write_ptr_reg      <= write_ptr_reg + push_count[QUEUE_LOG2-1:0];
-      read_ptr_reg       <= read_ptr_reg + take[QUEUE_LOG2-1:0];
+      read_ptr_reg       <= read_ptr_next;
       count_reg          <= count_next;
-      ready_reg          <= count_next <= DEPTH - BEAT_ITEMS;
+      ready_reg          <= ready_next;
       credit_reg         <= credit_next;
       segment_recent_reg <= segment_taken;
       flow_reg           <= switch ? switch_flow : start_flow;

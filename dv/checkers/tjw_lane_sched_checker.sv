@@ -18,7 +18,9 @@ module tjw_lane_sched_checker #(
     input logic [          `TJW_GROUP_MARKERS-1:0] m_grp_mark_valid,
     input logic [`TJW_GROUP_MARKERS*`TJW_MK_W-1:0] m_grp_mark,
     input logic                                    m_grp_start,
+    input logic [                 FLOW_ID_WIDTH-1:0] m_grp_flow,
     input logic                                    m_grp_switch,
+    input logic [                 FLOW_ID_WIDTH-1:0] m_grp_switch_flow,
     input logic [             `TJW_LANE_POS_W-1:0] m_grp_switch_pos,
     input logic                                    credit_return,
     input logic [                             3:0] ev_tokens,
@@ -35,6 +37,25 @@ module tjw_lane_sched_checker #(
   wire [LANES:0] lane_valid_plus_one = {1'b0, m_grp_lane_valid} + 1'b1;
   wire [3:0] lanes_issued = $countones(m_grp_lane_valid);
   wire group_segment = m_grp_valid && (m_grp_start || m_grp_switch);
+
+  // Items inside the scheduler and the flow after the last group
+  wire [4:0] group_items = m_grp_valid ? 5'($countones(m_grp_lane_valid)) +
+                                         5'($countones(m_grp_mark_valid)) +
+                                         5'(m_grp_start) + 5'(m_grp_switch) : 5'd0;
+  logic [QUEUE_LOG2+1:0] pending_reg;
+  logic [FLOW_ID_WIDTH-1:0] group_flow_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_reg    <= '0;
+      group_flow_reg <= '0;
+    end else begin
+      pending_reg <= pending_reg + (QUEUE_LOG2 + 2)'(push_count) - (QUEUE_LOG2 + 2)'(group_items);
+      if (m_grp_valid) begin
+        group_flow_reg <= m_grp_switch ? m_grp_switch_flow : m_grp_flow;
+      end
+    end
+  end
 
   // Ready and reset
   a_ready_in_reset :
@@ -98,6 +119,17 @@ module tjw_lane_sched_checker #(
       credit_return |-> credit_reg - marks_taken < `TJW_CREDITS)
   else $error("credit returned that was never spent");
 
+  // Conservation: every item that entered is queued, in the group or gone
+  a_items_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pending_reg == (QUEUE_LOG2 + 2)'(count_reg) + (QUEUE_LOG2 + 2)'(group_items))
+  else $error("items created or lost in the lane scheduler");
+
+  a_flow_continues :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_grp_valid && !m_grp_start |-> m_grp_flow == group_flow_reg)
+  else $error("group without a start changes the flow");
+
   // Queue
   a_queue_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) count_reg + push_count <= DEPTH)
@@ -130,7 +162,9 @@ bind tjw_lane_sched tjw_lane_sched_checker #(
     .m_grp_mark_valid  (m_grp_mark_valid),
     .m_grp_mark        (m_grp_mark),
     .m_grp_start       (m_grp_start),
+    .m_grp_flow        (m_grp_flow),
     .m_grp_switch      (m_grp_switch),
+    .m_grp_switch_flow (m_grp_switch_flow),
     .m_grp_switch_pos  (m_grp_switch_pos),
     .credit_return     (credit_return),
     .ev_tokens         (ev_tokens),

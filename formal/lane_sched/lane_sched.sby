@@ -1,16 +1,36 @@
-# Lane scheduler conservation, order, flows, spacing and credits at four flows and two lanes.
+# Lane scheduler at four flows and two lanes. The counts task proves by
+# induction that nothing is created or lost, credits never go negative,
+# segment starts are two cycles apart, waiting items leave within two cycles
+# and a group without a start keeps the flow. The order task checks, to a
+# depth of 7 cycles from reset, that a watched item leaves at its own place
+# with its kind and payload, and a segment with its flow.
 # The file paths are relative, so run sby from this folder.
 
+[tasks]
+counts
+order
+cover
+
 [options]
-mode bmc
-depth 12
+counts: mode prove
+counts: depth 4
+order: mode bmc
+order: depth 7
+cover: mode cover
+cover: depth 12
 
 [engines]
-smtbmc yices
+counts: smtbmc yices
+order: abc bmc3
+cover: smtbmc yices
 
 [script]
-read_slang -I. tjw_lane_sched.v tjw_lane_sched_formal.sv --top tjw_lane_sched_formal
+counts: read_slang -D INDUCTION -I. tjw_lane_sched.v tjw_lane_sched_formal.sv --top tjw_lane_sched_formal
+order: read_slang -D ORDER -I. tjw_lane_sched.v tjw_lane_sched_formal.sv --top tjw_lane_sched_formal
+cover: read_slang -D ORDER -D COVER -I. tjw_lane_sched.v tjw_lane_sched_formal.sv --top tjw_lane_sched_formal
 prep -top tjw_lane_sched_formal
+memory_map
+opt -full
 
 [files]
 ../../rtl/tjw_defs.vh

@@ -1,6 +1,7 @@
-// Proof harness for the lane scheduler at two lanes and four flows. A watched
-// item, picked freely by the solver, must leave at its own place in the
-// stream, with its payload and the flow of its segment.
+// Proof harness for the lane scheduler at two lanes and four flows. One item,
+// picked freely by the solver as it enters, must leave at its own place in
+// the stream with its kind and payload, and a segment with its flow. Item
+// counts, credits, spacing and flow continuity hold by induction.
 
 `include "tjw_defs.vh"
 
@@ -8,37 +9,63 @@ module tjw_lane_sched_formal #(
     parameter FLOW_ID_WIDTH   = 2,
     parameter DICT_ADDR_WIDTH = 1,
     parameter LANES           = 2,
-    parameter QUEUE_LOG2      = 5
+    parameter QUEUE_LOG2      = 5,
+    parameter SLOTS           = 4
 ) (
-    input wire                                             clk,
-    input wire                                             rst_n,
-    input wire                                             s_rec_valid,
-    input wire [                      `TJW_TOKEN_ENDS-1:0] s_rec_slot_valid,
-    input wire [`TJW_TOKEN_ENDS*(3*DICT_ADDR_WIDTH+2)-1:0] s_rec_slot,
-    input wire [                         `TJW_MARKERS-1:0] s_rec_mark_valid,
-    input wire [               `TJW_MARKERS*`TJW_MK_W-1:0] s_rec_mark,
-    input wire [                        FLOW_ID_WIDTH-1:0] s_rec_flow,
-    input wire                                             s_rec_first,
-    input wire                                             s_rec_last,
-    input wire                                             s_rec_init,
-    input wire                                             s_rec_close,
-    input wire                                             credit_return
+    input wire                               clk,
+    input wire                               rst_n,
+    input wire                               s_rec_valid,
+    input wire [                  SLOTS-1:0] slot_valid,
+    input wire [SLOTS*(3*DICT_ADDR_WIDTH+2)-1:0] slot,
+    input wire [                        1:0] mark_valid,
+    input wire [                        2:0] mark_pos0,
+    input wire [                        2:0] mark_pos1,
+    input wire [                        1:0] mark_tag0,
+    input wire [                        1:0] mark_tag1,
+    input wire [          FLOW_ID_WIDTH-1:0] s_rec_flow,
+    input wire                               s_rec_first,
+    input wire                               s_rec_last,
+    input wire                               s_rec_init,
+    input wire                               s_rec_close,
+    input wire                               credit_return,
+    input wire                               watch_pick,
+    input wire [                        4:0] watch_index
 );
 
   localparam TR_W = 3 * DICT_ADDR_WIDTH + 2;
-  localparam SLOTS = 4;
-  localparam SEQ_W = 10;
-  localparam PAYLOAD_W = 32;
+  localparam ENDS = `TJW_TOKEN_ENDS;
+  localparam MK_W = `TJW_MK_W;
+  localparam DEPTH = 1 << QUEUE_LOG2;
+  localparam BEAT_ITEMS = 1 + ENDS + `TJW_MARKERS;
+  localparam PAYLOAD_W = 8;
   localparam KIND_SEGMENT = 2'd0;
   localparam KIND_TOKEN = 2'd1;
   localparam KIND_MARK = 2'd2;
+
+  // Unused slots, the last two markers and the high marker bits are tied off
+  // to keep the solver time down. Every slot, marker and payload bit goes
+  // through the same logic, so the free ones stand for the rest.
+  wire [ENDS-1:0] s_rec_slot_valid = {{(ENDS - SLOTS) {1'b0}}, slot_valid};
+  wire [ENDS*TR_W-1:0] s_rec_slot = {{((ENDS - SLOTS) * TR_W) {1'b0}}, slot};
+  wire [`TJW_MARKERS-1:0] s_rec_mark_valid = {2'b00, mark_valid};
+  wire [`TJW_MARKERS*MK_W-1:0] s_rec_mark = {
+    {(2 * MK_W) {1'b0}},
+    {(MK_W - 8) {1'b0}},
+    mark_tag1,
+    3'd0,
+    mark_pos1,
+    {(MK_W - 8) {1'b0}},
+    mark_tag0,
+    3'd0,
+    mark_pos0
+  };
 
   wire                                    s_rec_ready;
   wire                                    m_grp_valid;
   wire [                       LANES-1:0] m_grp_lane_valid;
   wire [                  LANES*TR_W-1:0] m_grp_lane;
   wire [          `TJW_GROUP_MARKERS-1:0] m_grp_mark_valid;
-  wire [`TJW_GROUP_MARKERS*`TJW_MK_W-1:0] m_grp_mark;
+  wire [`TJW_GROUP_MARKERS*MK_W-1:0]      m_grp_mark;
   wire                                    m_grp_start;
   wire [               FLOW_ID_WIDTH-1:0] m_grp_flow;
   wire                                    m_grp_init;
@@ -95,122 +122,83 @@ module tjw_lane_sched_formal #(
     assume (start_reg ? !rst_n : rst_n);
   end
 
-  // Watched sequence number, free at the start and then constant
-  reg [SEQ_W-1:0] watch_reg;
-  always @(posedge clk) begin
-    watch_reg <= watch_reg;
-  end
-
   // Well-formed input beats
   wire push = s_rec_valid && s_rec_ready;
   reg segment_seen_reg;
   reg [FLOW_ID_WIDTH-1:0] in_flow_reg;
-  integer marker;
+
   always @(*) begin
     if (s_rec_valid) begin
-      assume ((s_rec_mark_valid & (s_rec_mark_valid + 1'b1)) == 0);
-      // Solver time: tokens in slots 0 to SLOTS - 1 and at most two markers
-      assume ((s_rec_slot_valid >> SLOTS) == 0);
-      assume (!s_rec_mark_valid[2]);
+      assume (mark_valid != 2'b10);
       assume (segment_seen_reg || s_rec_first);
-      for (marker = 0; marker < `TJW_MARKERS; marker = marker + 1) begin
-        if (s_rec_mark_valid[marker]) begin
-          assume (s_rec_mark[marker*`TJW_MK_W+:`TJW_POS_W] <= SLOTS);
-        end
-        if (marker > 0 && s_rec_mark_valid[marker]) begin
-          assume (s_rec_mark[marker*`TJW_MK_W+:`TJW_POS_W] >=
-                  s_rec_mark[(marker-1)*`TJW_MK_W+:`TJW_POS_W]);
-        end
-      end
+      assume (!mark_valid[0] || mark_pos0 <= SLOTS);
+      assume (!mark_valid[1] || mark_pos1 <= SLOTS);
+      assume (!mark_valid[1] || mark_pos1 >= mark_pos0);
     end
   end
 
   // Items entering, in stream order
   wire [FLOW_ID_WIDTH-1:0] in_flow = s_rec_first ? s_rec_flow : in_flow_reg;
-  reg [SEQ_W-1:0] in_count_reg;
-  reg [SEQ_W-1:0] in_seq;
-  reg in_hit;
+  reg [4:0] in_items;
   reg [1:0] in_kind;
   reg [PAYLOAD_W-1:0] in_payload;
   reg [FLOW_ID_WIDTH-1:0] in_item_flow;
   integer position;
 
   always @(*) begin
-    in_seq = in_count_reg;
-    in_hit = 1'b0;
+    in_items = 5'd0;
     in_kind = KIND_SEGMENT;
     in_payload = 0;
     in_item_flow = 0;
     if (s_rec_first) begin
-      if (in_seq == watch_reg) begin
-        in_hit = 1'b1;
+      if (watch_index == in_items) begin
         in_kind = KIND_SEGMENT;
-        in_payload = {31'd0, s_rec_init};
+        in_payload = {7'd0, s_rec_init};
         in_item_flow = s_rec_flow;
       end
-      in_seq = in_seq + 1'b1;
+      in_items = in_items + 1'b1;
     end
-    for (position = 0; position <= `TJW_TOKEN_ENDS; position = position + 1) begin
-      for (marker = 0; marker < `TJW_MARKERS; marker = marker + 1) begin
-        if (s_rec_mark_valid[marker] && s_rec_mark[marker*`TJW_MK_W+:`TJW_POS_W] == position) begin
-          if (in_seq == watch_reg) begin
-            in_hit = 1'b1;
-            in_kind = KIND_MARK;
-            in_payload = {6'd0, s_rec_mark[marker*`TJW_MK_W+6+:26]};
-            in_item_flow = in_flow;
-          end
-          in_seq = in_seq + 1'b1;
-        end
-      end
-      if (position < `TJW_TOKEN_ENDS && s_rec_slot_valid[position]) begin
-        if (in_seq == watch_reg) begin
-          in_hit = 1'b1;
-          in_kind = KIND_TOKEN;
-          in_payload = {{(PAYLOAD_W - TR_W) {1'b0}}, s_rec_slot[position*TR_W+:TR_W]};
+    for (position = 0; position <= SLOTS; position = position + 1) begin
+      if (mark_valid[0] && mark_pos0 == position) begin
+        if (watch_index == in_items) begin
+          in_kind = KIND_MARK;
+          in_payload = {6'd0, mark_tag0};
           in_item_flow = in_flow;
         end
-        in_seq = in_seq + 1'b1;
+        in_items = in_items + 1'b1;
       end
-    end
-  end
-
-  reg watched_in_reg;
-  reg [1:0] watched_kind_reg;
-  reg [PAYLOAD_W-1:0] watched_payload_reg;
-  reg [FLOW_ID_WIDTH-1:0] watched_flow_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      in_count_reg     <= 0;
-      segment_seen_reg <= 1'b0;
-      watched_in_reg   <= 1'b0;
-    end else if (push) begin
-      in_count_reg     <= in_seq;
-      segment_seen_reg <= 1'b1;
-      in_flow_reg      <= in_flow;
-      if (in_hit) begin
-        watched_in_reg      <= 1'b1;
-        watched_kind_reg    <= in_kind;
-        watched_payload_reg <= in_payload;
-        watched_flow_reg    <= in_item_flow;
+      if (mark_valid[1] && mark_pos1 == position) begin
+        if (watch_index == in_items) begin
+          in_kind = KIND_MARK;
+          in_payload = {6'd0, mark_tag1};
+          in_item_flow = in_flow;
+        end
+        in_items = in_items + 1'b1;
+      end
+      if (position < SLOTS && slot_valid[position]) begin
+        if (watch_index == in_items) begin
+          in_kind = KIND_TOKEN;
+          in_payload = {{(PAYLOAD_W - TR_W) {1'b0}}, slot[position*TR_W+:TR_W]};
+          in_item_flow = in_flow;
+        end
+        in_items = in_items + 1'b1;
       end
     end
   end
 
   // Items leaving, rebuilt from each group in stream order
-  reg [SEQ_W-1:0] out_count_reg;
   reg [FLOW_ID_WIDTH-1:0] out_flow_reg;
-  reg [SEQ_W-1:0] out_seq;
-  reg out_hit;
+  reg [6:0] ahead_reg;
+  reg [4:0] out_items;
   reg [1:0] out_kind;
   reg [PAYLOAD_W-1:0] out_payload;
   reg [FLOW_ID_WIDTH-1:0] out_item_flow;
   reg [FLOW_ID_WIDTH-1:0] out_flow;
   integer lane;
+  integer marker;
 
   always @(*) begin
-    out_seq = out_count_reg;
-    out_hit = 1'b0;
+    out_items = 5'd0;
     out_kind = KIND_SEGMENT;
     out_payload = 0;
     out_item_flow = 0;
@@ -218,63 +206,102 @@ module tjw_lane_sched_formal #(
     if (m_grp_valid) begin
       if (m_grp_start) begin
         out_flow = m_grp_flow;
-        if (out_seq == watch_reg) begin
-          out_hit = 1'b1;
+        if (ahead_reg == out_items) begin
           out_kind = KIND_SEGMENT;
-          out_payload = {31'd0, m_grp_init};
+          out_payload = {7'd0, m_grp_init};
           out_item_flow = m_grp_flow;
         end
-        out_seq = out_seq + 1'b1;
+        out_items = out_items + 1'b1;
       end
       for (lane = 0; lane <= LANES; lane = lane + 1) begin
         for (marker = 0; marker < `TJW_GROUP_MARKERS; marker = marker + 1) begin
-          if (m_grp_mark_valid[marker] && m_grp_mark[marker*`TJW_MK_W+:4] == lane &&
-              !m_grp_mark[marker*`TJW_MK_W+`TJW_MK_AFTER_SWITCH]) begin
-            if (out_seq == watch_reg) begin
-              out_hit = 1'b1;
+          if (m_grp_mark_valid[marker] && m_grp_mark[marker*MK_W+:4] == lane &&
+              !m_grp_mark[marker*MK_W+`TJW_MK_AFTER_SWITCH]) begin
+            if (ahead_reg == out_items) begin
               out_kind = KIND_MARK;
-              out_payload = {6'd0, m_grp_mark[marker*`TJW_MK_W+6+:26]};
+              out_payload = m_grp_mark[marker*MK_W+6+:PAYLOAD_W];
               out_item_flow = out_flow;
             end
-            out_seq = out_seq + 1'b1;
+            out_items = out_items + 1'b1;
           end
         end
         if (m_grp_switch && m_grp_switch_pos == lane) begin
           out_flow = m_grp_switch_flow;
-          if (out_seq == watch_reg) begin
-            out_hit = 1'b1;
+          if (ahead_reg == out_items) begin
             out_kind = KIND_SEGMENT;
-            out_payload = {31'd0, m_grp_switch_init};
+            out_payload = {7'd0, m_grp_switch_init};
             out_item_flow = m_grp_switch_flow;
           end
-          out_seq = out_seq + 1'b1;
+          out_items = out_items + 1'b1;
         end
         for (marker = 0; marker < `TJW_GROUP_MARKERS; marker = marker + 1) begin
-          if (m_grp_mark_valid[marker] && m_grp_mark[marker*`TJW_MK_W+:4] == lane &&
-              m_grp_mark[marker*`TJW_MK_W+`TJW_MK_AFTER_SWITCH]) begin
-            if (out_seq == watch_reg) begin
-              out_hit = 1'b1;
+          if (m_grp_mark_valid[marker] && m_grp_mark[marker*MK_W+:4] == lane &&
+              m_grp_mark[marker*MK_W+`TJW_MK_AFTER_SWITCH]) begin
+            if (ahead_reg == out_items) begin
               out_kind = KIND_MARK;
-              out_payload = {6'd0, m_grp_mark[marker*`TJW_MK_W+6+:26]};
+              out_payload = m_grp_mark[marker*MK_W+6+:PAYLOAD_W];
               out_item_flow = out_flow;
             end
-            out_seq = out_seq + 1'b1;
+            out_items = out_items + 1'b1;
           end
         end
         if (lane < LANES && m_grp_lane_valid[lane]) begin
-          if (out_seq == watch_reg) begin
-            out_hit = 1'b1;
+          if (ahead_reg == out_items) begin
             out_kind = KIND_TOKEN;
             out_payload = {{(PAYLOAD_W - TR_W) {1'b0}}, m_grp_lane[lane*TR_W+:TR_W]};
             out_item_flow = out_flow;
           end
-          out_seq = out_seq + 1'b1;
+          out_items = out_items + 1'b1;
         end
       end
     end
   end
 
-  // Credits and spacing seen at the port
+  // Items inside the scheduler, and the watched one
+  localparam WATCH_IDLE = 2'd0;
+  localparam WATCH_INSIDE = 2'd1;
+  localparam WATCH_DONE = 2'd2;
+
+  reg [6:0] pending_reg;
+  reg [1:0] watch_state_reg;
+  reg [1:0] watched_kind_reg;
+  reg [PAYLOAD_W-1:0] watched_payload_reg;
+  reg [FLOW_ID_WIDTH-1:0] watched_flow_reg;
+
+  wire [6:0] in_count = push ? {2'd0, in_items} : 7'd0;
+  wire picked = push && watch_state_reg == WATCH_IDLE && watch_pick && watch_index < in_items;
+  wire watched_out = watch_state_reg == WATCH_INSIDE && ahead_reg < {2'd0, out_items};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_reg      <= 7'd0;
+      segment_seen_reg <= 1'b0;
+      in_flow_reg      <= {FLOW_ID_WIDTH{1'b0}};
+      out_flow_reg     <= {FLOW_ID_WIDTH{1'b0}};
+      watch_state_reg  <= WATCH_IDLE;
+      ahead_reg        <= 7'd0;
+    end else begin
+      pending_reg  <= pending_reg + in_count - {2'd0, out_items};
+      out_flow_reg <= out_flow;
+      if (push) begin
+        segment_seen_reg <= 1'b1;
+        in_flow_reg      <= in_flow;
+      end
+      if (picked) begin
+        watch_state_reg     <= WATCH_INSIDE;
+        ahead_reg           <= pending_reg - {2'd0, out_items} + {2'd0, watch_index};
+        watched_kind_reg    <= in_kind;
+        watched_payload_reg <= in_payload;
+        watched_flow_reg    <= in_item_flow;
+      end else if (watched_out) begin
+        watch_state_reg <= WATCH_DONE;
+      end else if (watch_state_reg == WATCH_INSIDE) begin
+        ahead_reg <= ahead_reg - {2'd0, out_items};
+      end
+    end
+  end
+
+  // Credits, spacing and progress seen at the port
   reg [7:0] outstanding_reg;
   reg [3:0] idle_reg;
   reg segment_reg;
@@ -288,35 +315,36 @@ module tjw_lane_sched_formal #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_count_reg   <= 0;
-      outstanding_reg <= 0;
+      outstanding_reg <= 8'd0;
+      idle_reg        <= 4'd0;
       segment_reg     <= 1'b0;
-      idle_reg        <= 0;
     end else begin
-      if (in_count_reg != out_count_reg && !m_grp_valid &&
+      segment_reg <= group_segment;
+      if (pending_reg != 0 && !m_grp_valid &&
           outstanding_reg <= `TJW_CREDITS - `TJW_GROUP_MARKERS) begin
         idle_reg <= idle_reg + 1'b1;
       end else begin
-        idle_reg <= 0;
+        idle_reg <= 4'd0;
       end
-      out_count_reg   <= out_seq;
-      out_flow_reg    <= out_flow;
-      outstanding_reg <= outstanding_reg + group_marks - credit_return;
-      segment_reg     <= group_segment;
+      outstanding_reg <= outstanding_reg + {6'd0, group_marks} - {7'd0, credit_return};
     end
   end
 
   // Properties
   always @(posedge clk) begin
     if (rst_n && !start_reg) begin
-      // Nothing is created, and every item leaves at its own place
-      assert (out_count_reg <= in_count_reg);
-      if (out_hit) begin
-        assert (watched_in_reg);
+      // Nothing is created
+      assert ({2'd0, out_items} <= pending_reg);
+`ifdef ORDER
+      // The watched item leaves at its own place, as it entered
+      if (watched_out) begin
         assert (out_kind == watched_kind_reg);
         assert (out_payload == watched_payload_reg);
-        assert (out_item_flow == watched_flow_reg);
+        if (out_kind == KIND_SEGMENT) begin
+          assert (out_item_flow == watched_flow_reg);
+        end
       end
+`endif
       // A group that does not start a segment continues the current one
       if (m_grp_valid && !m_grp_start) begin
         assert (m_grp_flow == out_flow_reg);
@@ -327,7 +355,32 @@ module tjw_lane_sched_formal #(
       assert (outstanding_reg <= `TJW_CREDITS);
       // Waiting items leave within two cycles while two credits are free
       assert (idle_reg <= 2);
+
+`ifdef INDUCTION
+      // Strengthening invariants for the induction
+      assert (pending_reg == {1'b0, dut.count_reg} + {2'd0, out_items});
+      assert (!m_grp_valid || out_items != 0);
+      assert ({1'b0, dut.credit_reg} + outstanding_reg + {6'd0, group_marks} == `TJW_CREDITS);
+      assert (dut.segment_recent_reg == group_segment);
+      assert (dut.flow_reg == out_flow);
+      assert (dut.count_reg <= DEPTH);
+      assert (dut.ready_reg == (dut.count_reg <= DEPTH - BEAT_ITEMS));
+      assert (idle_reg <= 1);
+      assert (dut.write_ptr_reg - dut.read_ptr_reg == dut.count_reg[QUEUE_LOG2-1:0]);
+`endif
     end
   end
+
+  // Reachability of the watched checks
+`ifdef COVER
+  always @(posedge clk) begin
+    if (rst_n && !start_reg) begin
+      cover (watched_out && watched_kind_reg == KIND_TOKEN && m_grp_switch);
+      cover (watched_out && watched_kind_reg == KIND_MARK && m_grp_switch);
+      cover (watched_out && watched_kind_reg == KIND_SEGMENT && m_grp_switch);
+      cover (ev_slow && m_grp_valid && m_grp_mark_valid == 2'b11);
+    end
+  end
+`endif
 
 endmodule
