@@ -91,6 +91,7 @@ class TjwEnv:
 
     async def start(self, reset_cycles=10):
         # Reset is driven before the first clock edge, so that edge already resets every register
+        self.dut.clk.value = 0
         self.dut.rst_n.value = 0
         self.idle_inputs()
         await Timer(1, unit="ns")

@@ -15,6 +15,7 @@ from tjw_model import Verdict
 async def test_first_cycle_after_reset(dut):
     """A transfer on every port in the first cycle after reset, and a NO_DICT verdict."""
     env = TjwEnv(dut, seed=51)
+    dut.clk.value = 0
     dut.rst_n.value = 0
     env.idle_inputs()
     await Timer(1, unit="ns")

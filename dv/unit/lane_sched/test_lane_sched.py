@@ -84,9 +84,13 @@ class LaneBench:
         self.slow_cycles = 0
 
     async def start(self):
-        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        # Reset is driven before the first clock edge, so that edge already resets every register
+        self.dut.clk.value = 0
+        self.dut.rst_n.value = 0
         self.idle_inputs()
         self.dut.credit_return.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
         await self.reset()
         cocotb.start_soon(self.monitor())
 
