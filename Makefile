@@ -13,7 +13,7 @@ LAYOUT_F := rtl/tjw_waf_layout.f
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS := $(sort $(basename $(notdir $(wildcard dv/tests/test_*.py))))
 
-.PHONY: all lint test model-test unit-test top-test elab formal mutants mutant-test synth clean
+.PHONY: all lint test model-test unit-test top-test elab formal coverage mutants mutant-test synth clean
 all: lint test elab
 
 # Lint both shipped builds
@@ -53,6 +53,10 @@ top-test:
 # Whole-design elaboration check
 elab:
 	$(ELAB_CHECK) --top tjw_waf -F $(RTL_F)
+
+# Line and branch coverage of the top-level tests, on Verilator
+coverage:
+	dv/coverage/run_verilator.sh -b $(BUILD)/coverage -s $(SEED) -x $(KNOWN)
 
 # Planted faults of the units whose own tests pass, each on a copy of rtl/
 mutants:

@@ -1,0 +1,5 @@
+`verilator_config
+
+// The testbench drives the top ports and reads the port checker's failure count
+public_flat_rw -module "tjw_waf" -var "*"
+public_flat_rw -module "tjw_waf_checker" -var "failure_count"
