@@ -283,13 +283,14 @@ flight at that moment may or may not be included). It then sets image i's
 valid bit, makes i the active image and raises ``IRQ_COMMIT_DONE``. While a
 commit is pending, ``STATUS.COMMIT_PENDING`` reads 1 and further commit
 writes are ignored. A commit of the image that is already active changes
-nothing but raises the interrupt. A request whose first byte is accepted
-before the ``DICT_COMMIT`` write holds the old image, and one whose first
-byte is accepted after ``DICT_ACTIVE`` first reads the new image holds the
-new one. In between the order is free, and the verdict's image field tells
-which image was used. This is the same for every flow, so after a commit no
-request holds the old image that started later than one holding the new
-image, on the same flow.
+nothing but raises the interrupt. A request holds the image that is active
+when its first byte is framed, which is a few cycles after the byte is
+accepted on ``s_axis_seg`` and later under backpressure. So a request whose
+first byte is accepted after ``DICT_ACTIVE`` first reads the new image holds
+the new one. A request accepted earlier may hold either image, and the
+verdict's image field tells which. Requests are framed in the order of
+acceptance, so no request that holds the old image started after one that
+holds the new image.
 
 Release. A request that stays open holds its image forever, and its image
 cannot be reloaded. Writing ``DICT_RELEASE`` starts a sweep over all open
