@@ -72,7 +72,7 @@ mutant-test:
 formal:
 	@set -e; mkdir -p $(BUILD)/formal; for d in formal/*/; do \
 	  name=$$(basename $$d); \
-	  (cd $$d && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$name.sby); \
+	  (cd $$d && sby -f --prefix $(abspath $(BUILD))/formal/$$name $$name.sby); \
 	done
 
 synth:
