@@ -1,8 +1,9 @@
 // Hash engine. Every kept token gets its IEEE CRC-32 and CRC-32C over its
 // bytes and 16-bit length, and the three Bloom indices h1 + i * h2. Per-byte
 // chains run in four eight-byte stages without the state carried from earlier
-// beats, and only the carry itself loops, advanced by the beat's byte count.
-// The open token's state is kept per flow in a context slice between segments.
+// beats, and only the carry itself loops, advanced by the beat's byte count
+// through a matrix picked one stage ahead. The open token's state is kept per
+// flow in a context slice between segments, looked up two stages ahead.
 
 `include "tjw_defs.vh"
 
@@ -95,11 +96,33 @@ module tjw_hash #(
     s_tok_data
   };
 
+  // Restart masks of one eight-byte group. Bit p-1 is set where no token
+  // starts in bytes 0 to p-1, so the carried state reaches position p. Bit
+  // 8 + 8(p-1) + s is set where none starts in bytes s+1 to p-1, so byte s
+  // reaches position p.
+  function [71:0] live_masks;
+    input [7:0] restart;
+    integer position;
+    integer source;
+    begin
+      live_masks = {72{1'b0}};
+      for (position = 1; position <= 8; position = position + 1) begin
+        live_masks[position-1] = (restart & ((8'd1 << position) - 8'd1)) == 8'd0;
+        for (source = 0; source + 1 < position; source = source + 1) begin
+          live_masks[8+8*(position-1)+source] =
+              (restart & ((8'd1 << position) - (8'd1 << (source + 1)))) == 8'd0;
+        end
+      end
+    end
+  endfunction
+
   wire advance;
 
   // Input buffer, two entries, head is stage 1
   reg [BEAT_W-1:0] head_reg;
   reg [BEAT_W-1:0] spare_reg;
+  reg [71:0] head_live_reg;
+  reg [71:0] spare_live_reg;
   reg head_valid_reg;
   reg spare_valid_reg;
   reg ready_reg;
@@ -128,10 +151,12 @@ module tjw_hash #(
 
   always @(posedge clk) begin
     if (pop || !head_valid_reg) begin
-      head_reg <= spare_valid_reg ? spare_reg : in_beat;
+      head_reg      <= spare_valid_reg ? spare_reg : in_beat;
+      head_live_reg <= spare_valid_reg ? spare_live_reg : live_masks(s_tok_start[7:0]);
     end
     if (push && (spare_valid_reg ? pop : (head_valid_reg && !pop))) begin
-      spare_reg <= in_beat;
+      spare_reg      <= in_beat;
+      spare_live_reg <= live_masks(s_tok_start[7:0]);
     end
   end
 
@@ -191,6 +216,10 @@ module tjw_hash #(
   wire [     CARRY_W-1:0] group_last         [0:3];
   wire                    group_last_anchored[0:3];
 
+  // Every group's masks are registered from the stage before, to keep the
+  // start bits' fan-out out of the chain stages
+  reg  [            71:0] live_reg           [2:4];
+
   genvar group;
   generate
     for (group = 0; group < 4; group = group + 1) begin : g_group
@@ -201,8 +230,10 @@ module tjw_hash #(
       wire [        ENDS-1:0] slot_anchored_in;
       wire [     CARRY_W-1:0] last_in;
       wire                    last_anchored_in;
+      wire [            71:0] live;
 
       if (group == 0) begin : g_first
+        assign live             = head_live_reg;
         assign chain_in         = {CARRY_W{1'b0}};
         assign anchored_in      = 1'b0;
         assign slot_in          = {(ENDS * CARRY_W) {1'b0}};
@@ -210,6 +241,7 @@ module tjw_hash #(
         assign last_in          = {CARRY_W{1'b0}};
         assign last_anchored_in = 1'b0;
       end else begin : g_next
+        assign live             = live_reg[group+1];
         assign chain_in         = chain_reg[group+1];
         assign anchored_in      = anchored_reg[group+1];
         assign slot_in          = slot_reg[group+1];
@@ -223,6 +255,8 @@ module tjw_hash #(
       ) u_chain (
           .data_in          (beat[DATA_LO+group*64+:64]),
           .start_in         (beat[START_LO+group*8+:8]),
+          .state_live       (live[7:0]),
+          .source_live      (live[71:8]),
           .byte_count       (beat[COUNT_LO+:`TJW_BYTE_COUNT_W]),
           .end_pos          (end_positions(beat)),
           .chain_in         (chain_in),
@@ -245,6 +279,7 @@ module tjw_hash #(
           if (advance) begin
             chain_reg[group+2]    <= group_chain[group];
             anchored_reg[group+2] <= group_anchored[group];
+            live_reg[group+2]     <= live_masks(beat[START_LO+(group+1)*8+:8]);
           end
         end
       end
@@ -270,12 +305,12 @@ module tjw_hash #(
   reg                      work_valid_reg;
   reg  [      CARRY_W-1:0] carry_reg;
 
-  wire [       BEAT_W-1:0] beat4 = stage_beat[4];
-  wire                     lookup_needed = stage_valid[4] && beat4[FIRST_BIT] && !beat4[INIT_BIT];
+  wire [       BEAT_W-1:0] beat3 = stage_beat[3];
+  wire                     lookup_needed = stage_valid[3] && beat3[FIRST_BIT] && !beat3[INIT_BIT];
   wire                     out_ready;
 
-  // The lookup waits for the output so that ctx_data is still held when the
-  // beat reaches the carry stage.
+  // The lookup waits for the output so that it always moves on with the
+  // beat, and ctx_data is still held when the beat leaves stage 4.
   wire                     lookup_valid = lookup_needed && out_ready;
   assign advance = out_ready && (!lookup_needed || lookup_ready);
 
@@ -286,7 +321,7 @@ module tjw_hash #(
       .clk         (clk),
       .rst_n       (rst_n),
       .lookup_valid(lookup_valid),
-      .lookup_flow (beat4[FLOW_LO+:FLOW_ID_WIDTH]),
+      .lookup_flow (beat3[FLOW_LO+:FLOW_ID_WIDTH]),
       .lookup_ready(lookup_ready),
       .ctx_data    (ctx_data),
       .store_valid (store_pending_reg),
@@ -295,63 +330,92 @@ module tjw_hash #(
       .wait_event  (ev_slice_wait)
   );
 
-  // Carry stage
+  // Carry source and advance matrices, picked in stage 4
+  wire [BEAT_W-1:0] beat4 = stage_beat[4];
   wire [BEAT_W-1:0] beat5 = stage_beat[5];
-  wire [FLOW_ID_WIDTH-1:0] flow5 = beat5[FLOW_LO+:FLOW_ID_WIDTH];
-
-  // The bypass is decided as the beat enters the carry stage, against the
-  // flow the carry register will hold by then, to keep the compare out of
-  // the carry loop.
   wire [FLOW_ID_WIDTH-1:0] flow4 = beat4[FLOW_LO+:FLOW_ID_WIDTH];
-  reg bypass_reg;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bypass_reg <= 1'b0;
-    end else if (advance) begin
-      bypass_reg <= stage_valid[5] ? (flow5 == flow4) : (work_valid_reg && work_flow_reg == flow4);
-    end
-  end
+  wire [FLOW_ID_WIDTH-1:0] flow5 = beat5[FLOW_LO+:FLOW_ID_WIDTH];
+  wire [`TJW_BYTE_COUNT_W-1:0] count4 = beat4[COUNT_LO+:`TJW_BYTE_COUNT_W];
+  wire [`TJW_POS_W-1:0] pos4 = beat4[END_LO+:`TJW_POS_W];
 
-  wire [CARRY_W-1:0] carry_in = (beat5[FIRST_BIT] && beat5[INIT_BIT]) ? {CARRY_W{1'b0}} :
-                                (beat5[FIRST_BIT] && !bypass_reg) ? ctx_data : carry_reg;
+  // A segment that follows one of its own flow takes the carry register,
+  // because that store reaches the slice after the lookup. Any earlier
+  // store is forwarded by the slice.
+  wire bypass = stage_valid[5] ? (flow5 == flow4) : (work_valid_reg && work_flow_reg == flow4);
+  wire start4 = beat4[FIRST_BIT];
+  wire init4 = beat4[INIT_BIT];
 
-  wire [`TJW_BYTE_COUNT_W-1:0] count5 = beat5[COUNT_LO+:`TJW_BYTE_COUNT_W];
-  wire [`TJW_POS_W-1:0] pos5 = beat5[END_LO+:`TJW_POS_W];
-  wire [CARRY_W-1:0] carry_by_count;
-  wire [CARRY_W-1:0] carry_by_pos;
+  wire [2*1024-1:0] count_matrix;
+  wire [2*1024-1:0] pos_matrix;
 
   tjw_hash_advance #(
       .POLY(32'hEDB88320)
   ) u_count_crc32 (
-      .state_in (carry_in[31:0]),
-      .bytes    (count5),
-      .state_out(carry_by_count[31:0])
+      .bytes (count4),
+      .matrix(count_matrix[0+:1024])
   );
 
   tjw_hash_advance #(
       .POLY(32'h82F63B78)
   ) u_count_crc32c (
-      .state_in (carry_in[63:32]),
-      .bytes    (count5),
-      .state_out(carry_by_count[63:32])
+      .bytes (count4),
+      .matrix(count_matrix[1024+:1024])
   );
 
   // Only slot 0 can hold a token that began in an earlier beat
   tjw_hash_advance #(
       .POLY(32'hEDB88320)
   ) u_pos_crc32 (
-      .state_in (carry_in[31:0]),
-      .bytes    (pos5),
-      .state_out(carry_by_pos[31:0])
+      .bytes (pos4),
+      .matrix(pos_matrix[0+:1024])
   );
 
   tjw_hash_advance #(
       .POLY(32'h82F63B78)
   ) u_pos_crc32c (
-      .state_in (carry_in[63:32]),
-      .bytes    (pos5),
-      .state_out(carry_by_pos[63:32])
+      .bytes (pos4),
+      .matrix(pos_matrix[1024+:1024])
   );
+
+  reg [2*1024-1:0] count_matrix_reg;
+  reg [2*1024-1:0] pos_matrix_reg;
+  reg [CARRY_W-1:0] ctx_reg;
+  reg use_ctx_reg;
+  reg use_carry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      use_ctx_reg   <= 1'b0;
+      use_carry_reg <= 1'b0;
+    end else if (advance) begin
+      use_ctx_reg   <= start4 && !init4 && !bypass;
+      use_carry_reg <= !start4 || (!init4 && bypass);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      count_matrix_reg <= count_matrix;
+      pos_matrix_reg   <= pos_matrix;
+      ctx_reg          <= ctx_data;
+    end
+  end
+
+  // Carry stage. The loop is a two-way select, one matrix product and the
+  // xor with the beat's own chain.
+  wire [CARRY_W-1:0] carry_in = ({CARRY_W{use_ctx_reg}} & ctx_reg) |
+                                ({CARRY_W{use_carry_reg}} & carry_reg);
+  wire [CARRY_W-1:0] carry_by_count;
+  wire [CARRY_W-1:0] carry_by_pos;
+
+  genvar row;
+  generate
+    for (row = 0; row < CARRY_W; row = row + 1) begin : g_product
+      localparam HALF = row / 32;
+      assign carry_by_count[row] = ^(count_matrix_reg[row*32+:32] & carry_in[HALF*32+:32]);
+      assign carry_by_pos[row]   = ^(pos_matrix_reg[row*32+:32] & carry_in[HALF*32+:32]);
+    end
+  endgenerate
 
   wire [CARRY_W-1:0] carry_next = last_anchored_reg[5] ? last_reg[5] :
                                   (last_reg[5] ^ carry_by_count);

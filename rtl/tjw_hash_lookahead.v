@@ -6,6 +6,11 @@ module tjw_hash_lookahead #(
     input  wire [ 31:0] state_in,
     input  wire [ 63:0] data_in,
     input  wire [  7:0] restart,
+    input  wire [  7:0] state_live,
+    // Only the bits of sources at least two bytes before a position are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ 63:0] source_live,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [255:0] state_out
 );
 
@@ -53,7 +58,8 @@ module tjw_hash_lookahead #(
   // restart, each advanced by its distance. We build it as one xor tree
   // rather than a byte-by-byte chain, so the depth grows with log2 of the
   // byte count. A restart enters as a single bit whose coefficients carry
-  // the advanced initial value, which keeps the mask fan-out small.
+  // the advanced initial value. The masks that drop what came before a
+  // restart arrive ready-made from the stage before.
   genvar position;
   genvar source;
   genvar row;
@@ -61,11 +67,11 @@ module tjw_hash_lookahead #(
     for (position = 1; position <= 8; position = position + 1) begin : g_position
       wire [103:0] operand;
 
-      assign operand[31:0] = (restart[position-1:0] == 0) ? state_in : 32'd0;
+      assign operand[31:0] = state_live[position-1] ? state_in : 32'd0;
 
       for (source = 0; source < 8; source = source + 1) begin : g_source
         if (source + 1 < position) begin : g_masked
-          wire live = restart[position-1:source+1] == 0;
+          wire live = source_live[(position-1)*8+source];
           assign operand[32+9*source+:9] = live ? {restart[source], data_in[source*8+:8]} : 9'd0;
         end else if (source + 1 == position) begin : g_next
           assign operand[32+9*source+:9] = {restart[source], data_in[source*8+:8]};
