@@ -1,7 +1,8 @@
 // Lane scheduler. Each record beat is flattened into an item queue (segment
 // start, tokens and markers in stream order), and every cycle the head of the
 // queue is cut into one lane group: up to LANES tokens, two markers and one
-// segment start. Segment starts are kept two cycles apart and markers are
+// segment start. The head is kept in a window register refilled from the
+// queue behind it. Segment starts are kept two cycles apart and markers are
 // paid for with credits, one per score record the decision unit can hold.
 
 `include "tjw_defs.vh"
@@ -55,8 +56,6 @@ module tjw_lane_sched #(
   localparam COUNT_W = QUEUE_LOG2 + 1;
   localparam BEAT_ITEMS = 1 + ENDS + `TJW_MARKERS;
   localparam WINDOW = LANES + `TJW_GROUP_MARKERS + 1;
-  localparam [31:0] LANES_WIDE = LANES;
-  localparam [3:0] LANES_FULL = LANES_WIDE[3:0];
 
   // Item kinds and payload
   localparam KIND_TOKEN = 2'd0;
@@ -122,19 +121,44 @@ module tjw_lane_sched #(
     end
   end
 
-  // Item queue
-  reg [ITEM_W-1:0] queue_reg[0:DEPTH-1];
-  reg [QUEUE_LOG2-1:0] write_ptr_reg;
-  reg [QUEUE_LOG2-1:0] read_ptr_reg;
-  reg [COUNT_W-1:0] count_reg;
+  // Input register, one beat of items on its way into the queue
+  reg [ITEM_W-1:0] in_item_reg[0:BEAT_ITEMS-1];
+  reg [COUNT_W-1:0] in_count_reg;
   reg ready_reg;
 
   // Ready leaves reset high and is masked during reset, so a beat can be
   // taken in the first cycle after reset.
   assign s_rec_ready = ready_reg && rst_n;
 
-  wire push = s_rec_valid && s_rec_ready;
-  wire [COUNT_W-1:0] push_count = push ? {{(COUNT_W - 5) {1'b0}}, beat_count} : {COUNT_W{1'b0}};
+  wire accept = s_rec_valid && s_rec_ready;
+  wire [COUNT_W-1:0] accept_count = accept ? {{(COUNT_W - 5) {1'b0}}, beat_count} : {COUNT_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_count_reg <= {COUNT_W{1'b0}};
+    end else begin
+      in_count_reg <= accept_count;
+    end
+  end
+
+  genvar beat_index;
+  generate
+    for (beat_index = 0; beat_index < BEAT_ITEMS; beat_index = beat_index + 1) begin : g_in_item
+      always @(posedge clk) begin
+        if (accept) begin
+          in_item_reg[beat_index] <= beat_item[beat_index];
+        end
+      end
+    end
+  endgenerate
+
+  // Item queue
+  reg [ITEM_W-1:0] queue_reg[0:DEPTH-1];
+  reg [QUEUE_LOG2-1:0] write_ptr_reg;
+  reg [QUEUE_LOG2-1:0] read_ptr_reg;
+  reg [COUNT_W-1:0] count_reg;
+
+  wire [COUNT_W-1:0] push_count = in_count_reg;
 
   genvar entry;
   generate
@@ -146,7 +170,7 @@ module tjw_lane_sched #(
       always @(posedge clk) begin
         for (item = 0; item < BEAT_ITEMS; item = item + 1) begin
           if (offset == item[QUEUE_LOG2-1:0] && item[COUNT_W-1:0] < push_count) begin
-            queue_reg[entry] <= beat_item[item];
+            queue_reg[entry] <= in_item_reg[item];
           end
         end
       end
@@ -158,14 +182,26 @@ module tjw_lane_sched #(
   reg segment_recent_reg;
   reg [FLOW_ID_WIDTH-1:0] flow_reg;
 
+  reg [ITEM_W-1:0] window_reg[0:WINDOW-1];
+  reg [2*WINDOW-1:0] count_hot_reg;
+  reg [2*WINDOW-1:0] count_above_reg;
+  reg [WINDOW-1:0] window_token_reg;
+  reg [WINDOW-1:0] window_mark_reg;
+  reg [WINDOW-1:0] window_segment_reg;
   reg [ITEM_W-1:0] window_item[0:WINDOW-1];
   reg [WINDOW-1:0] is_token;
   reg [WINDOW-1:0] is_mark;
   reg [WINDOW-1:0] is_segment;
   reg [3:0] tokens_before[0:WINDOW];
-  reg [3:0] marks_before[0:WINDOW];
+  reg [1:0] gaps_before[0:WINDOW];
   reg [WINDOW-1:0] segment_before;
   reg [WINDOW-1:0] switch_before;
+  reg [WINDOW-1:0] tokens_full;
+  reg [WINDOW-1:0] marks_one;
+  reg [WINDOW-1:0] marks_two;
+  reg gaps_one;
+  reg gaps_two;
+  reg gaps_three;
   reg [WINDOW-1:0] blocked;
   reg [WINDOW-1:0] holds;
   reg [WINDOW-1:0] taken;
@@ -188,18 +224,25 @@ module tjw_lane_sched #(
   reg [`TJW_LANE_POS_W-1:0] switch_pos;
   reg [FLOW_ID_WIDTH-1:0] switch_flow;
   reg switch_init;
+  reg [`TJW_LANE_POS_W-1:0] candidate_pos;
+  reg [FLOW_ID_WIDTH-1:0] candidate_flow;
+  reg candidate_init;
 
   integer position;
   integer other;
   integer lane_index;
+  integer first;
+  integer second;
+  integer third;
+  integer group_marker;
 
   // Window items and kinds
   always @(*) begin
     for (position = 0; position < WINDOW; position = position + 1) begin
-      window_item[position] = queue_reg[read_ptr_reg+position[QUEUE_LOG2-1:0]];
-      is_token[position] = position < count_reg && window_item[position][ITEM_W-1-:2] == KIND_TOKEN;
-      is_mark[position] = position < count_reg && window_item[position][ITEM_W-1-:2] == KIND_MARK;
-      is_segment[position] = position < count_reg && window_item[position][ITEM_W-1];
+      window_item[position] = window_reg[position];
+      is_token[position] = window_token_reg[position];
+      is_mark[position] = window_mark_reg[position];
+      is_segment[position] = window_segment_reg[position];
     end
   end
 
@@ -207,15 +250,24 @@ module tjw_lane_sched #(
   // is cut in a few levels of logic instead of a walk along the window.
   always @(*) begin
     mark_limit = (credit_reg >= 2) ? 2'd2 : credit_reg[1:0];
+    // Places ahead that are not tokens, counted up to three on pairs and
+    // triples rather than through adders. A group holds at most two markers
+    // and one segment, so the count is exact wherever it is used.
     for (position = 0; position <= WINDOW; position = position + 1) begin
-      tokens_before[position] = 4'd0;
-      marks_before[position]  = 4'd0;
-      for (other = 0; other < WINDOW; other = other + 1) begin
-        if (other < position) begin
-          tokens_before[position] = tokens_before[position] + {3'd0, is_token[other]};
-          marks_before[position]  = marks_before[position] + {3'd0, is_mark[other]};
+      gaps_one   = 1'b0;
+      gaps_two   = 1'b0;
+      gaps_three = 1'b0;
+      for (first = 0; first < position; first = first + 1) begin
+        gaps_one = gaps_one || !is_token[first];
+        for (second = first + 1; second < position; second = second + 1) begin
+          gaps_two = gaps_two || (!is_token[first] && !is_token[second]);
+          for (third = second + 1; third < position; third = third + 1) begin
+            gaps_three = gaps_three || (!is_token[first] && !is_token[second] && !is_token[third]);
+          end
         end
       end
+      gaps_before[position]   = gaps_three ? 2'd3 : gaps_two ? 2'd2 : {1'b0, gaps_one};
+      tokens_before[position] = position[3:0] - {2'd0, gaps_before[position]};
     end
 
     for (position = 0; position < WINDOW; position = position + 1) begin
@@ -228,15 +280,31 @@ module tjw_lane_sched #(
         end
       end
 
-      holds[position] = (is_token[position] && tokens_before[position] == LANES_FULL) ||
+      // The window is LANES + 3 long, so a token is held where at most
+      // position - LANES of the places ahead of it are not tokens
+      tokens_full[position] = position >= LANES &&
+                              {30'd0, gaps_before[position]} <= position - LANES;
+
+      marks_one[position] = 1'b0;
+      marks_two[position] = 1'b0;
+      for (first = 0; first < position; first = first + 1) begin
+        marks_one[position] = marks_one[position] || is_mark[first];
+        for (second = first + 1; second < position; second = second + 1) begin
+          marks_two[position] = marks_two[position] || (is_mark[first] && is_mark[second]);
+        end
+      end
+
+      holds[position] = (is_token[position] && tokens_full[position]) ||
                         (is_segment[position] && (segment_before[position] || segment_recent_reg));
-      blocked[position] = holds[position] || (position >= count_reg) ||
-                          (is_mark[position] && marks_before[position] >= {2'd0, mark_limit});
+      blocked[position] = holds[position] || !count_above_reg[position] ||
+                          (is_mark[position] && (mark_limit == 2'd0 ||
+                                                 (mark_limit == 2'd1 && marks_one[position]) ||
+                                                 marks_two[position]));
     end
 
     held = 1'b0;
     for (position = 0; position < WINDOW; position = position + 1) begin
-      taken[position] = !blocked[position] && (position == 0 || taken[position-1]);
+      taken[position] = ~|(blocked & ({WINDOW{1'b1}} >> (WINDOW - 1 - position)));
       if (holds[position] && (position == 0 || taken[position-1])) begin
         held = 1'b1;
       end
@@ -270,31 +338,28 @@ module tjw_lane_sched #(
       if (cut[position]) begin
         take        = take | position[COUNT_W-1:0];
         lanes_taken = lanes_taken | tokens_before[position];
-        marks_taken = marks_taken | marks_before[position][1:0];
       end
     end
 
+    // Lane i holds the window's token i and a marker slot its first or
+    // second marker, whatever the cut. The cut only sets the valid bits,
+    // which then gate the fields.
     for (position = 0; position < WINDOW; position = position + 1) begin
-      if (taken[position] && is_token[position]) begin
+      if (is_token[position]) begin
         for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
           if (tokens_before[position] == lane_index[3:0]) begin
-            lane_valid[lane_index] = 1'b1;
+            lane_valid[lane_index] = taken[position];
             lane[lane_index*TR_W+:TR_W] = window_item[position][TR_W-1:0];
           end
         end
       end
-      if (taken[position] && is_mark[position]) begin
-        if (marks_before[position] == 4'd0) begin
-          mark_valid[0] = 1'b1;
-          mark[0+:`TJW_MK_W] = {
-            window_item[position][`TJW_MK_W-1:MARK_TAG_W],
-            switch_before[position],
-            1'b0,
-            tokens_before[position]
-          };
-        end else begin
-          mark_valid[1] = 1'b1;
-          mark[`TJW_MK_W+:`TJW_MK_W] = {
+      for (
+          group_marker = 0; group_marker < `TJW_GROUP_MARKERS; group_marker = group_marker + 1
+      ) begin
+        if (is_mark[position] && (group_marker == 0 ? !marks_one[position] :
+                                  marks_one[position] && !marks_two[position])) begin
+          mark_valid[group_marker] = taken[position];
+          mark[group_marker*`TJW_MK_W+:`TJW_MK_W] = {
             window_item[position][`TJW_MK_W-1:MARK_TAG_W],
             switch_before[position],
             1'b0,
@@ -304,19 +369,144 @@ module tjw_lane_sched #(
       end
       if (taken[position] && is_segment[position]) begin
         segment_taken = 1'b1;
-        if (position > 0) begin
-          switch      = 1'b1;
-          switch_pos  = tokens_before[position];
-          switch_init = window_item[position][FLOW_ID_WIDTH];
-          switch_flow = window_item[position][FLOW_ID_WIDTH-1:0];
+      end
+    end
+
+    // Only the first segment after position 0 can be a switch, so its fields
+    // are picked from the window alone and only the valid bit waits for the
+    // scan. This keeps the flow register off the end of the cut.
+    candidate_pos  = {`TJW_LANE_POS_W{1'b0}};
+    candidate_flow = {FLOW_ID_WIDTH{1'b0}};
+    candidate_init = 1'b0;
+    for (position = 1; position < WINDOW; position = position + 1) begin
+      if (is_segment[position] && !switch_before[position]) begin
+        candidate_pos  = tokens_before[position];
+        candidate_init = window_item[position][FLOW_ID_WIDTH];
+        candidate_flow = window_item[position][FLOW_ID_WIDTH-1:0];
+        if (taken[position]) begin
+          switch = 1'b1;
+        end
+      end
+    end
+    if (switch) begin
+      switch_pos  = candidate_pos;
+      switch_init = candidate_init;
+      switch_flow = candidate_flow;
+    end
+
+    marks_taken = {1'b0, mark_valid[0]} + {1'b0, mark_valid[1]};
+
+    for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
+      if (!lane_valid[lane_index]) begin
+        lane[lane_index*TR_W+:TR_W] = {TR_W{1'b0}};
+      end
+    end
+    for (group_marker = 0; group_marker < `TJW_GROUP_MARKERS; group_marker = group_marker + 1) begin
+      if (!mark_valid[group_marker]) begin
+        mark[group_marker*`TJW_MK_W+:`TJW_MK_W] = {`TJW_MK_W{1'b0}};
+      end
+    end
+  end
+
+  // Window refill. Queue position k comes from the window, from the queue
+  // behind it or from the input register, chosen before the scan ends, and
+  // the cut then shifts the next window in with a one-hot select. Item
+  // kinds and validity are decoded here too, so the scan starts at flops.
+  wire [COUNT_W-1:0] count_pushed = count_reg + push_count;
+  reg [ITEM_W-1:0] refill[0:2*WINDOW-1];
+  reg [2*WINDOW-1:0] refill_valid;
+  reg [2*WINDOW-1:0] refill_token;
+  reg [2*WINDOW-1:0] refill_mark;
+  reg [2*WINDOW-1:0] refill_segment;
+  reg [ITEM_W-1:0] window_next[0:WINDOW-1];
+  reg [2*WINDOW-1:0] count_hot_next;
+  reg [2*WINDOW-1:0] count_above_next;
+  reg [WINDOW-1:0] window_token_next;
+  reg [WINDOW-1:0] window_mark_next;
+  reg [WINDOW-1:0] window_segment_next;
+  integer arrival;
+
+  always @(*) begin
+    for (position = 0; position < 2 * WINDOW; position = position + 1) begin
+      refill[position] = {ITEM_W{1'b0}};
+      for (arrival = 0; arrival < BEAT_ITEMS; arrival = arrival + 1) begin
+        if (arrival <= position && count_hot_reg[position-arrival]) begin
+          refill[position] = in_item_reg[arrival];
+        end
+      end
+      if (count_above_reg[position]) begin
+        if (position < WINDOW) begin
+          refill[position] = window_reg[position];
+        end else begin
+          refill[position] = queue_reg[read_ptr_reg+position[QUEUE_LOG2-1:0]];
+        end
+      end
+      refill_valid[position] = position < count_pushed;
+      refill_token[position] = refill_valid[position] && refill[position][ITEM_W-1-:2] == KIND_TOKEN;
+      refill_mark[position] = refill_valid[position] && refill[position][ITEM_W-1-:2] == KIND_MARK;
+      refill_segment[position] = refill_valid[position] && refill[position][ITEM_W-1];
+    end
+
+    for (position = 0; position < WINDOW; position = position + 1) begin
+      window_next[position]         = {ITEM_W{1'b0}};
+      window_token_next[position]   = 1'b0;
+      window_mark_next[position]    = 1'b0;
+      window_segment_next[position] = 1'b0;
+      for (other = 0; other <= WINDOW; other = other + 1) begin
+        if (cut[other]) begin
+          window_next[position] = window_next[position] | refill[position+other];
+          window_token_next[position] = window_token_next[position] | refill_token[position+other];
+          window_mark_next[position] = window_mark_next[position] | refill_mark[position+other];
+          window_segment_next[position] = window_segment_next[position] |
+                                          refill_segment[position+other];
+        end
+      end
+    end
+
+    // Queue count after the cut, decoded for the refill
+    for (position = 0; position < 2 * WINDOW; position = position + 1) begin
+      count_hot_next[position]   = 1'b0;
+      count_above_next[position] = 1'b0;
+      for (other = 0; other <= WINDOW; other = other + 1) begin
+        if (cut[other]) begin
+          count_hot_next[position] = count_hot_next[position] |
+                                     (count_pushed == position[COUNT_W-1:0] + other[COUNT_W-1:0]);
+          count_above_next[position] = count_above_next[position] |
+                                       (position + other < count_pushed);
         end
       end
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_hot_reg      <= {{(2 * WINDOW - 1) {1'b0}}, 1'b1};
+      count_above_reg    <= {(2 * WINDOW) {1'b0}};
+      window_token_reg   <= {WINDOW{1'b0}};
+      window_mark_reg    <= {WINDOW{1'b0}};
+      window_segment_reg <= {WINDOW{1'b0}};
+    end else begin
+      count_hot_reg      <= count_hot_next;
+      count_above_reg    <= count_above_next;
+      window_token_reg   <= window_token_next;
+      window_mark_reg    <= window_mark_next;
+      window_segment_reg <= window_segment_next;
+    end
+  end
+
+  genvar window_index;
+  generate
+    for (window_index = 0; window_index < WINDOW; window_index = window_index + 1) begin : g_window
+      always @(posedge clk) begin
+        window_reg[window_index] <= window_next[window_index];
+      end
+    end
+  endgenerate
+
   // Queue pointers, credits and ready, worked out for every possible cut
-  // ahead of time so that only a one-hot select follows the scan
-  wire [COUNT_W-1:0] count_pushed = count_reg + push_count;
+  // ahead of time so that only a one-hot select follows the scan. Ready
+  // leaves room for the beat in the input register and one more.
+  wire [COUNT_W-1:0] count_held = count_pushed + accept_count;
   reg [COUNT_W-1:0] count_next;
   reg [QUEUE_LOG2-1:0] read_ptr_next;
   reg ready_next;
@@ -329,14 +519,17 @@ module tjw_lane_sched #(
       if (cut[position]) begin
         count_next    = count_next | (count_pushed - position[COUNT_W-1:0]);
         read_ptr_next = read_ptr_next | (read_ptr_reg + position[QUEUE_LOG2-1:0]);
-        ready_next    = ready_next | (count_pushed - position[COUNT_W-1:0] <= DEPTH - BEAT_ITEMS);
+        ready_next    = ready_next | (count_held - position[COUNT_W-1:0] <= DEPTH - BEAT_ITEMS);
       end
     end
   end
 
   wire [`TJW_CREDIT_W-1:0] credit_returned = credit_reg +
                                              {{(`TJW_CREDIT_W - 1) {1'b0}}, credit_return};
-  wire [`TJW_CREDIT_W-1:0] credit_next = credit_returned - {{(`TJW_CREDIT_W - 2) {1'b0}}, marks_taken};
+  wire [`TJW_CREDIT_W-1:0] credit_one_spent = credit_returned - {{(`TJW_CREDIT_W - 1) {1'b0}}, 1'b1};
+  wire [`TJW_CREDIT_W-1:0] credit_two_spent = credit_returned - {{(`TJW_CREDIT_W - 2) {1'b0}}, 2'd2};
+  wire [`TJW_CREDIT_W-1:0] credit_next = (marks_taken == 2'd0) ? credit_returned :
+                                         (marks_taken == 2'd1) ? credit_one_spent : credit_two_spent;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -354,7 +547,7 @@ module tjw_lane_sched #(
       ready_reg          <= ready_next;
       credit_reg         <= credit_next;
       segment_recent_reg <= segment_taken;
-      flow_reg           <= switch ? switch_flow : start_flow;
+      flow_reg           <= switch ? candidate_flow : start_flow;
     end
   end
 

@@ -6,7 +6,8 @@ module tjw_lane_sched_checker #(
     parameter FLOW_ID_WIDTH   = 12,
     parameter DICT_ADDR_WIDTH = 11,
     parameter LANES           = 8,
-    parameter QUEUE_LOG2      = 6
+    parameter QUEUE_LOG2      = 6,
+    localparam WINDOW         = LANES + `TJW_GROUP_MARKERS + 1
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
@@ -29,10 +30,18 @@ module tjw_lane_sched_checker #(
     input logic [                    QUEUE_LOG2:0] push_count,
     input logic [                    QUEUE_LOG2:0] take,
     input logic [                             1:0] marks_taken,
-    input logic                                    segment_recent_reg
+    input logic                                    segment_recent_reg,
+    input logic [                    2*WINDOW-1:0] count_above_reg
 );
 
   localparam DEPTH = 1 << QUEUE_LOG2;
+
+  logic [2*WINDOW-1:0] queued_places;
+  always_comb begin
+    for (int place = 0; place < 2 * WINDOW; place++) begin
+      queued_places[place] = place < count_reg;
+    end
+  end
 
   wire [LANES:0] lane_valid_plus_one = {1'b0, m_grp_lane_valid} + 1'b1;
   wire [3:0] lanes_issued = $countones(m_grp_lane_valid);
@@ -135,6 +144,10 @@ module tjw_lane_sched_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) count_reg + push_count <= DEPTH)
   else $error("item queue overflow");
 
+  a_window_matches_count :
+  assert property (@(posedge clk) disable iff (!rst_n) count_above_reg == queued_places)
+  else $error("window valid places differ from the queue count");
+
   a_take_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) take <= count_reg)
   else $error("more items taken than queued");
@@ -173,5 +186,6 @@ bind tjw_lane_sched tjw_lane_sched_checker #(
     .push_count        (push_count),
     .take              (take),
     .marks_taken       (marks_taken),
-    .segment_recent_reg(segment_recent_reg)
+    .segment_recent_reg(segment_recent_reg),
+    .count_above_reg   (count_above_reg)
 );

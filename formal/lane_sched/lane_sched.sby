@@ -1,6 +1,6 @@
 # Lane scheduler at four flows and two lanes. The counts task proves by
 # induction that nothing is created or lost, credits never go negative,
-# segment starts are two cycles apart, waiting items leave within two cycles
+# segment starts are two cycles apart, waiting items leave within three cycles
 # and a group without a start keeps the flow. The order task checks, to a
 # depth of 7 cycles from reset, that a watched item leaves at its own place
 # with its kind and payload, and a segment with its flow.

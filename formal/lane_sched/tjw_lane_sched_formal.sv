@@ -37,6 +37,7 @@ module tjw_lane_sched_formal #(
   localparam MK_W = `TJW_MK_W;
   localparam DEPTH = 1 << QUEUE_LOG2;
   localparam BEAT_ITEMS = 1 + ENDS + `TJW_MARKERS;
+  localparam WINDOW = LANES + `TJW_GROUP_MARKERS + 1;
   localparam PAYLOAD_W = 8;
   localparam KIND_SEGMENT = 2'd0;
   localparam KIND_TOKEN = 2'd1;
@@ -353,20 +354,29 @@ module tjw_lane_sched_formal #(
       assert (!(segment_reg && group_segment));
       // Credits never go negative
       assert (outstanding_reg <= `TJW_CREDITS);
-      // Waiting items leave within two cycles while two credits are free
-      assert (idle_reg <= 2);
+      // Waiting items leave within three cycles while two credits are free
+      assert (idle_reg <= 3);
 
 `ifdef INDUCTION
       // Strengthening invariants for the induction
-      assert (pending_reg == {1'b0, dut.count_reg} + {2'd0, out_items});
+      assert (pending_reg == {1'b0, dut.count_reg} + {1'b0, dut.in_count_reg} + {2'd0, out_items});
       assert (!m_grp_valid || out_items != 0);
       assert ({1'b0, dut.credit_reg} + outstanding_reg + {6'd0, group_marks} == `TJW_CREDITS);
       assert (dut.segment_recent_reg == group_segment);
       assert (dut.flow_reg == out_flow);
-      assert (dut.count_reg <= DEPTH);
-      assert (dut.ready_reg == (dut.count_reg <= DEPTH - BEAT_ITEMS));
-      assert (idle_reg <= 1);
+      assert ({1'b0, dut.count_reg} + {1'b0, dut.in_count_reg} <= DEPTH);
+      assert (dut.in_count_reg <= BEAT_ITEMS);
+      assert (dut.ready_reg == (dut.count_reg + dut.in_count_reg <= DEPTH - BEAT_ITEMS));
+      assert (idle_reg <= 2);
       assert (dut.write_ptr_reg - dut.read_ptr_reg == dut.count_reg[QUEUE_LOG2-1:0]);
+      for (position = 0; position < WINDOW; position = position + 1) begin
+        assert ({1'b0, dut.window_token_reg[position]} + {1'b0, dut.window_mark_reg[position]} +
+                {1'b0, dut.window_segment_reg[position]} == {1'b0, dut.count_above_reg[position]});
+      end
+      for (position = 0; position < 2 * WINDOW; position = position + 1) begin
+        assert (dut.count_hot_reg[position] == (dut.count_reg == position));
+        assert (dut.count_above_reg[position] == (position < dut.count_reg));
+      end
 `endif
     end
   end
