@@ -1,6 +1,7 @@
 // Assertions on the framer's byte beats
 
 `include "tjw_defs.vh"
+`include "tjw_framer.vh"
 
 module tjw_framer_checker #(
     parameter FLOW_ID_WIDTH = 12
@@ -22,7 +23,20 @@ module tjw_framer_checker #(
     input wire                                  m_byte_first,
     input wire                                  m_byte_last,
     input wire                                  m_byte_init,
-    input wire                                  m_byte_close
+    input wire                                  m_byte_close,
+
+    // State step against the byte walk
+    input wire                       step_done,
+    input wire [`TJW_FR_STATE_W-1:0] step_state,
+    input wire                       walk_done,
+    input wire [ `TJW_FR_WALK_W-1:0] walk_state,
+    input wire [`TJW_BEAT_BYTES-1:0] walk_ends,
+    input wire [               15:0] walk_reqnum,
+    input wire                       walk_close,
+
+    // Copy of the output buffer's ready
+    input wire out_ready,
+    input wire out_ready_copy
 );
 
   wire out_fire = m_byte_valid && m_byte_ready;
@@ -153,6 +167,62 @@ module tjw_framer_checker #(
     end
   endgenerate
 
+  property p_ready_copy;
+    @(posedge clk) rst_n |-> out_ready == out_ready_copy;
+  endproperty
+  a_ready_copy :
+  assert property (p_ready_copy);
+
+  // The state step and the byte walk must leave each beat in the same phase,
+  // with the same request number, muting and image.
+  function automatic [3:0] walk_phase(input [4:0] kind);
+    case (kind)
+      5'd1, 5'd2, 5'd3, 5'd4: walk_phase = {1'b0, kind[2:0]};
+      5'd5, 5'd6, 5'd7, 5'd8, 5'd9, 5'd10: walk_phase = `TJW_FR_HEADER;
+      5'd11, 5'd12: walk_phase = `TJW_FR_TRAILER;
+      5'd13, 5'd14: walk_phase = `TJW_FR_SIZE;
+      5'd15: walk_phase = `TJW_FR_CHUNK_END;
+      5'd16: walk_phase = `TJW_FR_CHUNK_END_CR;
+      5'd17: walk_phase = `TJW_FR_BODY;
+      5'd18: walk_phase = `TJW_FR_DATA;
+      5'd19: walk_phase = `TJW_FR_DISCARD;
+      default: walk_phase = `TJW_FR_IDLE;
+    endcase
+  endfunction
+
+  reg [`TJW_FR_STATE_W-1:0] step_queue[$];
+  reg [`TJW_FR_STATE_W-1:0] step_next;
+  reg [3:0] phase_seen;
+  reg [15:0] reqnum_seen;
+  reg open_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_queue.delete();
+    end else begin
+      if (walk_done && step_queue.size() > 0) begin
+        step_next = step_queue.pop_front();
+        phase_seen = walk_close && walk_phase(walk_state[15:11]) != `TJW_FR_DISCARD ? `TJW_FR_IDLE :
+            walk_phase(walk_state[15:11]);
+        reqnum_seen = walk_reqnum + $countones(walk_ends);
+        open_seen = phase_seen != `TJW_FR_IDLE && phase_seen != `TJW_FR_DISCARD;
+        if (step_next[`TJW_FR_S_PHASE] != phase_seen ||
+            step_next[`TJW_FR_S_REQNUM] != reqnum_seen ||
+            open_seen && (step_next[`TJW_FR_S_MUTED] != walk_state[10] ||
+                          step_next[`TJW_FR_S_IMAGE] != walk_state[2] ||
+                          step_next[`TJW_FR_S_NO_DICT] != walk_state[1])) begin
+          $error(
+              "framer step ends in phase %0d request %0d muted %0d, walk in phase %0d request %0d muted %0d",
+              step_next[`TJW_FR_S_PHASE], step_next[`TJW_FR_S_REQNUM], step_next[`TJW_FR_S_MUTED],
+              phase_seen, reqnum_seen, walk_state[10]);
+        end
+      end
+      if (step_done) begin
+        step_queue.push_back(step_state);
+      end
+    end
+  end
+
 endmodule
 
 bind tjw_framer tjw_framer_checker #(
@@ -175,5 +245,14 @@ bind tjw_framer tjw_framer_checker #(
     .m_byte_first     (m_byte_first),
     .m_byte_last      (m_byte_last),
     .m_byte_init      (m_byte_init),
-    .m_byte_close     (m_byte_close)
+    .m_byte_close     (m_byte_close),
+    .step_done        (work_done),
+    .step_state       (state_next),
+    .walk_done        (walk_valid[4] && walk_free[4]),
+    .walk_state       (walk_state[4]),
+    .walk_ends        (rank_end_count),
+    .walk_reqnum      (final_side[15:0]),
+    .walk_close       (final_close),
+    .out_ready        (out_ready),
+    .out_ready_copy   (pack_out_ready)
 );
