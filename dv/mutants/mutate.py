@@ -19,6 +19,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 UNITS_FILE = ROOT / "dv/mutants/units.txt"
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\n"
+WALL_LIMIT = 1500
 
 # Fault operators, tried in this order on a drawn line; the first that applies is used
 OPERATORS = [
@@ -47,14 +48,14 @@ def fault_for(text):
     return None
 
 
-def shuf(lines, count, seed):
+def shuf(lines, seed):
     source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"], capture_output=True).stdout
     src = ROOT / "build/mutants/random_source"
     src.parent.mkdir(parents=True, exist_ok=True)
     src.write_bytes(source)
     out = subprocess.run(["shuf", f"--random-source={src}"], input="\n".join(lines) + "\n",
                          capture_output=True, text=True, check=True).stdout
-    return out.splitlines()
+    return [line for line in out.splitlines() if line]
 
 
 def read_table():
@@ -72,26 +73,37 @@ def draw(args):
     tests = {u.split()[0]: u.split()[1] for u in UNITS_FILE.read_text().splitlines() if u.strip() and not u.startswith("#")}
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
-    candidates = {"control": [], "data": []}
-    for unit in units:
+    # Lines are drawn per unit, so every unit gets its share, and half of all rows are control logic.
+    # A unit short of lines of one kind leaves its share to the other units' leftovers of that kind.
+    per_unit = args.count // len(units)
+    picks, leftovers = [], {"control": [], "data": []}
+    for number_of_unit, unit in enumerate(units):
+        candidates = {"control": [], "data": []}
         for path in unit_files(unit):
             for number, text in enumerate(path.read_text().splitlines(), 1):
                 rel = str(path.relative_to(ROOT))
-                if SKIP.match(text) or (rel, str(number)) in taken or not fault_for(text):
+                if SKIP.match(text) or "rst_n" in text or (rel, str(number)) in taken or not fault_for(text):
                     continue
                 kind = "control" if CONTROL.search(text) else "data"
                 candidates[kind].append(f"{unit}\t{rel}\t{number}")
+        control = (per_unit + 1) // 2 if number_of_unit % 2 == 0 else per_unit // 2
+        for kind, count in (("control", control), ("data", per_unit - control)):
+            drawn = shuf(candidates[kind], args.seed)
+            picks += [(kind, entry) for entry in drawn[:count]]
+            leftovers[kind] += drawn[count:]
+    for kind in ("control", "data"):
+        short = args.count // 2 - sum(1 for k, _ in picks if k == kind)
+        picks += [(kind, entry) for entry in shuf(leftovers[kind], args.seed)[:max(short, 0)]]
     next_id = len(rows) + 1
     new_rows = []
-    for kind in ("control", "data"):
-        half = args.count // 2 if kind == "control" else args.count - args.count // 2
-        for entry in shuf(candidates[kind], half, args.seed)[:half]:
-            unit, rel, number = entry.split("\t")
-            text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
-            old, new = fault_for(text)
-            new_text = text.replace(old, new, 1)
-            new_rows.append(f"m{next_id:02d}\t{unit}\t{rel}\t{number}\t{kind}\t{text.strip()}\t{new_text.strip()}\t{tests[unit]}")
-            next_id += 1
+    for kind, entry in picks:
+        unit, rel, number = entry.split("\t")
+        text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
+        old, new = fault_for(text)
+        new_text = text.replace(old, new, 1)
+        new_rows.append(f"m{next_id:02d}\t{unit}\t{rel}\t{number}\t{kind}\t{text.strip()}\t"
+                        f"{new_text.strip()}\t{tests[unit]}")
+        next_id += 1
     with TABLE.open("a") as f:
         if not rows:
             f.write("# Deliberate test bugs: each row is one planted fault, applied only to a copy of rtl/\n")
@@ -113,9 +125,13 @@ def run_one(row, build):
         return row["id"], "line gone"
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
-    result = subprocess.run(["make", "-s", "-C", str(ROOT), "mutant-test", f"MUTANT_RTL={work / 'rtl'}",
-                             f"MUTANT_TEST={row['test']}", f"MUTANT_BUILD={work / 'sim'}"],
-                            capture_output=True, text=True)
+    try:
+        result = subprocess.run(["make", "-s", "-C", str(ROOT), "mutant-test", f"MUTANT_RTL={work / 'rtl'}",
+                                 f"MUTANT_TEST={row['test']}", f"MUTANT_BUILD={work / 'sim'}"],
+                                capture_output=True, text=True, timeout=WALL_LIMIT)
+    except subprocess.TimeoutExpired:
+        # A wall-clock time-out is no kill; only the testbench's own watchdog is
+        return row["id"], "timed out"
     (work / "log.txt").write_text(result.stdout + result.stderr)
     log = result.stdout + result.stderr
     if "wrote no results" in log:
