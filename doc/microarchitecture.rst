@@ -27,23 +27,33 @@ Units
 == =================== ============================================================ ======== =========
 1  ``tjw_ingress``     Input register, segment framing repair, open bits, implicit  flops    2
                        opens, release sweep
-2  ``tjw_framer``      HTTP framing, sections, request ends, request numbers, image about    6
-                       sampling                                                     160 bits
-3  ``tjw_normalizer``  DROP removal, plus-to-space, percent-decoding, case folding, about    5
-                       repacking into dense beats                                   24 bits
-4  ``tjw_tokenizer``   Delimiters, token starts and ends, lengths, minimum length,  about    3
-                       section mask                                                 24 bits
-5  ``tjw_hash``        CRC-32 and CRC-32C per token, three indices                  about    6
-                                                                                    70 bits
+2  ``tjw_framer``      HTTP framing, sections, request ends, request numbers, image 189 bits 12
+                       sampling
+3  ``tjw_normalizer``  DROP removal, plus-to-space, percent-decoding, case folding, 15 bits  5
+                       repacking into dense beats
+4  ``tjw_tokenizer``   Delimiters, token starts and ends, lengths, minimum length,  22 bits  3
+                       section mask
+5  ``tjw_hash``        CRC-32 and CRC-32C per token, three indices                  64 bits  6
 6  ``tjw_lane_sched``  Token queue, lane groups, credits                            none     3
 7  ``tjw_dict_lookup`` Dictionary memories, parity, AND, level encoders             none     5
-8  ``tjw_score``       Codebooks, multipliers, adder trees, accumulators            about    4
-                                                                                    290 bits
+8  ``tjw_score``       Codebooks, multipliers, adder trees, accumulators            274 bits 4
 9  ``tjw_decision``    Thresholds, arg-max, verdict FIFO                            none     3 + 2
 10 ``tjw_ctrl``        Registers, loader, commit, reference counts, counters, irq   none     --
 == =================== ============================================================ ======== =========
 
-The latency budgets add up to 39 cycles against the 48-cycle target.
+The latencies add up to 45 cycles against the 48-cycle target. The plan gave
+the framer 6 cycles, but a framer that meets 384 MHz needs 12 (see below), so
+the remaining margin is small, and a request end that the normalizer holds
+back behind empty beats can miss the target (see the README's known issues).
+
+The framer works in three parts. Four table stages pack the kept bytes and
+judge every line of the beat ahead of time (blank line, header kind,
+Content-Length digits in BCD, chunk size, the end of each counted region).
+A one-cycle state step then only selects among these precomputed outcomes
+for the state carried from the previous beat. Four walk stages after it give
+each byte its section and request-end flags from the now known start state,
+and a last stage packs the markers, splitting a beat with more than four
+request ends.
 
 Streams
 -------
@@ -212,8 +222,8 @@ flops.
 RAM                       Words x bits (full size) Instances Macros at full size
 ========================= ======================== ========= ===========================
 Dictionary partition      2,048 x 73               48        2 x fakeram7_2048x39 each
-Framer slice              2 banks of 2,048 x ~160  1         2 x 5
-Score slice               2 banks of 2,048 x ~290  1         2 x 8
-Hash, tokenizer,          2 banks of 2,048 x ~70,  1 each    4, 2 and 2
-normalizer slices         ~24, ~12
+Framer slice              2 banks of 2,048 x 189   1         2 x 5
+Score slice               2 banks of 2,048 x 274   1         2 x 8
+Hash, tokenizer,          2 banks of 2,048 x 64,   1 each    2 x 2, 2 x 1 and 2 x 1
+normalizer slices         22 and 15
 ========================= ======================== ========= ===========================
