@@ -19,14 +19,14 @@ attacks" (J. Parallel Distrib. Comput. 71, 2011), section 5.
 Parameters
 ----------
 
-=================== ========== =========== ====================================
-Parameter           Full size  Layout size Meaning
-=================== ========== =========== ====================================
-``FLOW_ID_WIDTH``   12         8           Flow ID bits (4,096 or 256 flows)
-``DICT_ADDR_WIDTH`` 11         9           Words per dictionary partition, log2
-``LANES``           8          8           Lookup lanes
-``DICT_ID_WIDTH``   4          4           AXI ID bits on ``s_axi_dict``
-=================== ========== =========== ====================================
+=================== ========= =========== ====================================
+Parameter           Full size Layout size Meaning
+=================== ========= =========== ====================================
+``FLOW_ID_WIDTH``   12        8           Flow ID bits (4,096 or 256 flows)
+``DICT_ADDR_WIDTH`` 11        9           Words per dictionary partition, log2
+``LANES``           8         8           Lookup lanes
+``DICT_ID_WIDTH``   4         4           AXI ID bits on ``s_axi_dict``
+=================== ========= =========== ====================================
 
 Clock and reset
 ---------------
@@ -47,21 +47,21 @@ valid output (``m_axis_verdict_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid``,
 Ports
 -----
 
-================================ ===== ================ ==========================================
-Port                             Dir   Width            Meaning
-================================ ===== ================ ==========================================
-``clk``                          in    1                Clock
-``rst_n``                        in    1                Synchronous reset, active low
+================================ ====== =============== ==============================================
+Port                             Dir    Width           Meaning
+================================ ====== =============== ==============================================
+``clk``                          in     1               Clock
+``rst_n``                        in     1               Synchronous reset, active low
 ``s_axis_seg_tvalid/tready``     in/out 1               Payload handshake
-``s_axis_seg_tdata``             in    256              Payload, byte 0 in bits 7:0
-``s_axis_seg_tkeep``             in    32               Byte valid; bytes with a clear bit are skipped
-``s_axis_seg_tuser``             in    FLOW_ID_WIDTH+5  Flow ID and segment flags, see below
+``s_axis_seg_tdata``             in     256             Payload, byte 0 in bits 7:0
+``s_axis_seg_tkeep``             in     32              Byte valid; bytes with a clear bit are skipped
+``s_axis_seg_tuser``             in     FLOW_ID_WIDTH+5 Flow ID and segment flags, see below
 ``m_axis_verdict_tvalid/tready`` out/in 1               Verdict handshake
-``m_axis_verdict_tdata``         out   384              One verdict record per beat
-``s_axil_*``                     --    32-bit data      AXI4-Lite slave, 12-bit address
-``s_axi_dict_*``                 --    64-bit data      AXI4 write-only slave, 18-bit address
-``irq``                          out   1                Level interrupt
-================================ ===== ================ ==========================================
+``m_axis_verdict_tdata``         out    384             One verdict record per beat
+``s_axil_*``                     --     32-bit data     AXI4-Lite slave, 12-bit address
+``s_axi_dict_*``                 --     64-bit data     AXI4 write-only slave, 18-bit address
+``irq``                          out    1               Level interrupt
+================================ ====== =============== ==============================================
 
 ``s_axil`` has the signals ``awvalid``, ``awready``, ``awaddr``, ``awprot``,
 ``wvalid``, ``wready``, ``wdata``, ``wstrb``, ``bvalid``, ``bready``,
@@ -80,16 +80,16 @@ with ``last`` (one beat may carry both). There is no ``tlast``. Segments of
 different flows may be interleaved only at segment boundaries, and segments
 of one flow arrive in order.
 
-========== ================================== ==========================================
-tuser bits Field                              Meaning
-========== ================================== ==========================================
-FW-1:0     ``flow``                           Flow ID (FW is ``FLOW_ID_WIDTH``)
-FW         ``first``                          First beat of a segment
-FW+1       ``last``                           Last beat of a segment
-FW+2       ``open``                           The flow starts with this segment (first beat only)
-FW+3       ``close``                          The flow ends after this beat (last beat only)
-FW+4       ``abort``                          The flow is aborted after this beat (last beat only)
-========== ================================== ==========================================
+========== ========= ====================================================
+tuser bits Field     Meaning
+========== ========= ====================================================
+FW-1:0     ``flow``  Flow ID (FW is ``FLOW_ID_WIDTH``)
+FW         ``first`` First beat of a segment
+FW+1       ``last``  Last beat of a segment
+FW+2       ``open``  The flow starts with this segment (first beat only)
+FW+3       ``close`` The flow ends after this beat (last beat only)
+FW+4       ``abort`` The flow is aborted after this beat (last beat only)
+========== ========= ====================================================
 
 Bytes whose ``tkeep`` bit is clear are skipped, whatever the pattern. A beat
 may have no valid byte at all, which is how an empty close is sent.
@@ -107,16 +107,16 @@ flow ends with TRUNCATED first.
 Framing errors are repaired as follows, counted (``FRAMING_REPAIRS``) and
 raise ``IRQ_FRAMING``.
 
-============================================ ====================================================
-Error                                        Repair
-============================================ ====================================================
-A beat without ``first`` when no segment is  The beat starts a segment.
+=========================================== ===================================================
+Error                                       Repair
+=========================================== ===================================================
+A beat without ``first`` when no segment is The beat starts a segment.
 open
-A beat of another flow inside a segment      The open segment ends (as if its last beat had
-                                             ``last`` without close), the beat starts a segment.
-``first`` inside an open segment             As above.
-``open`` on a beat without ``first``         As above; the new segment opens its flow.
-============================================ ====================================================
+A beat of another flow inside a segment     The open segment ends (as if its last beat had
+                                            ``last`` without close), the beat starts a segment.
+``first`` inside an open segment            As above.
+``open`` on a beat without ``first``        As above; the new segment opens its flow.
+=========================================== ===================================================
 
 HTTP framing
 ------------
@@ -124,9 +124,9 @@ HTTP framing
 Each flow's payload is parsed as a sequence of HTTP/1.1 requests. Every
 byte that belongs to a request gets a section.
 
-======= ============================================================================
+======= =============================================================================
 Section Bytes
-======= ============================================================================
+======= =============================================================================
 LINE    The method and the protocol version on the request line
 URI     The request target up to its first ``?``
 QUERY   The request target after its first ``?``
@@ -136,7 +136,7 @@ SEP     Every SP on the request line, the first ``?`` of the target, and every C
         and LF on the request line, header lines, trailer lines and the blank line
 DROP    Chunk-size lines, the line ending after each chunk's data, and the last-chunk
         line, all bytes including CR and LF
-======= ============================================================================
+======= =============================================================================
 
 Lines. A line ends at LF. CR is SEP wherever it stands on the request line,
 a header line, a trailer line or the blank line, so both CR LF and bare LF
@@ -188,23 +188,23 @@ interpreted) up to a blank line (SEP), and the request ends after that LF.
 
 Errors end a request early, with a flag in its verdict.
 
-================================================ ============================== ==============================================
-Case                                             Where the request ends         What follows
-================================================ ============================== ==============================================
-A request line, header, chunk-size or trailer    Before the 8,193rd byte of     The rest of the request is muted. Framing goes
-line longer than 8,192 bytes: MALFORMED_LINE     the line                       on as usual, the flow's next request is framed
-                                                                                and classified normally.
-Chunk-size line without a leading hex digit,     After the LF of that line      The flow is discarded until its next open.
+=============================================== ============================== ==============================================
+Case                                            Where the request ends         What follows
+=============================================== ============================== ==============================================
+A request line, header, chunk-size or trailer   Before the 8,193rd byte of     The rest of the request is muted. Framing goes
+line longer than 8,192 bytes: MALFORMED_LINE    the line                       on as usual, the flow's next request is framed
+                                                                               and classified normally.
+Chunk-size line without a leading hex digit,    After the LF of that line      The flow is discarded until its next open.
 with another byte after the digits, or with a
 size above 2^32 - 1: MALFORMED_CHUNK
-A byte other than CR LF or LF after chunk data:  Before that byte               The flow is discarded until its next open.
+A byte other than CR LF or LF after chunk data: Before that byte               The flow is discarded until its next open.
 MALFORMED_CHUNK
-Bad length (see above): MALFORMED_LENGTH         After the LF of the blank line The flow is discarded until its next open.
-Close in mid-request: TRUNCATED                  After the close beat's bytes   The flow is closed.
-Abort in mid-request: TRUNCATED and ABORTED      After the abort beat's bytes   The flow is closed.
-Release sweep on a request that holds the        Where the sweep reaches it     The rest of the request is muted.
-inactive image: TRUNCATED and EXPIRED            (between segments)
-================================================ ============================== ==============================================
+Bad length (see above): MALFORMED_LENGTH        After the LF of the blank line The flow is discarded until its next open.
+Close in mid-request: TRUNCATED                 After the close beat's bytes   The flow is closed.
+Abort in mid-request: TRUNCATED and ABORTED     After the abort beat's bytes   The flow is closed.
+Release sweep on a request that holds the       Where the sweep reaches it     The rest of the request is muted.
+inactive image: TRUNCATED and EXPIRED           (between segments)
+=============================================== ============================== ==============================================
 
 A muted request has already had its verdict. Its remaining bytes are framed
 so that the next request is found, but they are not classified, and it gets
@@ -243,14 +243,14 @@ Dictionary address map
 ``DICT_IMG1 = 0x20000``). A dictionary image file is exactly the byte
 content of that range, so ``axi_write(DICT_IMG1, dict.img)`` loads it.
 
-===================== ==================================================================
-Offset in the image   Content
-===================== ==================================================================
-0x00000 + 0x8000 p    Partition p (0 to 2), word w in the 16 bytes at ``16 w``
-  + 16 w + 0          Word bits 63:0
-  + 16 w + 8          Word bits 71:64 in byte 0, bytes 1 to 7 ignored
-0x18000 + 8 v         Codebook vector v (0 to 8), byte l is the value of level l
-===================== ==================================================================
+=================== ==========================================================
+Offset in the image Content
+=================== ==========================================================
+0x00000 + 0x8000 p  Partition p (0 to 2), word w in the 16 bytes at ``16 w``
++ 16 w + 0          Word bits 63:0
++ 16 w + 8          Word bits 71:64 in byte 0, bytes 1 to 7 ignored
+0x18000 + 8 v       Codebook vector v (0 to 8), byte l is the value of level l
+=================== ==========================================================
 
 The word index is the low DICT_ADDR_WIDTH bits of address bits 14:4, so at
 layout size only the first 512 words of each partition exist. A word is
@@ -390,34 +390,34 @@ With ``m_axis_verdict_tready`` held high and the input within the first
 throughput target's load, a verdict leaves within 48 cycles of the cycle in
 which the request's last byte (or its close or expire beat) was accepted.
 
-=========== ================ ==============================================
-Bits        Field            Meaning
-=========== ================ ==============================================
-15:0        ``flow``         Flow ID, zero-extended
-31:16       ``request``      Request number within the flow
-34:32       ``class``        Winning class
-35          ``attack``       Winner is not class 0
-36          ``image``        Image the request held (0 when NO_DICT)
-47:37       reserved         Zero
-63:48       ``tokens``       Kept tokens, saturating
-72:64       ``flags``        See below
-127:73      reserved         Zero
-383:128     ``scores``       Score of class c in bits 128 + 32c + 31 : 128 + 32c
-=========== ================ ==============================================
+======= =========== ===================================================
+Bits    Field       Meaning
+======= =========== ===================================================
+15:0    ``flow``    Flow ID, zero-extended
+31:16   ``request`` Request number within the flow
+34:32   ``class``   Winning class
+35      ``attack``  Winner is not class 0
+36      ``image``   Image the request held (0 when NO_DICT)
+47:37   reserved    Zero
+63:48   ``tokens``  Kept tokens, saturating
+72:64   ``flags``   See below
+127:73  reserved    Zero
+383:128 ``scores``  Score of class c in bits 128 + 32c + 31 : 128 + 32c
+======= =========== ===================================================
 
-===== ==================== ===============================================
-Flag  Name                 Set when
-===== ==================== ===============================================
-0     TRUNCATED            Ended by close, abort or release sweep
-1     ABORTED              Ended by abort
-2     EXPIRED              Ended by the release sweep
-3     MALFORMED_LINE       A line was longer than 8,192 bytes
-4     MALFORMED_CHUNK      A chunk-size line or chunk ending was bad
-5     MALFORMED_LENGTH     The body length was bad
-6     PARITY               A dictionary word read for it had bad parity
-7     SATURATED            A class score saturated
-8     NO_DICT              No image was active at its first byte
-===== ==================== ===============================================
+==== ================ ============================================
+Flag Name             Set when
+==== ================ ============================================
+0    TRUNCATED        Ended by close, abort or release sweep
+1    ABORTED          Ended by abort
+2    EXPIRED          Ended by the release sweep
+3    MALFORMED_LINE   A line was longer than 8,192 bytes
+4    MALFORMED_CHUNK  A chunk-size line or chunk ending was bad
+5    MALFORMED_LENGTH The body length was bad
+6    PARITY           A dictionary word read for it had bad parity
+7    SATURATED        A class score saturated
+8    NO_DICT          No image was active at its first byte
+==== ================ ============================================
 
 Registers
 ---------
@@ -432,90 +432,90 @@ against beats already accepted is free. Software changes ``DELIM_CLASS``,
 ``SECTION_MASK``, ``MIN_TOKEN_LEN`` and ``THRESH`` between requests when it
 needs an exact result.
 
-========== ================= ====== ============ ========================================
-Address    Name              Access Reset        Fields
-========== ================= ====== ============ ========================================
-0x000      ``ID``            RO     0x544A5701   Block identifier and version
-0x004      ``CONTROL``       RW     0            Bit 0 PARITY_INJECT, bit 1 COUNTER_CLEAR
-                                                 (write 1 to clear all counters, reads 0)
-0x008      ``STATUS``        RO     0            Bit 0 COMMIT_PENDING, bit 1 RELEASE_BUSY,
-                                                 bit 2 LOADER_BUSY
-0x010      ``DICT_COMMIT``   WO     --           Bit 0 image to commit
-0x014      ``DICT_ACTIVE``   RO     0x80000000   Active image number, or 0x80000000 (none)
-0x018      ``DICT_RELEASE``  WO     --           Bit 0 = 1 starts a release sweep
-0x01C      ``DICT_VALID``    RO     0            Bit i: image i valid
-0x020      ``DICT_REFCOUNT0`` RO    0            Requests holding image 0 (16 bits)
-0x024      ``DICT_REFCOUNT1`` RO    0            Requests holding image 1 (16 bits)
-0x030      ``IRQ_STATUS``    RW1C   0            Interrupt causes, write 1 to clear
-0x034      ``IRQ_ENABLE``    RW     0            Interrupt enables
-0x040      ``SECTION_MASK``  RW     0x1F         Bit per section: LINE 0, URI 1, QUERY 2,
-                                                 HDR 3, BODY 4
-0x044      ``MIN_TOKEN_LEN`` RW     1            Bits 15:0
-0x080+4c   ``THRESH[c]``     RW     0            Class c threshold, c = 0 to 7
-0x400+4b   ``DELIM_CLASS[b]`` RW    table        Bits 4:0, b = 0 to 255
-0x800+8k   ``COUNTER[k]``    RO     0            Low word; reading it latches the high word
-0x804+8k   ``COUNTER[k]`` hi RO     0            High word latched by the last low read
-========== ================= ====== ============ ========================================
+======== ================== ====== ========== ==========================================
+Address  Name               Access Reset      Fields
+======== ================== ====== ========== ==========================================
+0x000    ``ID``             RO     0x544A5701 Block identifier and version
+0x004    ``CONTROL``        RW     0          Bit 0 PARITY_INJECT, bit 1 COUNTER_CLEAR
+                                              (write 1 to clear all counters, reads 0)
+0x008    ``STATUS``         RO     0          Bit 0 COMMIT_PENDING, bit 1 RELEASE_BUSY,
+                                              bit 2 LOADER_BUSY
+0x010    ``DICT_COMMIT``    WO     --         Bit 0 image to commit
+0x014    ``DICT_ACTIVE``    RO     0x80000000 Active image number, or 0x80000000 (none)
+0x018    ``DICT_RELEASE``   WO     --         Bit 0 = 1 starts a release sweep
+0x01C    ``DICT_VALID``     RO     0          Bit i: image i valid
+0x020    ``DICT_REFCOUNT0`` RO     0          Requests holding image 0 (16 bits)
+0x024    ``DICT_REFCOUNT1`` RO     0          Requests holding image 1 (16 bits)
+0x030    ``IRQ_STATUS``     RW1C   0          Interrupt causes, write 1 to clear
+0x034    ``IRQ_ENABLE``     RW     0          Interrupt enables
+0x040    ``SECTION_MASK``   RW     0x1F       Bit per section: LINE 0, URI 1, QUERY 2,
+                                              HDR 3, BODY 4
+0x044    ``MIN_TOKEN_LEN``  RW     1          Bits 15:0
+0x080+4c ``THRESH[c]``      RW     0          Class c threshold, c = 0 to 7
+0x400+4b ``DELIM_CLASS[b]`` RW     table      Bits 4:0, b = 0 to 255
+0x800+8k ``COUNTER[k]``     RO     0          Low word; reading it latches the high word
+0x804+8k ``COUNTER[k]`` hi  RO     0          High word latched by the last low read
+======== ================== ====== ========== ==========================================
 
 ``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. Each
 cause sets its status bit in the cycle the event happens, whatever the
 enable.
 
-=== ======================== ==================================================
-Bit Cause                    Event
-=== ======================== ==================================================
-0   ``IRQ_FRAMING``          A segment framing error was repaired
-1   ``IRQ_DICT_REFUSED``     A dictionary burst was refused or malformed
-2   ``IRQ_REG_ERROR``        An unmapped register address was accessed
-3   ``IRQ_PARITY``           A verdict with PARITY left
-4   ``IRQ_SATURATED``        A verdict with SATURATED left
-5   ``IRQ_MALFORMED``        A verdict with a MALFORMED flag left
-6   ``IRQ_COMMIT_DONE``      A commit took effect
-7   ``IRQ_RELEASE_DONE``     A release sweep finished
-=== ======================== ==================================================
+=== ==================== ===========================================
+Bit Cause                Event
+=== ==================== ===========================================
+0   ``IRQ_FRAMING``      A segment framing error was repaired
+1   ``IRQ_DICT_REFUSED`` A dictionary burst was refused or malformed
+2   ``IRQ_REG_ERROR``    An unmapped register address was accessed
+3   ``IRQ_PARITY``       A verdict with PARITY left
+4   ``IRQ_SATURATED``    A verdict with SATURATED left
+5   ``IRQ_MALFORMED``    A verdict with a MALFORMED flag left
+6   ``IRQ_COMMIT_DONE``  A commit took effect
+7   ``IRQ_RELEASE_DONE`` A release sweep finished
+=== ==================== ===========================================
 
 Counters are 64 bits and never wrap in practice. Verdict counters count as
 a verdict leaves on ``m_axis_verdict``.
 
-=== ======================= =====================================================
-k   Counter                 Counts
-=== ======================= =====================================================
-0-7 ``VERDICTS[c]``         Verdicts whose winning class is c
-8-16 ``FLAG[f]``            Verdicts with flag f (f = 0 to 8)
-17  ``IMPLICIT_OPENS``      Segments that opened a flow without ``open``
-18  ``FRAMING_REPAIRS``     Repaired segment framing errors
-19  ``DISCARDED_BYTES``     Muted and discarded bytes
-20  ``DICT_REFUSED``        Refused or malformed dictionary bursts
-21  ``REG_ERRORS``          Unmapped register accesses
-22  ``BYTES``               Payload bytes accepted (``tkeep`` bits set)
-23  ``REQUESTS``            Verdicts
-24  ``TOKENS``              Kept tokens sent to lookup
-25  ``INPUT_STALLS``        Cycles with ``s_axis_seg_tvalid`` high and ready low
-26  ``SLOW_FRAMER``         Extra framer cycles (full-rate exceptions)
-27  ``SLOW_TOKENIZER``      Extra tokenizer cycles
-28  ``SLOW_LANES``          Extra lane scheduler cycles
-29  ``SLOW_INGRESS``        Cycles spent injecting repair, reopen or expire beats
-30  ``SLICE_WAITS``         Cycles a stage waited for its context write-back
-31  ``ATTACKS``             Verdicts with ATTACK
-=== ======================= =====================================================
+==== =================== =====================================================
+k    Counter             Counts
+==== =================== =====================================================
+0-7  ``VERDICTS[c]``     Verdicts whose winning class is c
+8-16 ``FLAG[f]``         Verdicts with flag f (f = 0 to 8)
+17   ``IMPLICIT_OPENS``  Segments that opened a flow without ``open``
+18   ``FRAMING_REPAIRS`` Repaired segment framing errors
+19   ``DISCARDED_BYTES`` Muted and discarded bytes
+20   ``DICT_REFUSED``    Refused or malformed dictionary bursts
+21   ``REG_ERRORS``      Unmapped register accesses
+22   ``BYTES``           Payload bytes accepted (``tkeep`` bits set)
+23   ``REQUESTS``        Verdicts
+24   ``TOKENS``          Kept tokens sent to lookup
+25   ``INPUT_STALLS``    Cycles with ``s_axis_seg_tvalid`` high and ready low
+26   ``SLOW_FRAMER``     Extra framer cycles (full-rate exceptions)
+27   ``SLOW_TOKENIZER``  Extra tokenizer cycles
+28   ``SLOW_LANES``      Extra lane scheduler cycles
+29   ``SLOW_INGRESS``    Cycles spent injecting repair, reopen or expire beats
+30   ``SLICE_WAITS``     Cycles a stage waited for its context write-back
+31   ``ATTACKS``         Verdicts with ATTACK
+==== =================== =====================================================
 
 Where operations meet
 ---------------------
 
-================================================= ==================================================
-Case                                              Outcome
-================================================= ==================================================
-Commit while requests are open                    Open requests keep their image; see Commit
-Release sweep and a new segment of the same flow  The sweep acts only between segments; a request
-                                                  that starts after the sweep passed is untouched
-Dictionary write to an image in use               Refused with SLVERR, nothing written
-Dictionary write and commit                       See Commit; bursts answered before the commit
-                                                  write are included
-Configuration write and traffic                   Takes effect between beats; order free
-Two commits                                       The second is ignored while the first is pending
-Counter read and increment in one cycle           The increment is counted; whether the read sees
-                                                  it is free
-Several requests ending in one beat               One verdict each, in request order
-Verdict port stalled                              Nothing is lost; the stall reaches
-                                                  ``s_axis_seg_tready``
-================================================= ==================================================
+================================================ ================================================
+Case                                             Outcome
+================================================ ================================================
+Commit while requests are open                   Open requests keep their image; see Commit
+Release sweep and a new segment of the same flow The sweep acts only between segments; a request
+                                                 that starts after the sweep passed is untouched
+Dictionary write to an image in use              Refused with SLVERR, nothing written
+Dictionary write and commit                      See Commit; bursts answered before the commit
+                                                 write are included
+Configuration write and traffic                  Takes effect between beats; order free
+Two commits                                      The second is ignored while the first is pending
+Counter read and increment in one cycle          The increment is counted; whether the read sees
+                                                 it is free
+Several requests ending in one beat              One verdict each, in request order
+Verdict port stalled                             Nothing is lost; the stall reaches
+                                                 ``s_axis_seg_tready``
+================================================ ================================================

@@ -22,9 +22,9 @@ widths named below (``FW`` for ``FLOW_ID_WIDTH``, ``DAW`` for
 Units
 -----
 
-== =================== ============================================================ ======== =========
+== =================== ============================================================ ======== =======
 #  Module              Job                                                          Slice    Latency
-== =================== ============================================================ ======== =========
+== =================== ============================================================ ======== =======
 1  ``tjw_ingress``     Input register, segment framing repair, open bits, implicit  flops    2
                        opens, release sweep
 2  ``tjw_framer``      HTTP framing, sections, request ends, request numbers, image 189 bits 12
@@ -39,7 +39,7 @@ Units
 8  ``tjw_score``       Codebooks, multipliers, adder trees, accumulators            274 bits 4
 9  ``tjw_decision``    Thresholds, arg-max, verdict FIFO                            none     3 + 2
 10 ``tjw_ctrl``        Registers, loader, commit, reference counts, counters, irq   none     --
-== =================== ============================================================ ======== =========
+== =================== ============================================================ ======== =======
 
 The latencies add up to 45 cycles against the 48-cycle target. The plan gave
 the framer 6 cycles, but a framer that meets 384 MHz needs 12 (see below), so
@@ -144,9 +144,9 @@ working state back after the segment's last beat.
 
 ``tjw_ctx_slice`` (``FLOW_ID_WIDTH``, ``DATA_WIDTH``) ports:
 
-================ === ============================================================
+================ === ==========================================================
 Port             Dir Meaning
-================ === ============================================================
+================ === ==========================================================
 ``lookup_valid`` in  Read the state of ``lookup_flow``
 ``lookup_flow``  in
 ``lookup_ready`` out Low while the write buffer is full; the stage waits
@@ -155,7 +155,7 @@ Port             Dir Meaning
 ``store_flow``   in
 ``store_data``   in
 ``wait_event``   out ``lookup_valid`` and not ``lookup_ready``
-================ === ============================================================
+================ === ==========================================================
 
 ``ctx_data`` is valid from the cycle after an accepted lookup until the next
 accepted lookup. It is the last value stored for the flow by any store
@@ -188,9 +188,9 @@ fills, and the stall walks back through the registered readies to
 Control signals
 ---------------
 
-================================ ============ ===============================================
+================================ ============ ==================================================
 Signal                           From, to     Meaning
-================================ ============ ===============================================
+================================ ============ ==================================================
 ``cfg_delim``                    ctrl, tok    ``DELIM_CLASS[b]`` in bits 5b+4:5b
 ``cfg_section_mask``             ctrl, tok    ``SECTION_MASK``
 ``cfg_min_len``                  ctrl, tok    ``MIN_TOKEN_LEN``
@@ -204,7 +204,7 @@ Signal                           From, to     Meaning
 ``cb_wr_*``                      ctrl, score  One codebook vector (eight levels, level l in
                                               bits 8l+7:8l) of ``image``
 ``ev_*``                         units, ctrl  Counter events, one cycle each
-================================ ============ ===============================================
+================================ ============ ==================================================
 
 The loader writes an image only when it is not valid, or when it is neither
 active nor referenced, so a lookup memory is never read and written in the
@@ -218,12 +218,12 @@ one-cycle read). Its simulation model is ours. For synthesis, arrays over
 4,096 bits are tiled onto the PDK's fakeram macros and smaller arrays become
 flops.
 
-========================= ======================== ========= ===========================
-RAM                       Words x bits (full size) Instances Macros at full size
-========================= ======================== ========= ===========================
-Dictionary partition      2,048 x 73               48        2 x fakeram7_2048x39 each
-Framer slice              2 banks of 2,048 x 189   1         2 x 5
-Score slice               2 banks of 2,048 x 274   1         2 x 8
-Hash, tokenizer,          2 banks of 2,048 x 64,   1 each    2 x 2, 2 x 1 and 2 x 1
-normalizer slices         22 and 15
-========================= ======================== ========= ===========================
+==================== ======================== ========= =========================
+RAM                  Words x bits (full size) Instances Macros at full size
+==================== ======================== ========= =========================
+Dictionary partition 2,048 x 73               48        2 x fakeram7_2048x39 each
+Framer slice         2 banks of 2,048 x 189   1         2 x 5
+Score slice          2 banks of 2,048 x 274   1         2 x 8
+Hash, tokenizer,     2 banks of 2,048 x 64,   1 each    2 x 2, 2 x 1 and 2 x 1
+normalizer slices    22 and 15
+==================== ======================== ========= =========================
