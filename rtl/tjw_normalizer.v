@@ -55,16 +55,28 @@ module tjw_normalizer #(
   localparam MK_W = `TJW_MK_W;
   localparam HOLD_W = 15;
   localparam PREFIX_W = (BYTES + 1) * POS_W;
-  localparam SKID_W = `TJW_DATA_W + BYTES * (SEC_W + 3) + PREFIX_W + MARKERS * (MK_W + 1) +
+  localparam SKID_W = `TJW_DATA_W + BYTES * (SEC_W + 5) + PREFIX_W + MARKERS * (MK_W + 1) +
       FLOW_ID_WIDTH + 4;
+  localparam ESC_W = 4;
+  localparam MAX_ESCAPES = 11;
   localparam PLUS = 8'h2B;
   localparam SPACE = 8'h20;
+  localparam PERCENT = 8'h25;
 
-  // Surviving bytes and their prefix counts are found ahead of the skid buffer,
-  // because compaction alone fills the cycle behind it.
+  function is_hex;
+    input [7:0] value;
+    begin
+      is_hex = ((value >= 8'h30) && (value <= 8'h39)) || ((value >= 8'h41) && (value <= 8'h46)) ||
+          ((value >= 8'h61) && (value <= 8'h66));
+    end
+  endfunction
+
+  // Surviving bytes and the dead lanes before each lane are found ahead of the
+  // skid buffer, because compaction alone fills the cycle behind it.
   reg     [`TJW_DATA_W-1:0] entry_data;
   reg     [      BYTES-1:0] entry_alive;
-  wire    [   PREFIX_W-1:0] entry_prefix;
+  reg     [    BYTES*2-1:0] entry_kind;
+  wire    [   PREFIX_W-1:0] entry_dead;
   integer                   i;
 
   always @* begin
@@ -72,14 +84,15 @@ module tjw_normalizer #(
       entry_alive[i] = s_byte_keep[i] && (s_byte_section[i*SEC_W+:SEC_W] != `TJW_SEC_DROP);
       entry_data[i*8+:8] = (s_byte_plus[i] && (s_byte_data[i*8+:8] == PLUS)) ? SPACE :
           s_byte_data[i*8+:8];
+      entry_kind[i*2+:2] = {entry_data[i*8+:8] == PERCENT, is_hex(entry_data[i*8+:8])};
     end
   end
 
   tjw_normalizer_count #(
       .LANES(BYTES)
   ) u_count (
-      .alive (entry_alive),
-      .prefix(entry_prefix)
+      .mask  (~entry_alive),
+      .prefix(entry_dead)
   );
 
   // Input skid buffer
@@ -88,7 +101,8 @@ module tjw_normalizer #(
   wire [       SKID_W-1:0] in_bus;
   wire [  `TJW_DATA_W-1:0] in_data;
   wire [        BYTES-1:0] in_alive;
-  wire [     PREFIX_W-1:0] in_prefix;
+  wire [      BYTES*2-1:0] in_kind;
+  wire [     PREFIX_W-1:0] in_dead;
   wire [  BYTES*SEC_W-1:0] in_section;
   wire [        BYTES-1:0] in_image;
   wire [        BYTES-1:0] in_no_dict;
@@ -110,7 +124,8 @@ module tjw_normalizer #(
       .s_data({
         entry_data,
         entry_alive,
-        entry_prefix,
+        entry_kind,
+        entry_dead,
         s_byte_section,
         s_byte_image,
         s_byte_no_dict,
@@ -127,90 +142,138 @@ module tjw_normalizer #(
       .m_data(in_bus)
   );
 
-  assign {in_data, in_alive, in_prefix, in_section, in_image, in_no_dict, in_mark_valid, in_mark,
+  assign {in_data, in_alive, in_kind, in_dead, in_section, in_image, in_no_dict, in_mark_valid, in_mark,
           in_flow, in_first, in_last, in_init, in_close} = in_bus;
 
-  // Compaction
+  // Compaction, first three steps. The last two follow the stage register.
   wire [ `TJW_DATA_W-1:0] compact_data;
   wire [ BYTES*SEC_W-1:0] compact_section;
   wire [       BYTES-1:0] compact_image;
   wire [       BYTES-1:0] compact_no_dict;
-  wire [       POS_W-1:0] compact_count;
-  wire [MARKERS*MK_W-1:0] compact_mark;
+  wire [       BYTES-1:0] compact_alive;
+  wire [ BYTES*POS_W-1:0] compact_distance;
+  wire [     BYTES*2-1:0] compact_kind;
+  reg  [       POS_W-1:0] compact_count;
+  reg  [MARKERS*MK_W-1:0] compact_mark;
+  reg  [       POS_W-1:0] mark_pos;
 
   tjw_normalizer_compact #(
-      .LANES(BYTES)
-  ) u_compact (
-      .in_data    (in_data),
-      .in_alive   (in_alive),
-      .in_prefix  (in_prefix),
-      .in_section (in_section),
-      .in_image   (in_image),
-      .in_no_dict (in_no_dict),
-      .in_mark    (in_mark),
-      .out_data   (compact_data),
-      .out_section(compact_section),
-      .out_image  (compact_image),
-      .out_no_dict(compact_no_dict),
-      .out_count  (compact_count),
-      .out_mark   (compact_mark)
+      .LANES(BYTES),
+      .FIRST(0),
+      .STEPS(3),
+      .TAG_W(2)
+  ) u_compact_low (
+      .in_data     (in_data),
+      .in_section  (in_section),
+      .in_image    (in_image),
+      .in_no_dict  (in_no_dict),
+      .in_alive    (in_alive),
+      .in_distance (in_dead[BYTES*POS_W-1:0]),
+      .in_tag      (in_kind),
+      .out_data    (compact_data),
+      .out_section (compact_section),
+      .out_image   (compact_image),
+      .out_no_dict (compact_no_dict),
+      .out_alive   (compact_alive),
+      .out_distance(compact_distance),
+      .out_tag     (compact_kind)
   );
 
+  // Markers count surviving lanes
+  always @* begin
+    compact_count = BYTES[POS_W-1:0] - in_dead[BYTES*POS_W+:POS_W];
+    compact_mark  = in_mark;
+    for (i = 0; i < MARKERS; i = i + 1) begin
+      mark_pos = in_mark[i*MK_W+:POS_W];
+      if (mark_pos > BYTES[POS_W-1:0]) begin
+        mark_pos = BYTES[POS_W-1:0];
+      end
+      compact_mark[i*MK_W+:POS_W] = mark_pos - in_dead[mark_pos*POS_W+:POS_W];
+    end
+  end
+
   // Stage registers
-  reg                      a_valid_reg;
-  reg  [  `TJW_DATA_W-1:0] a_data_reg;
-  reg  [  BYTES*SEC_W-1:0] a_section_reg;
-  reg  [        BYTES-1:0] a_image_reg;
-  reg  [        BYTES-1:0] a_no_dict_reg;
-  reg  [        POS_W-1:0] a_count_reg;
-  reg  [      MARKERS-1:0] a_mark_valid_reg;
-  reg  [ MARKERS*MK_W-1:0] a_mark_reg;
-  reg  [FLOW_ID_WIDTH-1:0] a_flow_reg;
-  reg                      a_first_reg;
-  reg                      a_last_reg;
-  reg                      a_init_reg;
-  reg                      a_close_reg;
+  reg                        a_valid_reg;
+  reg  [    `TJW_DATA_W-1:0] a_data_reg;
+  reg  [    BYTES*SEC_W-1:0] a_section_reg;
+  reg  [          BYTES-1:0] a_image_reg;
+  reg  [          BYTES-1:0] a_no_dict_reg;
+  reg  [          POS_W-1:0] a_count_reg;
+  reg  [          BYTES-1:0] a_alive_reg;
+  reg  [    BYTES*POS_W-1:0] a_distance_reg;
+  reg  [        BYTES*2-1:0] a_kind_reg;
+  reg  [        MARKERS-1:0] a_mark_valid_reg;
+  reg  [   MARKERS*MK_W-1:0] a_mark_reg;
+  reg  [  FLOW_ID_WIDTH-1:0] a_flow_reg;
+  reg                        a_first_reg;
+  reg                        a_last_reg;
+  reg                        a_init_reg;
+  reg                        a_close_reg;
 
-  reg                      b_valid_reg;
-  reg  [      LANES*8-1:0] b_data_reg;
-  reg  [  LANES*SEC_W-1:0] b_section_reg;
-  reg  [        LANES-1:0] b_image_reg;
-  reg  [        LANES-1:0] b_no_dict_reg;
-  reg  [        LANES-1:0] b_alive_reg;
-  reg  [      MARKERS-1:0] b_mark_valid_reg;
-  reg  [ MARKERS*MK_W-1:0] b_mark_reg;
-  reg  [FLOW_ID_WIDTH-1:0] b_flow_reg;
-  reg                      b_first_reg;
-  reg                      b_last_reg;
-  reg                      b_init_reg;
-  reg                      b_close_reg;
+  reg                        h_valid_reg;
+  reg  [    `TJW_DATA_W-1:0] h_data_reg;
+  reg  [    BYTES*SEC_W-1:0] h_section_reg;
+  reg  [          BYTES-1:0] h_image_reg;
+  reg  [          BYTES-1:0] h_no_dict_reg;
+  reg  [          POS_W-1:0] h_count_reg;
+  reg  [        MARKERS-1:0] h_mark_valid_reg;
+  reg  [   MARKERS*MK_W-1:0] h_mark_reg;
+  reg  [  FLOW_ID_WIDTH-1:0] h_flow_reg;
+  reg                        h_last_reg;
+  reg                        h_close_reg;
+  reg                        h_first_reg;
+  reg                        h_init_reg;
+  reg                        h_seen_reg;
+  reg  [         HOLD_W-1:0] hold_in_reg;
+  reg  [          BYTES-1:0] h_escape_reg;
+  reg  [        BYTES*2-1:0] h_kind_reg;
+  reg  [            BYTES:0] h_break_reg;
+  reg  [            BYTES:0] h_mark_at_reg;
 
-  reg                      p_valid_reg;
-  reg  [      LANES*8-1:0] p_data_reg;
-  reg  [  LANES*SEC_W-1:0] p_section_reg;
-  reg  [        LANES-1:0] p_image_reg;
-  reg  [        LANES-1:0] p_no_dict_reg;
-  reg  [        POS_W-1:0] p_count_reg;
-  reg  [      MARKERS-1:0] p_mark_valid_reg;
-  reg  [ MARKERS*MK_W-1:0] p_mark_reg;
-  reg  [FLOW_ID_WIDTH-1:0] p_flow_reg;
-  reg                      p_first_reg;
-  reg                      p_last_reg;
-  reg                      p_init_reg;
-  reg                      p_close_reg;
+  reg                        b_valid_reg;
+  reg  [        LANES*8-1:0] b_data_reg;
+  reg  [    LANES*SEC_W-1:0] b_section_reg;
+  reg  [          LANES-1:0] b_image_reg;
+  reg  [          LANES-1:0] b_no_dict_reg;
+  reg  [          LANES-1:0] b_alive_reg;
+  reg  [(LANES+1)*ESC_W-1:0] b_escapes_before_reg;
+  reg                        b_held_escape_reg;
+  reg  [        MARKERS-1:0] b_mark_valid_reg;
+  reg  [   MARKERS*MK_W-1:0] b_mark_reg;
+  reg  [  FLOW_ID_WIDTH-1:0] b_flow_reg;
+  reg                        b_first_reg;
+  reg                        b_last_reg;
+  reg                        b_init_reg;
+  reg                        b_close_reg;
 
-  reg  [       HOLD_W-1:0] hold_reg;
-  reg                      store_valid_reg;
-  reg  [FLOW_ID_WIDTH-1:0] store_flow_reg;
+  reg                        p_valid_reg;
+  reg  [        LANES*8-1:0] p_data_reg;
+  reg  [    LANES*SEC_W-1:0] p_section_reg;
+  reg  [          LANES-1:0] p_image_reg;
+  reg  [          LANES-1:0] p_no_dict_reg;
+  reg  [          POS_W-1:0] p_count_reg;
+  reg  [        MARKERS-1:0] p_mark_valid_reg;
+  reg  [   MARKERS*MK_W-1:0] p_mark_reg;
+  reg  [  FLOW_ID_WIDTH-1:0] p_flow_reg;
+  reg                        p_first_reg;
+  reg                        p_last_reg;
+  reg                        p_init_reg;
+  reg                        p_close_reg;
+
+  reg  [         HOLD_W-1:0] hold_reg;
+  reg                        store_valid_reg;
+  reg  [  FLOW_ID_WIDTH-1:0] store_flow_reg;
 
   // Handshakes between stages
-  wire                     repack_take;
-  wire                     lookup_ready;
-  wire                     p_free = !p_valid_reg || repack_take;
-  wire                     b_move = b_valid_reg && p_free;
-  wire                     b_free = !b_valid_reg || b_move;
-  wire                     a_move = a_valid_reg && b_free;
-  wire                     a_free = !a_valid_reg || a_move;
+  wire                       repack_take;
+  wire                       lookup_ready;
+  wire                       p_free = !p_valid_reg || repack_take;
+  wire                       b_move = b_valid_reg && p_free;
+  wire                       b_free = !b_valid_reg || b_move;
+  wire                       h_move = h_valid_reg && b_free;
+  wire                       h_free = !h_valid_reg || h_move;
+  wire                       a_move = a_valid_reg && h_free;
+  wire                       a_free = !a_valid_reg || a_move;
 
   assign in_ready = a_free && (!in_first || lookup_ready);
 
@@ -236,34 +299,37 @@ module tjw_normalizer #(
   );
 
   // Decoding
-  wire [HOLD_W-1:0] hold_in = a_first_reg ? (a_init_reg ? {HOLD_W{1'b0}} : ctx_data) : hold_reg;
   wire [HOLD_W-1:0] hold_out;
   wire [LANES*8-1:0] decode_data;
   wire [LANES*SEC_W-1:0] decode_section;
   wire [LANES-1:0] decode_image;
   wire [LANES-1:0] decode_no_dict;
   wire [LANES-1:0] decode_alive;
+  wire front_escape;
   wire [MARKERS*MK_W-1:0] decode_mark;
 
   tjw_normalizer_decode #(
       .HOLD_W(HOLD_W)
   ) u_decode (
-      .in_data      (a_data_reg),
-      .in_section   (a_section_reg),
-      .in_image     (a_image_reg),
-      .in_no_dict   (a_no_dict_reg),
-      .in_count     (a_count_reg),
-      .in_mark_valid(a_mark_valid_reg),
-      .in_mark      (a_mark_reg),
-      .flush        (a_last_reg && a_close_reg),
-      .hold_in      (hold_in),
-      .out_data     (decode_data),
-      .out_section  (decode_section),
-      .out_image    (decode_image),
-      .out_no_dict  (decode_no_dict),
-      .out_alive    (decode_alive),
-      .out_mark     (decode_mark),
-      .hold_out     (hold_out)
+      .in_data         (h_data_reg),
+      .in_section      (h_section_reg),
+      .in_image        (h_image_reg),
+      .in_no_dict      (h_no_dict_reg),
+      .in_count        (h_count_reg),
+      .in_kind         (h_kind_reg),
+      .in_break        (h_break_reg),
+      .in_mark_at      (h_mark_at_reg),
+      .in_mark         (h_mark_reg),
+      .flush           (h_last_reg && h_close_reg),
+      .hold_in         (hold_in_reg),
+      .out_data        (decode_data),
+      .out_section     (decode_section),
+      .out_image       (decode_image),
+      .out_no_dict     (decode_no_dict),
+      .out_alive       (decode_alive),
+      .out_front_escape(front_escape),
+      .out_mark        (decode_mark),
+      .hold_out        (hold_out)
   );
 
   // Stage A: compacted beat
@@ -282,6 +348,9 @@ module tjw_normalizer #(
       a_image_reg      <= compact_image;
       a_no_dict_reg    <= compact_no_dict;
       a_count_reg      <= compact_count;
+      a_alive_reg      <= compact_alive;
+      a_distance_reg   <= compact_distance;
+      a_kind_reg       <= compact_kind;
       a_mark_valid_reg <= in_mark_valid;
       a_mark_reg       <= compact_mark;
       a_flow_reg       <= in_flow;
@@ -289,6 +358,158 @@ module tjw_normalizer #(
       a_last_reg       <= in_last;
       a_init_reg       <= in_init;
       a_close_reg      <= in_close;
+    end
+  end
+
+  // Compaction, last two steps
+  wire [`TJW_DATA_W-1:0] packed_data;
+  wire [BYTES*SEC_W-1:0] packed_section;
+  wire [      BYTES-1:0] packed_image;
+  wire [      BYTES-1:0] packed_no_dict;
+  wire [    BYTES*2-1:0] packed_kind;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Survivor flags and distances are spent once the last step is done.
+  wire [      BYTES-1:0] packed_alive;
+  wire [BYTES*POS_W-1:0] packed_distance;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tjw_normalizer_compact #(
+      .LANES(BYTES),
+      .FIRST(3),
+      .STEPS(2),
+      .TAG_W(2)
+  ) u_compact_high (
+      .in_data     (a_data_reg),
+      .in_section  (a_section_reg),
+      .in_image    (a_image_reg),
+      .in_no_dict  (a_no_dict_reg),
+      .in_alive    (a_alive_reg),
+      .in_distance (a_distance_reg),
+      .in_tag      (a_kind_reg),
+      .out_data    (packed_data),
+      .out_section (packed_section),
+      .out_image   (packed_image),
+      .out_no_dict (packed_no_dict),
+      .out_alive   (packed_alive),
+      .out_distance(packed_distance),
+      .out_tag     (packed_kind)
+  );
+
+  // Run breaks and escapes inside the compacted beat. They do not depend on
+  // the held bytes, so they are found here, ahead of the decoder, and the
+  // escapes are counted beside it.
+  reg [  BYTES:0] beat_mark_at;
+  reg [BYTES-1:0] beat_escape;
+  reg [  BYTES:0] beat_break;
+  reg [POS_W-1:0] beat_mark_pos;
+
+  always @* begin
+    beat_mark_at = {(BYTES + 1) {1'b0}};
+    for (i = 0; i < MARKERS; i = i + 1) begin
+      beat_mark_pos = a_mark_reg[i*MK_W+:POS_W];
+      if (a_mark_valid_reg[i] && (beat_mark_pos <= BYTES[POS_W-1:0])) begin
+        beat_mark_at[beat_mark_pos] = 1'b1;
+      end
+    end
+    beat_break[0] = beat_mark_at[0];
+    for (i = 1; i <= BYTES; i = i + 1) begin
+      if (i < BYTES) begin
+        beat_break[i] = (packed_section[i*SEC_W+:SEC_W] != packed_section[(i-1)*SEC_W+:SEC_W]) ||
+            beat_mark_at[i];
+      end else begin
+        beat_break[i] = (packed_section[(i-1)*SEC_W+:SEC_W] != {SEC_W{1'b0}}) || beat_mark_at[i];
+      end
+    end
+    beat_escape = {BYTES{1'b0}};
+    for (i = 0; i + 2 < BYTES; i = i + 1) begin
+      beat_escape[i] = (i + 2 < a_count_reg) && packed_kind[i*2+1] &&
+          (packed_section[i*SEC_W+:SEC_W] != `TJW_SEC_SEP) && packed_kind[(i+1)*2] &&
+          packed_kind[(i+2)*2] &&
+          (packed_section[(i+1)*SEC_W+:SEC_W] == packed_section[i*SEC_W+:SEC_W]) &&
+          (packed_section[(i+2)*SEC_W+:SEC_W] == packed_section[i*SEC_W+:SEC_W]) &&
+          !beat_mark_at[i+1] && !beat_mark_at[i+2];
+    end
+  end
+
+  // Stage H: compacted beat and the held escape it starts from. The slice
+  // result is registered here, so its forwarding path never feeds the decoder.
+  // When the segment just before belonged to the same flow, its write-back may
+  // not have reached the slice yet, and we take our own working state instead.
+  wire own_flow = h_seen_reg && (h_flow_reg == a_flow_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      h_valid_reg <= 1'b0;
+      h_seen_reg  <= 1'b0;
+    end else begin
+      if (h_free) begin
+        h_valid_reg <= a_move;
+      end
+      if (a_move) begin
+        h_seen_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (a_move) begin
+      h_data_reg       <= packed_data;
+      h_section_reg    <= packed_section;
+      h_image_reg      <= packed_image;
+      h_no_dict_reg    <= packed_no_dict;
+      h_count_reg      <= a_count_reg;
+      h_mark_valid_reg <= a_mark_valid_reg;
+      h_mark_reg       <= a_mark_reg;
+      h_flow_reg       <= a_flow_reg;
+      h_first_reg      <= a_first_reg;
+      h_last_reg       <= a_last_reg;
+      h_init_reg       <= a_init_reg;
+      h_close_reg      <= a_close_reg;
+      h_escape_reg     <= beat_escape;
+      h_kind_reg       <= packed_kind;
+      h_break_reg      <= beat_break;
+      h_mark_at_reg    <= beat_mark_at;
+      if (a_first_reg && a_init_reg) begin
+        hold_in_reg <= {HOLD_W{1'b0}};
+      end else if (a_first_reg && !own_flow) begin
+        hold_in_reg <= ctx_data;
+      end else if (h_move) begin
+        hold_in_reg <= hold_out;
+      end else begin
+        hold_in_reg <= hold_reg;
+      end
+    end
+  end
+
+  // Escapes before each lane of the decoded chunk: those inside the beat,
+  // moved behind the held bytes. The held escape, if any, is kept apart and
+  // added in the pack stage, to spare its late flag a wide increment.
+  reg [(BYTES+1)*ESC_W-1:0] beat_escapes_before;
+  integer d;
+  reg [(LANES+1)*ESC_W-1:0] escapes_before;
+  wire [1:0] held_count = hold_in_reg[1:0];
+  wire held_escape = (held_count != 2'd0) && front_escape;
+  wire [31:0] held_wide = {30'd0, held_count};
+
+  always @* begin
+    beat_escapes_before = {((BYTES + 1) * ESC_W) {1'b0}};
+    for (i = 1; i <= BYTES; i = i + 1) begin
+      beat_escapes_before[i*ESC_W+:ESC_W] = {{(ESC_W - 1) {1'b0}}, h_escape_reg[i-1]};
+    end
+    for (d = 1; d <= BYTES; d = d * 2) begin
+      for (i = BYTES; i >= d; i = i - 1) begin
+        beat_escapes_before[i*ESC_W+:ESC_W] = beat_escapes_before[i*ESC_W+:ESC_W] +
+            beat_escapes_before[(i-d)*ESC_W+:ESC_W];
+      end
+    end
+    for (i = 0; i <= LANES; i = i + 1) begin
+      if (i < held_wide) begin
+        escapes_before[i*ESC_W+:ESC_W] = {ESC_W{1'b0}};
+      end else if (i - held_wide > BYTES) begin
+        escapes_before[i*ESC_W+:ESC_W] = beat_escapes_before[BYTES*ESC_W+:ESC_W];
+      end else begin
+        escapes_before[i*ESC_W+:ESC_W] = beat_escapes_before[(i-held_wide)*ESC_W+:ESC_W];
+      end
     end
   end
 
@@ -301,68 +522,92 @@ module tjw_normalizer #(
       store_flow_reg  <= {FLOW_ID_WIDTH{1'b0}};
     end else begin
       if (b_free) begin
-        b_valid_reg <= a_move;
+        b_valid_reg <= h_move;
       end
-      if (a_move) begin
+      if (h_move) begin
         hold_reg <= hold_out;
       end
-      store_valid_reg <= a_move && a_last_reg;
-      if (a_move) begin
-        store_flow_reg <= a_flow_reg;
+      store_valid_reg <= h_move && h_last_reg;
+      if (h_move) begin
+        store_flow_reg <= h_flow_reg;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (a_move) begin
-      b_data_reg       <= decode_data;
-      b_section_reg    <= decode_section;
-      b_image_reg      <= decode_image;
-      b_no_dict_reg    <= decode_no_dict;
-      b_alive_reg      <= decode_alive;
-      b_mark_valid_reg <= a_mark_valid_reg;
-      b_mark_reg       <= decode_mark;
-      b_flow_reg       <= a_flow_reg;
-      b_first_reg      <= a_first_reg;
-      b_last_reg       <= a_last_reg;
-      b_init_reg       <= a_init_reg;
-      b_close_reg      <= a_close_reg;
+    if (h_move) begin
+      b_data_reg           <= decode_data;
+      b_section_reg        <= decode_section;
+      b_image_reg          <= decode_image;
+      b_no_dict_reg        <= decode_no_dict;
+      b_alive_reg          <= decode_alive;
+      b_escapes_before_reg <= escapes_before;
+      b_held_escape_reg    <= held_escape;
+      b_mark_valid_reg     <= h_mark_valid_reg;
+      b_mark_reg           <= decode_mark;
+      b_flow_reg           <= h_flow_reg;
+      b_first_reg          <= h_first_reg;
+      b_last_reg           <= h_last_reg;
+      b_init_reg           <= h_init_reg;
+      b_close_reg          <= h_close_reg;
     end
   end
 
   // Stage P: decoded bytes packed to the front
-  wire [        LANES*8-1:0] pack_data;
-  wire [    LANES*SEC_W-1:0] pack_section;
-  wire [          LANES-1:0] pack_image;
-  wire [          LANES-1:0] pack_no_dict;
-  wire [          POS_W-1:0] pack_count;
-  wire [   MARKERS*MK_W-1:0] pack_mark;
-  wire [(LANES+1)*POS_W-1:0] pack_prefix;
 
-  tjw_normalizer_count #(
-      .LANES(LANES)
-  ) u_pack_count (
-      .alive (b_alive_reg),
-      .prefix(pack_prefix)
-  );
+  // A lane that dies ahead of a survivor is a digit of an escape lying wholly
+  // before it, so a survivor moves down by twice the escapes ahead of it. An
+  // escape takes three lanes, so each output lane picks from 12 candidates.
+  // Markers never fall inside an escape and shift the same way. Only the total
+  // also loses the held tail and the lanes past the end, so it is counted apart.
+  reg     [     LANES*8-1:0] pack_data;
+  reg     [ LANES*SEC_W-1:0] pack_section;
+  reg     [       LANES-1:0] pack_image;
+  reg     [       LANES-1:0] pack_no_dict;
+  reg     [       POS_W-1:0] pack_count;
+  reg     [MARKERS*MK_W-1:0] pack_mark;
+  reg     [       POS_W-1:0] pack_mark_pos;
+  reg     [       ESC_W-1:0] pack_escapes;
+  integer                    e;
+  integer                    m;
 
-  tjw_normalizer_compact #(
-      .LANES(LANES)
-  ) u_pack (
-      .in_data    (b_data_reg),
-      .in_alive   (b_alive_reg),
-      .in_prefix  (pack_prefix),
-      .in_section (b_section_reg),
-      .in_image   (b_image_reg),
-      .in_no_dict (b_no_dict_reg),
-      .in_mark    (b_mark_reg),
-      .out_data   (pack_data),
-      .out_section(pack_section),
-      .out_image  (pack_image),
-      .out_no_dict(pack_no_dict),
-      .out_count  (pack_count),
-      .out_mark   (pack_mark)
-  );
+  always @* begin
+    pack_data    = {(LANES * 8) {1'b0}};
+    pack_section = {(LANES * SEC_W) {1'b0}};
+    pack_image   = {LANES{1'b0}};
+    pack_no_dict = {LANES{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      for (e = 0; e <= MAX_ESCAPES; e = e + 1) begin
+        if ((i + 2 * e < LANES) && b_alive_reg[i+2*e] &&
+            (b_escapes_before_reg[(i+2*e)*ESC_W+:ESC_W] ==
+             ((b_held_escape_reg && (i + 2 * e >= 1)) ? e[ESC_W-1:0] - 1'b1 : e[ESC_W-1:0]))) begin
+          pack_data[i*8+:8]            = b_data_reg[(i+2*e)*8+:8];
+          pack_section[i*SEC_W+:SEC_W] = b_section_reg[(i+2*e)*SEC_W+:SEC_W];
+          pack_image[i]                = b_image_reg[i+2*e];
+          pack_no_dict[i]              = b_no_dict_reg[i+2*e];
+        end
+      end
+    end
+  end
+
+  always @* begin
+    pack_count = {POS_W{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      pack_count = pack_count + {{(POS_W - 1) {1'b0}}, b_alive_reg[i]};
+    end
+    pack_mark    = b_mark_reg;
+    pack_escapes = {ESC_W{1'b0}};
+    for (m = 0; m < MARKERS; m = m + 1) begin
+      pack_mark_pos = b_mark_reg[m*MK_W+:POS_W];
+      if (pack_mark_pos >= LANES[POS_W-1:0]) begin
+        pack_mark[m*MK_W+:POS_W] = pack_count;
+      end else begin
+        pack_escapes = b_escapes_before_reg[pack_mark_pos*ESC_W+:ESC_W] +
+            {{(ESC_W - 1) {1'b0}}, b_held_escape_reg && (pack_mark_pos != 0)};
+        pack_mark[m*MK_W+:POS_W] = pack_mark_pos - {{(POS_W - ESC_W - 1) {1'b0}}, pack_escapes, 1'b0};
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -1,63 +1,83 @@
-// Packs the surviving lanes of a beat to the front, given their prefix counts
+// Some steps of the compaction network that packs the surviving lanes of a
+// beat to the front. Every survivor carries the number of dead lanes before it
+// and moves down by one bit of that distance per step, from the lowest bit.
+// Survivors keep their order and the distances never shrink along the beat,
+// so no two of them meet in a step.
 
 `include "tjw_defs.vh"
 
 module tjw_normalizer_compact #(
-    parameter LANES = 32
+    parameter LANES = 32,
+    parameter FIRST = 0,
+    parameter STEPS = 5,
+    parameter TAG_W = 1
 ) (
-    input  wire [               LANES*8-1:0] in_data,
-    input  wire [                 LANES-1:0] in_alive,
-    input  wire [  (LANES+1)*`TJW_POS_W-1:0] in_prefix,
-    input  wire [      LANES*`TJW_SEC_W-1:0] in_section,
-    input  wire [                 LANES-1:0] in_image,
-    input  wire [                 LANES-1:0] in_no_dict,
-    input  wire [`TJW_MARKERS*`TJW_MK_W-1:0] in_mark,
-    output reg  [               LANES*8-1:0] out_data,
-    output reg  [      LANES*`TJW_SEC_W-1:0] out_section,
-    output reg  [                 LANES-1:0] out_image,
-    output reg  [                 LANES-1:0] out_no_dict,
-    output wire [            `TJW_POS_W-1:0] out_count,
-    output reg  [`TJW_MARKERS*`TJW_MK_W-1:0] out_mark
+    input  wire [         LANES*8-1:0] in_data,
+    input  wire [LANES*`TJW_SEC_W-1:0] in_section,
+    input  wire [           LANES-1:0] in_image,
+    input  wire [           LANES-1:0] in_no_dict,
+    input  wire [           LANES-1:0] in_alive,
+    input  wire [LANES*`TJW_POS_W-1:0] in_distance,
+    input  wire [     LANES*TAG_W-1:0] in_tag,
+    output reg  [         LANES*8-1:0] out_data,
+    output reg  [LANES*`TJW_SEC_W-1:0] out_section,
+    output reg  [           LANES-1:0] out_image,
+    output reg  [           LANES-1:0] out_no_dict,
+    output reg  [           LANES-1:0] out_alive,
+    output reg  [LANES*`TJW_POS_W-1:0] out_distance,
+    output reg  [     LANES*TAG_W-1:0] out_tag
 );
 
   localparam SEC_W = `TJW_SEC_W;
   localparam POS_W = `TJW_POS_W;
-  localparam MK_W = `TJW_MK_W;
+  localparam ITEM_W = 8 + SEC_W + 2 + POS_W + 1 + TAG_W;
 
-  reg     [POS_W-1:0] mark_pos;
-  integer             i;
-  integer             j;
-  integer             m;
+  // Item fields
+  localparam I_SECTION = 8;
+  localparam I_IMAGE = I_SECTION + SEC_W;
+  localparam I_NO_DICT = I_IMAGE + 1;
+  localparam I_SHIFT = I_NO_DICT + 1;
+  localparam I_VALID = I_SHIFT + POS_W;
+  localparam I_TAG = I_VALID + 1;
 
-  assign out_count = in_prefix[LANES*POS_W+:POS_W];
+  reg     [LANES*ITEM_W-1:0] item;
+  reg     [LANES*ITEM_W-1:0] moved;
+  integer                    i;
+  integer                    s;
 
-  // Lane j takes the survivor whose prefix count is j
   always @* begin
-    out_data    = {(LANES * 8) {1'b0}};
-    out_section = {(LANES * SEC_W) {1'b0}};
-    out_image   = {LANES{1'b0}};
-    out_no_dict = {LANES{1'b0}};
-    for (j = 0; j < LANES; j = j + 1) begin
-      for (i = j; i < LANES; i = i + 1) begin
-        if (in_alive[i] && (in_prefix[i*POS_W+:POS_W] == j[POS_W-1:0])) begin
-          out_data[j*8+:8]            = in_data[i*8+:8];
-          out_section[j*SEC_W+:SEC_W] = in_section[i*SEC_W+:SEC_W];
-          out_image[j]                = in_image[i];
-          out_no_dict[j]              = in_no_dict[i];
+    for (i = 0; i < LANES; i = i + 1) begin
+      item[i*ITEM_W+:ITEM_W] = {
+        in_tag[i*TAG_W+:TAG_W],
+        in_alive[i],
+        in_distance[i*POS_W+:POS_W],
+        in_no_dict[i],
+        in_image[i],
+        in_section[i*SEC_W+:SEC_W],
+        in_data[i*8+:8]
+      };
+    end
+    for (s = FIRST; s < FIRST + STEPS; s = s + 1) begin
+      moved = {(LANES * ITEM_W) {1'b0}};
+      for (i = 0; i < LANES; i = i + 1) begin
+        if (item[i*ITEM_W+I_VALID] && !item[i*ITEM_W+I_SHIFT+s]) begin
+          moved[i*ITEM_W+:ITEM_W] = item[i*ITEM_W+:ITEM_W];
+        end
+        if ((i + (1 << s) < LANES) && item[(i+(1<<s))*ITEM_W+I_VALID] &&
+            item[(i+(1<<s))*ITEM_W+I_SHIFT+s]) begin
+          moved[i*ITEM_W+:ITEM_W] = item[(i+(1<<s))*ITEM_W+:ITEM_W];
         end
       end
+      item = moved;
     end
-  end
-
-  // Markers count surviving lanes
-  always @* begin
-    out_mark = in_mark;
-    for (m = 0; m < `TJW_MARKERS; m = m + 1) begin
-      mark_pos = in_mark[m*MK_W+:POS_W];
-      if (mark_pos > LANES[POS_W-1:0]) begin
-        mark_pos = LANES[POS_W-1:0];
-      end
-      out_mark[m*MK_W+:POS_W] = in_prefix[mark_pos*POS_W+:POS_W];
+    for (i = 0; i < LANES; i = i + 1) begin
+      out_data[i*8+:8]             = item[i*ITEM_W+:8];
+      out_section[i*SEC_W+:SEC_W]  = item[i*ITEM_W+I_SECTION+:SEC_W];
+      out_image[i]                 = item[i*ITEM_W+I_IMAGE];
+      out_no_dict[i]               = item[i*ITEM_W+I_NO_DICT];
+      out_distance[i*POS_W+:POS_W] = item[i*ITEM_W+I_SHIFT+:POS_W];
+      out_alive[i]                 = item[i*ITEM_W+I_VALID];
+      out_tag[i*TAG_W+:TAG_W]      = item[i*ITEM_W+I_TAG+:TAG_W];
     end
   end
 

@@ -1,11 +1,11 @@
-// Exclusive prefix count of the lanes that survive compaction
+// Exclusive prefix count of the set lanes of a mask
 
 `include "tjw_defs.vh"
 
 module tjw_normalizer_count #(
     parameter LANES = 32
 ) (
-    input  wire [               LANES-1:0] alive,
+    input  wire [               LANES-1:0] mask,
     output reg  [(LANES+1)*`TJW_POS_W-1:0] prefix
 );
 
@@ -17,7 +17,7 @@ module tjw_normalizer_count #(
   always @* begin
     prefix = {((LANES + 1) * POS_W) {1'b0}};
     for (i = 1; i <= LANES; i = i + 1) begin
-      prefix[i*POS_W+:POS_W] = {{(POS_W - 1) {1'b0}}, alive[i-1]};
+      prefix[i*POS_W+:POS_W] = {{(POS_W - 1) {1'b0}}, mask[i-1]};
     end
     for (d = 1; d <= LANES; d = d * 2) begin
       for (i = LANES; i >= d; i = i - 1) begin

@@ -14,7 +14,9 @@ module tjw_normalizer_decode #(
     input  wire [               `TJW_BEAT_BYTES-1:0] in_image,
     input  wire [               `TJW_BEAT_BYTES-1:0] in_no_dict,
     input  wire [                    `TJW_POS_W-1:0] in_count,
-    input  wire [                  `TJW_MARKERS-1:0] in_mark_valid,
+    input  wire [             `TJW_BEAT_BYTES*2-1:0] in_kind,
+    input  wire [                 `TJW_BEAT_BYTES:0] in_break,
+    input  wire [                 `TJW_BEAT_BYTES:0] in_mark_at,
     input  wire [        `TJW_MARKERS*`TJW_MK_W-1:0] in_mark,
     input  wire                                      flush,
     input  wire [                        HOLD_W-1:0] hold_in,
@@ -23,6 +25,7 @@ module tjw_normalizer_decode #(
     output wire [             `TJW_BEAT_BYTES+2-1:0] out_image,
     output wire [             `TJW_BEAT_BYTES+2-1:0] out_no_dict,
     output reg  [             `TJW_BEAT_BYTES+2-1:0] out_alive,
+    output wire                                      out_front_escape,
     output reg  [        `TJW_MARKERS*`TJW_MK_W-1:0] out_mark,
     output reg  [                        HOLD_W-1:0] hold_out
 );
@@ -70,10 +73,10 @@ module tjw_normalizer_decode #(
   reg     [      LANES-1:0] lane_image;
   reg     [      LANES-1:0] lane_no_dict;
   reg     [      LANES-1:0] lane_hex;
-  reg     [      POS_W-1:0] length;
-  reg     [           31:0] length_wide;
+  reg     [      LANES-1:0] lane_pct;
+  wire    [           31:0] count_wide = {{(32 - POS_W) {1'b0}}, in_count};
+  reg     [      LANES+1:0] before_end;
   reg     [      POS_W-1:0] out_mark_pos;
-  reg     [        LANES:0] mark_at;
   reg     [      LANES-1:0] run_break;
   reg     [      LANES-1:0] escape;
   reg     [      LANES-1:0] consumed;
@@ -81,7 +84,6 @@ module tjw_normalizer_decode #(
   reg     [      LANES-1:0] tail_two;
   reg                       hold_one;
   reg                       hold_two;
-  reg     [      POS_W-1:0] mark_pos;
   integer                   k;
   integer                   m;
 
@@ -104,26 +106,46 @@ module tjw_normalizer_decode #(
         lane_no_dict[k]              = in_no_dict[k-hold_wide];
       end
     end
-    length = in_count + {{(POS_W - 2) {1'b0}}, hold_count};
-    length_wide = {{(32 - POS_W) {1'b0}}, length};
   end
 
-  // Run breaks: section change or a request end between two lanes
+  // Run breaks (a section change or a request end between two lanes) and
+  // digit and percent flags. Those of the beat's own lanes come precomputed
+  // and only move behind the held bytes.
   always @* begin
-    mark_at = {(LANES + 1) {1'b0}};
-    for (m = 0; m < `TJW_MARKERS; m = m + 1) begin
-      mark_pos = in_mark[m*MK_W+:POS_W] + {{(POS_W - 2) {1'b0}}, hold_count};
-      if (in_mark_valid[m] && (mark_pos <= LANES[POS_W-1:0])) begin
-        mark_at[mark_pos] = 1'b1;
+    run_break = {LANES{1'b1}};
+    lane_hex  = {LANES{1'b0}};
+    lane_pct  = {LANES{1'b0}};
+    for (k = 0; k < LANES; k = k + 1) begin
+      if (k < hold_wide) begin
+        lane_hex[k] = (k != 0) && is_hex(hold_digit);
+        lane_pct[k] = (k == 0) || (hold_digit == PERCENT);
+        if (k != 0) begin
+          run_break[k] = 1'b0;
+        end
+      end else if (k - hold_wide < BYTES) begin
+        lane_hex[k] = in_kind[(k-hold_wide)*2];
+        lane_pct[k] = in_kind[(k-hold_wide)*2+1];
+      end
+      if ((k != 0) && (k == hold_wide)) begin
+        run_break[k] = (in_section[0+:SEC_W] != hold_section) || in_break[0];
+      end else if ((k > hold_wide) && (k - hold_wide <= BYTES)) begin
+        run_break[k] = in_break[k-hold_wide];
+      end else if (k > hold_wide) begin
+        run_break[k] = 1'b0;
       end
     end
-    run_break = {LANES{1'b1}};
-    for (k = 1; k < LANES; k = k + 1) begin
-      run_break[k] = (lane_section[k*SEC_W+:SEC_W] != lane_section[(k-1)*SEC_W+:SEC_W]) ||
-          mark_at[k];
-    end
-    for (k = 0; k < LANES; k = k + 1) begin
-      lane_hex[k] = is_hex(lane_data[k*8+:8]);
+  end
+
+  // Lanes before the end of the chunk. We compare each lane with the beat's
+  // own count for every held length, rather than add the two first, to keep
+  // the held length a plain select in the held-escape loop.
+  always @* begin
+    for (k = 0; k <= LANES + 1; k = k + 1) begin
+      case (hold_count)
+        2'd1:    before_end[k] = (k < 1) || (k - 1 < count_wide);
+        2'd2:    before_end[k] = (k < 2) || (k - 2 < count_wide);
+        default: before_end[k] = (k < count_wide);
+      endcase
     end
   end
 
@@ -133,23 +155,23 @@ module tjw_normalizer_decode #(
     tail_one = {LANES{1'b0}};
     tail_two = {LANES{1'b0}};
     for (k = 0; k < LANES; k = k + 1) begin
-      if ((lane_data[k*8+:8] == PERCENT) && (lane_section[k*SEC_W+:SEC_W] != `TJW_SEC_SEP)) begin
+      if (lane_pct[k] && (lane_section[k*SEC_W+:SEC_W] != `TJW_SEC_SEP)) begin
         if (k + 2 < LANES) begin
-          escape[k] = (k + 2 < length_wide) && lane_hex[k+1] && lane_hex[k+2] && !run_break[k+1] &&
+          escape[k] = before_end[k+2] && lane_hex[k+1] && lane_hex[k+2] && !run_break[k+1] &&
               !run_break[k+2];
         end
         if (k + 1 < LANES) begin
-          tail_two[k] = (k + 2 == length_wide) && lane_hex[k+1] && !run_break[k+1];
+          tail_two[k] = before_end[k+1] && !before_end[k+2] && lane_hex[k+1] && !run_break[k+1];
         end
-        tail_one[k] = (k + 1 == length_wide);
+        tail_one[k] = before_end[k] && !before_end[k+1];
       end
     end
-    hold_one = !flush && !mark_at[length] && (|tail_one);
-    hold_two = !flush && !mark_at[length] && (|tail_two);
+    hold_one = !flush && !in_mark_at[in_count] && (|tail_one);
+    hold_two = !flush && !in_mark_at[in_count] && (|tail_two);
     consumed = {escape[LANES-3:0], 2'b00} | {escape[LANES-2:0], 1'b0};
     for (k = 0; k < LANES; k = k + 1) begin
-      out_alive[k] = (k < length_wide) && !consumed[k] && !(hold_one && (k + 1 == length_wide)) &&
-          !(hold_two && (k + 2 >= length_wide));
+      out_alive[k] = before_end[k] && !consumed[k] && !(hold_one && !before_end[k+1]) &&
+          !(hold_two && !before_end[k+2]);
     end
   end
 
@@ -180,26 +202,26 @@ module tjw_normalizer_decode #(
   end
 
   assign out_section = lane_section;
-  assign out_image   = lane_image;
+  assign out_front_escape = escape[0];
+  assign out_image = lane_image;
   assign out_no_dict = lane_no_dict;
 
-  // Next held escape
+  // Next held escape. At most one lane can start it, so the lanes are merged
+  // with an OR rather than a priority chain.
   always @* begin
     hold_out = {HOLD_W{1'b0}};
+    hold_out[HOLD_COUNT+:2] = {hold_two, hold_one};
     for (k = 0; k < LANES; k = k + 1) begin
-      if (hold_two && tail_two[k]) begin
-        hold_out[HOLD_COUNT+:2]       = 2'd2;
-        hold_out[HOLD_DIGIT+:8]       = lane_data[(k+1)*8+:8];
-        hold_out[HOLD_SECTION+:SEC_W] = lane_section[k*SEC_W+:SEC_W];
-        hold_out[HOLD_IMAGE]          = lane_image[k];
-        hold_out[HOLD_NO_DICT]        = lane_no_dict[k];
+      if (k + 1 < LANES) begin
+        hold_out[HOLD_DIGIT+:8] = hold_out[HOLD_DIGIT+:8] |
+            (lane_data[(k+1)*8+:8] & {8{hold_two && tail_two[k]}});
       end
-      if (hold_one && tail_one[k]) begin
-        hold_out[HOLD_COUNT+:2]       = 2'd1;
-        hold_out[HOLD_SECTION+:SEC_W] = lane_section[k*SEC_W+:SEC_W];
-        hold_out[HOLD_IMAGE]          = lane_image[k];
-        hold_out[HOLD_NO_DICT]        = lane_no_dict[k];
-      end
+      hold_out[HOLD_SECTION+:SEC_W] = hold_out[HOLD_SECTION+:SEC_W] |
+          (lane_section[k*SEC_W+:SEC_W] & {SEC_W{(hold_two && tail_two[k]) || (hold_one && tail_one[k])}});
+      hold_out[HOLD_IMAGE] = hold_out[HOLD_IMAGE] |
+          (lane_image[k] && ((hold_two && tail_two[k]) || (hold_one && tail_one[k])));
+      hold_out[HOLD_NO_DICT] = hold_out[HOLD_NO_DICT] |
+          (lane_no_dict[k] && ((hold_two && tail_two[k]) || (hold_one && tail_one[k])));
     end
   end
 

@@ -93,6 +93,7 @@ module tjw_normalizer_repack #(
   reg [MARKERS*MK_W-1:0] pool_mark;
   reg [MARKERS*POOL_POS_W-1:0] pool_mark_pos;
   reg [MARKERS-1:0] pool_mark_valid;
+  reg [MARKERS-1:0] pool_mark_real;
   reg pool_first;
   reg pool_ended;
   reg pool_init;
@@ -113,13 +114,19 @@ module tjw_normalizer_repack #(
   reg [BYTES*LANE_W-1:0] rest_lane;
   reg [MARKERS-1:0] mark_one;
   reg [MARKERS-1:0] mark_two;
-  reg [MARKERS-1:0] mark_rest;
+  reg [MARKERS-1:0] mark_beyond;
+  reg [MARKERS-1:0] chunk_one;
+  reg [MARKERS*POOL_POS_W-1:0] chunk_pos;
   reg [MARKERS*MK_W-1:0] slots_two;
   reg [MARKERS*MK_W-1:0] slots_rest;
+  reg [MARKERS*MK_W-1:0] slots_after;
+  reg [MARKERS*MK_W-1:0] slots_beyond;
+  reg [MARKERS*MK_W-1:0] slots_all;
   reg [2:0] count_mark_one;
   reg [2:0] count_mark_two;
   reg [2:0] count_mark_rest;
-  reg [2:0] count_mark_done;
+  reg [2:0] count_mark_beyond;
+  reg [2:0] count_mark_within;
   reg [POOL_POS_W-1:0] position;
   integer q;
   integer k;
@@ -128,6 +135,7 @@ module tjw_normalizer_repack #(
   wire [31:0] res_count_wide = {{(32 - POS_W) {1'b0}}, res_count_reg};
   wire [31:0] res_mark_count_wide = {29'd0, res_mark_count_reg};
   wire room = (fifo_count_reg <= DEPTH - 2);
+  wire [POOL_POS_W-1:0] taken_count = {1'b0, res_count_reg} + {1'b0, s_count};
   wire take = s_valid && room && !res_ended_reg && (({1'b0, res_mark_count_reg} + {1'b0, in_mark_count}) <= MARKERS);
 
   // A chunk waits while the pool would hold more than four markers, so that a
@@ -162,8 +170,10 @@ module tjw_normalizer_repack #(
         end
       end
     end
-    pool_count      = {1'b0, res_count_reg} + (take ? {1'b0, s_count} : {POOL_POS_W{1'b0}});
+    pool_count      = take ? taken_count : {1'b0, res_count_reg};
 
+    // The chunk's markers join the pool as if it were taken, and take only
+    // decides at the end which of them count.
     pool_mark       = {(MARKERS * MK_W) {1'b0}};
     pool_mark_pos   = {(MARKERS * POOL_POS_W) {1'b0}};
     pool_mark_valid = {MARKERS{1'b0}};
@@ -174,7 +184,7 @@ module tjw_normalizer_repack #(
         pool_mark_valid[m] = 1'b1;
       end
       for (k = 0; k < MARKERS; k = k + 1) begin
-        if (take && s_mark_valid[k] && (k + res_mark_count_wide == m)) begin
+        if (s_mark_valid[k] && (k + res_mark_count_wide == m)) begin
           pool_mark[m*MK_W+:MK_W] = s_mark[k*MK_W+:MK_W];
           pool_mark_pos[m*POOL_POS_W+:POOL_POS_W] = {1'b0, s_mark[k*MK_W+:POS_W]} +
               {1'b0, res_count_reg};
@@ -183,10 +193,13 @@ module tjw_normalizer_repack #(
       end
     end
     pool_mark_count = res_mark_count_reg + (take ? in_mark_count : 3'd0);
+    for (m = 0; m < MARKERS; m = m + 1) begin
+      pool_mark_real[m] = (m < res_mark_count_reg) || (take && pool_mark_valid[m]);
+    end
 
     pool_first = (take && s_first) ? 1'b1 : res_first_reg;
-    pool_init = (take && s_first) ? s_init : res_init_reg;
-    pool_flow = (take && s_first) ? s_flow : res_flow_reg;
+    pool_init  = (take && s_first) ? s_init : res_init_reg;
+    pool_flow  = (take && s_first) ? s_flow : res_flow_reg;
     pool_ended = res_ended_reg || (take && s_last);
     pool_close = (take && s_last) ? s_close : res_close_reg;
   end
@@ -211,42 +224,67 @@ module tjw_normalizer_repack #(
     end
   end
 
-  // Marker split between the two beats and the residual
+  // Marker split between the two beats and the residual. Residual markers
+  // sit at or before the residual end, which is under 32, so only the chunk's
+  // markers can reach the second beat or stay behind after a cut. The chunk's
+  // markers are sorted, so each of those groups is a run of them, found
+  // without the residual's marker count. We build the residual for every
+  // possible cut and pick one at the end.
   always @* begin
     for (m = 0; m < MARKERS; m = m + 1) begin
-      position    = pool_mark_pos[m*POOL_POS_W+:POOL_POS_W];
+      position = pool_mark_pos[m*POOL_POS_W+:POOL_POS_W];
       mark_one[m] = pool_mark_valid[m] && (position <= BYTES);
-      mark_two[m] = pool_mark_valid[m] && (position > BYTES) && (position <= 2 * BYTES);
-      mark_rest[m] = pool_mark_valid[m] && (position > cut);
-      if (!emit_one) begin
-        mark_rest[m] = pool_mark_valid[m];
-      end
+      chunk_pos[m*POOL_POS_W+:POOL_POS_W] = {1'b0, s_mark[m*MK_W+:POS_W]} + {1'b0, res_count_reg};
+      position = chunk_pos[m*POOL_POS_W+:POOL_POS_W];
+      chunk_one[m] = s_mark_valid[m] && (position <= BYTES);
+      mark_two[m] = s_mark_valid[m] && (position > BYTES) && (position <= 2 * BYTES);
+      mark_beyond[m] = s_mark_valid[m] && (position > 2 * BYTES);
     end
-    count_mark_one  = 3'd0;
-    count_mark_two  = 3'd0;
-    count_mark_rest = 3'd0;
-    count_mark_done = 3'd0;
+    count_mark_one    = 3'd0;
+    count_mark_two    = 3'd0;
+    count_mark_beyond = 3'd0;
+    count_mark_within = 3'd0;
     for (m = 0; m < MARKERS; m = m + 1) begin
-      count_mark_one  = count_mark_one + {2'b00, mark_one[m]};
-      count_mark_two  = count_mark_two + {2'b00, mark_two[m]};
-      count_mark_rest = count_mark_rest + {2'b00, mark_rest[m]};
-      count_mark_done = count_mark_done + {2'b00, pool_mark_valid[m] && !mark_rest[m]};
+      count_mark_one    = count_mark_one + {2'b00, chunk_one[m]};
+      count_mark_two    = count_mark_two + {2'b00, mark_two[m]};
+      count_mark_beyond = count_mark_beyond + {2'b00, mark_beyond[m]};
+      count_mark_within = count_mark_within + {2'b00, chunk_one[m] || mark_two[m]};
     end
-    slots_two  = {(MARKERS * MK_W) {1'b0}};
-    slots_rest = {(MARKERS * MK_W) {1'b0}};
+    slots_two    = {(MARKERS * MK_W) {1'b0}};
+    slots_after  = {(MARKERS * MK_W) {1'b0}};
+    slots_beyond = {(MARKERS * MK_W) {1'b0}};
+    slots_all    = {(MARKERS * MK_W) {1'b0}};
     for (k = 0; k < MARKERS; k = k + 1) begin
+      if (pool_mark_valid[k]) begin
+        slots_all[k*MK_W+:MK_W] = pool_mark[k*MK_W+:MK_W];
+        position = pool_mark_pos[k*POOL_POS_W+:POOL_POS_W];
+        slots_all[k*MK_W+:POS_W] = position[POS_W-1:0];
+      end
       for (m = k; m < MARKERS; m = m + 1) begin
-        if (mark_two[m] && (m - k == {29'd0, count_mark_one})) begin
-          slots_two[k*MK_W+:MK_W] = pool_mark[m*MK_W+:MK_W];
-          position = pool_mark_pos[m*POOL_POS_W+:POOL_POS_W] - BYTES[POOL_POS_W-1:0];
-          slots_two[k*MK_W+:POS_W] = position[POS_W-1:0];
+        if ((mark_two[m] || mark_beyond[m]) && (m - k == {29'd0, count_mark_one})) begin
+          slots_after[k*MK_W+:MK_W] = s_mark[m*MK_W+:MK_W];
+          position = chunk_pos[m*POOL_POS_W+:POOL_POS_W] - BYTES[POOL_POS_W-1:0];
+          slots_after[k*MK_W+:POS_W] = position[POS_W-1:0];
+          if (mark_two[m]) begin
+            slots_two[k*MK_W+:MK_W] = slots_after[k*MK_W+:MK_W];
+          end
         end
-        if (mark_rest[m] && (m - k == {29'd0, count_mark_done})) begin
-          slots_rest[k*MK_W+:MK_W] = pool_mark[m*MK_W+:MK_W];
-          position = pool_mark_pos[m*POOL_POS_W+:POOL_POS_W] - cut;
-          slots_rest[k*MK_W+:POS_W] = position[POS_W-1:0];
+        if (mark_beyond[m] && (m - k == {29'd0, count_mark_within})) begin
+          slots_beyond[k*MK_W+:MK_W] = s_mark[m*MK_W+:MK_W];
+          position = chunk_pos[m*POOL_POS_W+:POOL_POS_W] - 2 * BYTES[POOL_POS_W-1:0];
+          slots_beyond[k*MK_W+:POS_W] = position[POS_W-1:0];
         end
       end
+    end
+    if (emit_two) begin
+      slots_rest      = slots_beyond;
+      count_mark_rest = count_mark_beyond;
+    end else if (emit_one) begin
+      slots_rest      = slots_after;
+      count_mark_rest = take ? count_mark_two + count_mark_beyond : 3'd0;
+    end else begin
+      slots_rest      = slots_all;
+      count_mark_rest = pool_mark_count;
     end
   end
 
@@ -261,8 +299,8 @@ module tjw_normalizer_repack #(
     end
     entry_one[E_COUNT+:POS_W] = count_one;
     for (m = 0; m < MARKERS; m = m + 1) begin
-      entry_one[E_MARK_VALID+m] = mark_one[m];
-      if (mark_one[m]) begin
+      entry_one[E_MARK_VALID+m] = mark_one[m] && pool_mark_real[m];
+      if (mark_one[m] && pool_mark_real[m]) begin
         entry_one[E_MARK+m*MK_W+:MK_W]  = pool_mark[m*MK_W+:MK_W];
         entry_one[E_MARK+m*MK_W+:POS_W] = pool_mark_pos[m*POOL_POS_W+:POS_W];
       end
@@ -293,13 +331,14 @@ module tjw_normalizer_repack #(
     entry_two[E_CLOSE] = last_two && pool_close;
   end
 
-  // What stays behind
+  // What stays behind. We pick it by the pool size alone, because whenever
+  // that differs from the cut, nothing stays behind.
   always @* begin
     rest_lane = {(BYTES * LANE_W) {1'b0}};
     for (k = 0; k < BYTES; k = k + 1) begin
-      if (cut == 0) begin
+      if (pool_count < BYTES) begin
         rest_lane[k*LANE_W+:LANE_W] = pool_lane[k*LANE_W+:LANE_W];
-      end else if (cut == BYTES) begin
+      end else if (pool_count < 2 * BYTES) begin
         rest_lane[k*LANE_W+:LANE_W] = pool_lane[(BYTES+k)*LANE_W+:LANE_W];
       end else if (2 * BYTES + k < POOL_LANES) begin
         rest_lane[k*LANE_W+:LANE_W] = pool_lane[(2*BYTES+k)*LANE_W+:LANE_W];

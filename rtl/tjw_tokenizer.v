@@ -1,9 +1,10 @@
 // Tokenizer: delimiter classes, token starts and ends, lengths and the keep
 // decision for every normalized beat.
-// The first stage looks up DELIM_CLASS for all 32 bytes, the second finds every
-// token end of the beat against the token left open by the flow's earlier
-// bytes. That open token is the per-flow state and sits in the context slice
-// between segments. A beat with more than 16 listed ends leaves in pieces.
+// We classify all 32 bytes against DELIM_CLASS, then find and count the ends
+// that lie inside the beat, and last resolve the token left open by the flow's
+// earlier bytes and fill the end slots. That open token is the per-flow state
+// and sits in the context slice between segments. A beat with more than 16
+// listed ends leaves in pieces.
 
 `include "tjw_defs.vh"
 
@@ -139,8 +140,14 @@ module tjw_tokenizer #(
     end
   end
 
-  // Request ends and in-beat continuity, ahead of the carried token
-  wire [31:0] count_wide = {{(32 - POS_W) {1'b0}}, count};
+  // Request ends and the ends inside the beat
+  wire    [                 31:0] count_wide = {{(32 - POS_W) {1'b0}}, count};
+  reg                             boundary;
+  reg     [              BYTES:0] end_inner;
+  reg     [              BYTES:0] listed_inner;
+  reg     [MARKERS*(BYTES+1)-1:0] mark_upto;
+  reg                             masked;
+  integer                         p;
 
   always @* begin
     mark_at = {(BYTES + 1) {1'b0}};
@@ -155,20 +162,13 @@ module tjw_tokenizer #(
       link[i] = token[i] && token[i-1] &&
           (in_section[i*SEC_W+:SEC_W] == in_section[(i-1)*SEC_W+:SEC_W]) && !mark_at[i];
     end
-  end
-
-  // Ends that do not depend on the carried token, and their prefix count
-  reg     [            BYTES:0] end_inner;
-  reg     [            BYTES:0] listed_inner;
-  reg     [(BYTES+2)*POS_W-1:0] prefix_inner;
-  reg                           boundary;
-  reg                           masked;
-  integer                       p;
-  integer                       d;
-
-  always @* begin
-    boundary     = mark_at[count] || (in_last && in_close);
-    end_inner    = {(BYTES + 1) {1'b0}};
+    for (m = 0; m < MARKERS; m = m + 1) begin
+      for (p = 0; p <= BYTES; p = p + 1) begin
+        mark_upto[m*(BYTES+1)+p] = (p <= in_mark[m*MK_W+:POS_W]);
+      end
+    end
+    boundary = mark_at[count] || (in_last && in_close);
+    end_inner = {(BYTES + 1) {1'b0}};
     listed_inner = {(BYTES + 1) {1'b0}};
     for (p = 1; p <= BYTES; p = p + 1) begin
       if (p < count_wide) begin
@@ -186,58 +186,90 @@ module tjw_tokenizer #(
       endcase
       listed_inner[p] = end_inner[p] && masked;
     end
-    prefix_inner = {((BYTES + 2) * POS_W) {1'b0}};
-    for (p = 1; p <= BYTES + 1; p = p + 1) begin
-      prefix_inner[p*POS_W+:POS_W] = {{(POS_W - 1) {1'b0}}, listed_inner[p-1]};
-    end
-    for (d = 1; d <= BYTES + 1; d = d * 2) begin
-      for (p = BYTES + 1; p >= d; p = p - 1) begin
-        prefix_inner[p*POS_W+:POS_W] = prefix_inner[p*POS_W+:POS_W] +
-            prefix_inner[(p-d)*POS_W+:POS_W];
-      end
-    end
   end
 
-  // Classified beat
-  reg                        t_valid_reg;
-  reg  [    `TJW_DATA_W-1:0] t_data_reg;
-  reg  [          POS_W-1:0] t_count_reg;
-  reg  [          BYTES-1:0] t_token_reg;
-  reg  [          BYTES-1:0] t_link_reg;
-  reg  [            BYTES:0] t_end_reg;
-  reg  [            BYTES:0] t_listed_reg;
-  reg  [(BYTES+2)*POS_W-1:0] t_prefix_reg;
-  reg  [    `TJW_MASK_W-1:0] t_mask_reg;
-  reg                        t_boundary_reg;
-  reg  [    BYTES*SEC_W-1:0] t_section_reg;
-  reg  [          BYTES-1:0] t_image_reg;
-  reg  [          BYTES-1:0] t_no_dict_reg;
-  reg  [        MARKERS-1:0] t_mark_valid_reg;
-  reg  [   MARKERS*MK_W-1:0] t_mark_reg;
-  reg  [  FLOW_ID_WIDTH-1:0] t_flow_reg;
-  reg                        t_first_reg;
-  reg                        t_last_reg;
-  reg                        t_init_reg;
-  reg                        t_close_reg;
+  // Stage registers
+  reg d_valid_reg;
+  reg [`TJW_DATA_W-1:0] d_data_reg;
+  reg [POS_W-1:0] d_count_reg;
+  reg [BYTES-1:0] d_token_reg;
+  reg [BYTES-1:0] d_link_reg;
+  reg d_boundary_reg;
+  reg [BYTES:0] d_end_reg;
+  reg [BYTES:0] d_listed_reg;
+  reg [MARKERS*(BYTES+1)-1:0] d_mark_upto_reg;
+  reg [`TJW_MASK_W-1:0] d_mask_reg;
+  reg [BYTES*SEC_W-1:0] d_section_reg;
+  reg [BYTES-1:0] d_image_reg;
+  reg [BYTES-1:0] d_no_dict_reg;
+  reg [MARKERS-1:0] d_mark_valid_reg;
+  reg [MARKERS*MK_W-1:0] d_mark_reg;
+  reg [FLOW_ID_WIDTH-1:0] d_flow_reg;
+  reg d_first_reg;
+  reg d_last_reg;
+  reg d_init_reg;
+  reg d_close_reg;
+
+  reg t_valid_reg;
+  reg [`TJW_DATA_W-1:0] t_data_reg;
+  reg [POS_W-1:0] t_count_reg;
+  reg [BYTES-1:0] t_token_reg;
+  reg [BYTES-1:0] t_link_reg;
+  reg [BYTES:0] t_listed_reg;
+  reg [(BYTES+2)*POS_W-1:0] t_prefix_reg;
+  reg [`TJW_MASK_W-1:0] t_mask_reg;
+  reg t_boundary_reg;
+  reg [BYTES*SEC_W-1:0] t_section_reg;
+  reg [BYTES-1:0] t_image_reg;
+  reg [BYTES-1:0] t_no_dict_reg;
+  reg [MARKERS-1:0] t_mark_valid_reg;
+  reg [MARKERS*MK_W-1:0] t_mark_reg;
+  reg [FLOW_ID_WIDTH-1:0] t_flow_reg;
+  reg t_first_reg;
+  reg t_last_reg;
+  reg t_init_reg;
+  reg t_close_reg;
+  reg [BYTES*POS_W-1:0] t_span_reg;
+  reg [BYTES-1:0] t_span_keep_reg;
+  reg [BYTES-1:0] t_first_run_reg;
+  reg [POS_W-1:0] t_run_reg;
+  reg t_tail_open_reg;
+  reg [SEC_W-1:0] t_tail_section_reg;
+  reg t_tail_image_reg;
+  reg t_tail_no_dict_reg;
+  reg [POS_W-1:0] t_tail_span_reg;
+  reg t_tail_first_run_reg;
+  reg [MARKERS-1:0] t_mark_on_end_reg;
+  reg [MARKERS*POS_W-1:0] t_mark_count_reg;
+  reg t_below_two_reg;
+  reg t_seen_reg;
+  reg [CARRY_W-1:0] carry_in_reg;
+  wire [CARRY_W-1:0] carry_out;
 
   // Split state and the open token
-  reg  [          POS_W-1:0] skip_reg;
-  reg  [          POS_W-1:0] ends_done_reg;
-  reg  [                2:0] marks_done_reg;
-  reg  [        CARRY_W-1:0] carry_reg;
-  reg                        store_valid_reg;
-  reg  [  FLOW_ID_WIDTH-1:0] store_flow_reg;
+  reg [POS_W-1:0] skip_reg;
+  reg [2:0] piece_reg;
+  reg [BYTES:0] piece_now_reg;
+  reg [BYTES:0] piece_before_reg;
+  reg [2:0] marks_done_reg;
+  reg [CARRY_W-1:0] carry_reg;
+  reg store_valid_reg;
+  reg [FLOW_ID_WIDTH-1:0] store_flow_reg;
 
-  wire                       out_free = !m_tok_valid || m_tok_ready;
-  wire                       t_fire = t_valid_reg && out_free;
-  wire                       more;
-  wire                       t_done = t_fire && !more;
-  wire                       t_free = !t_valid_reg || t_done;
-  wire                       lookup_ready;
+  // Handshakes between stages
+  wire out_free = !m_tok_valid || m_tok_ready;
+  wire t_fire = t_valid_reg && out_free;
+  wire more;
+  wire t_done = t_fire && !more;
+  wire t_free = !t_valid_reg || t_done;
+  reg t_last_piece_reg;
+  wire d_move = d_valid_reg && (!t_valid_reg || (out_free && t_last_piece_reg));
+  wire d_free = !d_valid_reg || d_move;
+  wire lookup_ready;
 
-  assign in_ready = t_free && (!in_first || lookup_ready);
+  assign in_ready = d_free && (!in_first || lookup_ready);
 
-  wire t_load = in_valid && in_ready;
+  wire d_load = in_valid && in_ready;
 
   // Context slice
   wire [CARRY_W-1:0] ctx_data;
@@ -248,7 +280,7 @@ module tjw_tokenizer #(
   ) u_slice (
       .clk         (clk),
       .rst_n       (rst_n),
-      .lookup_valid(in_valid && in_first && t_free),
+      .lookup_valid(in_valid && in_first && d_free),
       .lookup_flow (in_flow),
       .lookup_ready(lookup_ready),
       .ctx_data    (ctx_data),
@@ -258,42 +290,216 @@ module tjw_tokenizer #(
       .wait_event  (ev_slice_wait)
   );
 
+  // Stage D: classified beat
   always @(posedge clk) begin
     if (!rst_n) begin
-      t_valid_reg <= 1'b0;
-    end else if (t_free) begin
-      t_valid_reg <= t_load;
+      d_valid_reg <= 1'b0;
+    end else if (d_free) begin
+      d_valid_reg <= d_load;
     end
   end
 
   always @(posedge clk) begin
-    if (t_load) begin
-      t_data_reg       <= in_data;
-      t_count_reg      <= count;
-      t_token_reg      <= token;
-      t_link_reg       <= link;
+    if (d_load) begin
+      d_data_reg       <= in_data;
+      d_count_reg      <= count;
+      d_token_reg      <= token;
+      d_link_reg       <= link;
+      d_boundary_reg   <= boundary;
+      d_end_reg        <= end_inner;
+      d_listed_reg     <= listed_inner;
+      d_mark_upto_reg  <= mark_upto;
+      d_mask_reg       <= cfg_section_mask;
+      d_section_reg    <= in_section;
+      d_image_reg      <= in_image;
+      d_no_dict_reg    <= in_no_dict;
+      d_mark_valid_reg <= in_mark_valid;
+      d_mark_reg       <= in_mark;
+      d_flow_reg       <= in_flow;
+      d_first_reg      <= in_first;
+      d_last_reg       <= in_last;
+      d_init_reg       <= in_init;
+      d_close_reg      <= in_close;
+    end
+  end
 
-      t_boundary_reg   <= boundary;
-      t_end_reg        <= end_inner;
-      t_listed_reg     <= listed_inner;
-      t_prefix_reg     <= prefix_inner;
-      t_mask_reg       <= cfg_section_mask;
-      t_section_reg    <= in_section;
-      t_image_reg      <= in_image;
-      t_no_dict_reg    <= in_no_dict;
-      t_mark_valid_reg <= in_mark_valid;
-      t_mark_reg       <= in_mark;
-      t_flow_reg       <= in_flow;
-      t_first_reg      <= in_first;
-      t_last_reg       <= in_last;
-      t_init_reg       <= in_init;
-      t_close_reg      <= in_close;
+  // Listed ends inside the beat and their prefix count
+  reg     [(BYTES+2)*POS_W-1:0] prefix_inner;
+  integer                       d;
+
+  always @* begin
+    prefix_inner = {((BYTES + 2) * POS_W) {1'b0}};
+    for (p = 1; p <= BYTES + 1; p = p + 1) begin
+      prefix_inner[p*POS_W+:POS_W] = {{(POS_W - 1) {1'b0}}, d_listed_reg[p-1]};
+    end
+    for (d = 1; d <= BYTES + 1; d = d * 2) begin
+      for (p = BYTES + 1; p >= d; p = p - 1) begin
+        prefix_inner[p*POS_W+:POS_W] = prefix_inner[p*POS_W+:POS_W] +
+            prefix_inner[(p-d)*POS_W+:POS_W];
+      end
+    end
+  end
+
+  wire [           31:0] d_count_wide = {{(32 - POS_W) {1'b0}}, d_count_reg};
+
+  // Token spans inside the beat, as if byte 0 started a token. Whether it
+  // continues the carried token is only known in the next stage.
+  reg  [      BYTES-1:0] starts_inner;
+  reg  [      BYTES-1:0] last_valid;
+  reg  [BYTES*POS_W-1:0] last_index;
+  reg  [BYTES*POS_W-1:0] span;
+  reg  [      BYTES-1:0] span_keep;
+  reg  [      BYTES-1:0] first_run;
+  reg  [      POS_W-1:0] run;
+  reg                    tail_open;
+  reg  [      SEC_W-1:0] tail_section;
+  reg                    tail_image;
+  reg                    tail_no_dict;
+  reg  [      POS_W-1:0] tail_span;
+  reg                    tail_first_run;
+
+  always @* begin
+    starts_inner    = d_token_reg & ~d_link_reg;
+    starts_inner[0] = d_token_reg[0];
+    last_valid      = starts_inner;
+    for (i = 0; i < BYTES; i = i + 1) begin
+      last_index[i*POS_W+:POS_W] = i[POS_W-1:0];
+    end
+    for (d = 1; d < BYTES; d = d * 2) begin
+      for (i = BYTES - 1; i >= d; i = i - 1) begin
+        if (!last_valid[i]) begin
+          last_valid[i] = last_valid[i-d];
+          last_index[i*POS_W+:POS_W] = last_index[(i-d)*POS_W+:POS_W];
+        end
+      end
+    end
+    for (i = 0; i < BYTES; i = i + 1) begin
+      span[i*POS_W+:POS_W] = i[POS_W-1:0] + 1'b1 - last_index[i*POS_W+:POS_W];
+      span_keep[i] = ({{(`TJW_TOKEN_LEN_W - POS_W) {1'b0}}, span[i*POS_W+:POS_W]} >= cfg_min_len);
+      first_run[i] = !last_valid[i] || (last_index[i*POS_W+:POS_W] == 0);
+    end
+    tail_open      = 1'b0;
+    tail_section   = {SEC_W{1'b0}};
+    tail_image     = 1'b0;
+    tail_no_dict   = 1'b0;
+    tail_span      = {POS_W{1'b0}};
+    tail_first_run = 1'b0;
+    for (i = 0; i < BYTES; i = i + 1) begin
+      if (d_count_wide == i + 1) begin
+        tail_open      = d_token_reg[i] && !d_end_reg[i+1];
+        tail_section   = d_section_reg[i*SEC_W+:SEC_W];
+        tail_image     = d_image_reg[i];
+        tail_no_dict   = d_no_dict_reg[i];
+        tail_span      = span[i*POS_W+:POS_W];
+        tail_first_run = first_run[i];
+      end
+    end
+    run = BYTES[POS_W-1:0];
+    for (i = BYTES - 1; i >= 1; i = i - 1) begin
+      if (!d_link_reg[i]) begin
+        run = i[POS_W-1:0];
+      end
+    end
+  end
+
+  // Ends up to each marker, and whether the beat can need a second or third piece
+  reg [      MARKERS-1:0] mark_on_end;
+  reg [MARKERS*POS_W-1:0] mark_count;
+  reg [          BYTES:0] first_piece;
+  reg [        POS_W-1:0] mark_place;
+  reg                     below_one;
+  reg                     below_two;
+
+  always @* begin
+    for (m = 0; m < MARKERS; m = m + 1) begin
+      mark_count[m*POS_W+:POS_W] = {POS_W{1'b0}};
+      for (p = 1; p <= BYTES; p = p + 1) begin
+        mark_count[m*POS_W+:POS_W] = mark_count[m*POS_W+:POS_W] +
+            {{(POS_W - 1) {1'b0}}, d_listed_reg[p] && d_mark_upto_reg[m*(BYTES+1)+p]};
+      end
+      mark_place = d_mark_reg[m*MK_W+:POS_W];
+      mark_on_end[m] = 1'b0;
+      if (mark_place <= BYTES[POS_W-1:0]) begin
+        mark_on_end[m] = d_listed_reg[mark_place];
+      end
+
+    end
+    for (p = 0; p <= BYTES; p = p + 1) begin
+      first_piece[p] = (prefix_inner[p*POS_W+4+:2] == 2'd0);
+    end
+    below_one = (prefix_inner[(BYTES+1)*POS_W+:POS_W] < SLOTS[POS_W-1:0]);
+    below_two = (prefix_inner[(BYTES+1)*POS_W+:POS_W] < 2 * SLOTS[POS_W-1:0]);
+  end
+
+  // Stage T: counted beat and the open token it starts from. The slice result
+  // is registered here, so its forwarding path never feeds the end logic. When
+  // the segment just before belonged to the same flow, its write-back may not
+  // have reached the slice yet, and we take our own working state instead.
+  wire own_flow = t_seen_reg && (t_flow_reg == d_flow_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t_valid_reg <= 1'b0;
+      t_seen_reg  <= 1'b0;
+    end else begin
+      if (t_free) begin
+        t_valid_reg <= d_move;
+      end
+      if (d_move) begin
+        t_seen_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (d_move) begin
+      t_data_reg           <= d_data_reg;
+      t_count_reg          <= d_count_reg;
+      t_token_reg          <= d_token_reg;
+      t_link_reg           <= d_link_reg;
+      t_boundary_reg       <= d_boundary_reg;
+      t_listed_reg         <= d_listed_reg;
+      t_prefix_reg         <= prefix_inner;
+      t_span_reg           <= span;
+      t_span_keep_reg      <= span_keep;
+      t_first_run_reg      <= first_run;
+      t_run_reg            <= run;
+      t_mark_on_end_reg    <= mark_on_end;
+      t_mark_count_reg     <= mark_count;
+      t_below_two_reg      <= below_two;
+      t_tail_open_reg      <= tail_open;
+      t_tail_section_reg   <= tail_section;
+      t_tail_image_reg     <= tail_image;
+      t_tail_no_dict_reg   <= tail_no_dict;
+      t_tail_span_reg      <= tail_span;
+      t_tail_first_run_reg <= tail_first_run;
+      t_mask_reg           <= d_mask_reg;
+      t_section_reg        <= d_section_reg;
+      t_image_reg          <= d_image_reg;
+      t_no_dict_reg        <= d_no_dict_reg;
+      t_mark_valid_reg     <= d_mark_valid_reg;
+      t_mark_reg           <= d_mark_reg;
+      t_flow_reg           <= d_flow_reg;
+      t_first_reg          <= d_first_reg;
+      t_last_reg           <= d_last_reg;
+      t_init_reg           <= d_init_reg;
+      t_close_reg          <= d_close_reg;
+    end
+    if (d_move) begin
+      if (d_first_reg && d_init_reg) begin
+        carry_in_reg <= {CARRY_W{1'b0}};
+      end else if (d_first_reg && !own_flow) begin
+        carry_in_reg <= ctx_data;
+      end else if (t_done) begin
+        carry_in_reg <= carry_out;
+      end else begin
+        carry_in_reg <= carry_reg;
+      end
     end
   end
 
   // Token ends
-  wire [CARRY_W-1:0] carry_in = t_first_reg ? (t_init_reg ? {CARRY_W{1'b0}} : ctx_data) : carry_reg;
-  wire [CARRY_W-1:0] carry_out;
+
   wire [`TJW_DATA_W-1:0] ends_data;
   wire [BYTES-1:0] ends_keep;
   wire [BYTES-1:0] ends_member;
@@ -318,14 +524,27 @@ module tjw_tokenizer #(
       .in_no_dict      (t_no_dict_reg),
       .in_mark_valid   (t_mark_valid_reg),
       .in_mark         (t_mark_reg),
-      .carry_in        (carry_in),
+      .carry_in        (carry_in_reg),
       .cfg_section_mask(t_mask_reg),
-      .in_end          (t_end_reg),
       .in_listed       (t_listed_reg),
       .in_prefix       (t_prefix_reg),
+      .in_span         (t_span_reg),
+      .in_span_keep    (t_span_keep_reg),
+      .in_first_run    (t_first_run_reg),
+      .in_run          (t_run_reg),
+      .in_mark_on_end  (t_mark_on_end_reg),
+      .in_mark_count   (t_mark_count_reg),
+      .in_tail_open    (t_tail_open_reg),
+      .in_tail_section (t_tail_section_reg),
+      .in_tail_image   (t_tail_image_reg),
+      .in_tail_no_dict (t_tail_no_dict_reg),
+      .in_tail_span    (t_tail_span_reg),
+      .in_tail_first   (t_tail_first_run_reg),
       .cfg_min_len     (cfg_min_len),
       .skip            (skip_reg),
-      .ends_done       (ends_done_reg),
+      .piece           (piece_reg),
+      .in_piece_now    (piece_now_reg),
+      .in_piece_before (piece_before_reg),
       .marks_done      (marks_done_reg),
       .out_data        (ends_data),
       .out_keep        (ends_keep),
@@ -341,11 +560,22 @@ module tjw_tokenizer #(
       .carry_out       (carry_out)
   );
 
+  // D moves on only when T surely finishes this cycle. The one case this holds
+  // back needlessly, exactly 16 or 32 ends inside the beat with none at position
+  // 0, costs a bubble but keeps the carried token out of the input ready.
+  always @(posedge clk) begin
+    if (d_move) begin
+      t_last_piece_reg <= below_one;
+    end else if (t_fire && more) begin
+      t_last_piece_reg <= !piece_reg[0] || t_below_two_reg;
+    end
+  end
+
   // Split progress, open token and write-back
   always @(posedge clk) begin
     if (!rst_n) begin
       skip_reg        <= {POS_W{1'b0}};
-      ends_done_reg   <= {POS_W{1'b0}};
+      piece_reg       <= 3'b001;
       marks_done_reg  <= 3'd0;
       carry_reg       <= {CARRY_W{1'b0}};
       store_valid_reg <= 1'b0;
@@ -354,17 +584,30 @@ module tjw_tokenizer #(
     end else begin
       if (t_done) begin
         skip_reg       <= {POS_W{1'b0}};
-        ends_done_reg  <= {POS_W{1'b0}};
+        piece_reg      <= 3'b001;
         marks_done_reg <= 3'd0;
         carry_reg      <= carry_out;
         store_flow_reg <= t_flow_reg;
       end else if (t_fire) begin
         skip_reg       <= next_skip;
-        ends_done_reg  <= ends_done_reg + SLOTS[POS_W-1:0];
+        piece_reg      <= {piece_reg[1:0], 1'b0};
         marks_done_reg <= next_marks_done;
       end
       store_valid_reg <= t_done && t_last_reg;
       ev_slow         <= t_fire && more;
+    end
+  end
+
+  // Ends of the coming piece by the upper bits of their number
+  always @(posedge clk) begin
+    if (d_move) begin
+      piece_now_reg    <= first_piece;
+      piece_before_reg <= {(BYTES + 1) {1'b0}};
+    end else if (t_fire && more) begin
+      for (p = 0; p <= BYTES; p = p + 1) begin
+        piece_now_reg[p]    <= (t_prefix_reg[p*POS_W+4+:2] == (piece_reg[0] ? 2'd1 : 2'd2));
+        piece_before_reg[p] <= (t_prefix_reg[p*POS_W+4+:2] == (piece_reg[0] ? 2'd0 : 2'd1));
+      end
     end
   end
 
@@ -388,9 +631,9 @@ module tjw_tokenizer #(
       m_tok_mark_valid <= ends_mark_valid;
       m_tok_mark       <= ends_mark;
       m_tok_flow       <= t_flow_reg;
-      m_tok_first      <= t_first_reg && (ends_done_reg == 0);
+      m_tok_first      <= t_first_reg && piece_reg[0];
       m_tok_last       <= t_last_reg && !more;
-      m_tok_init       <= t_init_reg && (ends_done_reg == 0);
+      m_tok_init       <= t_init_reg && piece_reg[0];
       m_tok_close      <= t_close_reg && t_last_reg && !more;
     end
   end

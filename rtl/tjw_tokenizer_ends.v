@@ -1,8 +1,9 @@
-// Token starts, ends and lengths of one beat, and the end slots of one output beat.
-// Continuity is decided per byte from its neighbour (or the carried open token
-// at byte 0), so all 33 end positions are known at once. The listed ends are
-// packed into 16 slots, and a beat with more ends is cut after its 16th end and
-// finished in further cycles, each skipping the bytes and ends already sent.
+// Token ends of one beat against the carried open token, and the end slots of one output beat.
+// Everything that does not depend on the carried token (ends inside the beat,
+// their count, token spans and keep flags) arrives precomputed. Here we only
+// decide whether byte 0 continues the carried token, and then pick 16 slots out
+// of the inner ends with a one-slot shift for the end at position 0. A beat
+// with more ends is cut after its 16th end and finished in further cycles.
 
 `include "tjw_defs.vh"
 
@@ -12,7 +13,6 @@ module tjw_tokenizer_ends #(
     input  wire [                   `TJW_DATA_W-1:0] in_data,
     input  wire [                    `TJW_POS_W-1:0] in_count,
     input  wire [               `TJW_BEAT_BYTES-1:0] in_token,
-    input  wire [                 `TJW_BEAT_BYTES:0] in_end,
     input  wire [               `TJW_BEAT_BYTES-1:0] in_link,
     input  wire                                      in_boundary,
     input  wire [    `TJW_BEAT_BYTES*`TJW_SEC_W-1:0] in_section,
@@ -24,9 +24,23 @@ module tjw_tokenizer_ends #(
     input  wire [                   `TJW_MASK_W-1:0] cfg_section_mask,
     input  wire [                 `TJW_BEAT_BYTES:0] in_listed,
     input  wire [(`TJW_BEAT_BYTES+2)*`TJW_POS_W-1:0] in_prefix,
+    input  wire [    `TJW_BEAT_BYTES*`TJW_POS_W-1:0] in_span,
+    input  wire [               `TJW_BEAT_BYTES-1:0] in_span_keep,
+    input  wire [               `TJW_BEAT_BYTES-1:0] in_first_run,
+    input  wire [                    `TJW_POS_W-1:0] in_run,
+    input  wire [                  `TJW_MARKERS-1:0] in_mark_on_end,
+    input  wire [       `TJW_MARKERS*`TJW_POS_W-1:0] in_mark_count,
+    input  wire                                      in_tail_open,
+    input  wire [                    `TJW_SEC_W-1:0] in_tail_section,
+    input  wire                                      in_tail_image,
+    input  wire                                      in_tail_no_dict,
+    input  wire [                    `TJW_POS_W-1:0] in_tail_span,
+    input  wire                                      in_tail_first,
     input  wire [              `TJW_TOKEN_LEN_W-1:0] cfg_min_len,
     input  wire [                    `TJW_POS_W-1:0] skip,
-    input  wire [                    `TJW_POS_W-1:0] ends_done,
+    input  wire [                               2:0] piece,
+    input  wire [                 `TJW_BEAT_BYTES:0] in_piece_now,
+    input  wire [                 `TJW_BEAT_BYTES:0] in_piece_before,
     input  wire [                               2:0] marks_done,
     output reg  [                   `TJW_DATA_W-1:0] out_data,
     output reg  [               `TJW_BEAT_BYTES-1:0] out_keep,
@@ -78,187 +92,226 @@ module tjw_tokenizer_ends #(
   wire    [          SEC_W-1:0] carry_section = carry_in[C_SECTION+:SEC_W];
   wire    [          LEN_W-1:0] carry_length = carry_in[C_LENGTH+:LEN_W];
 
-  reg     [          BYTES-1:0] continues;
+  reg                           continues;
   reg     [          BYTES-1:0] starts;
-  reg     [            BYTES:0] end_at;
-  reg                           boundary;
-  reg     [          BYTES-1:0] last_valid;
-  reg     [    BYTES*POS_W-1:0] last_index;
-  reg     [          POS_W-1:0] run;
+  reg                           end_zero;
+  reg                           listed_zero;
   reg     [            LEN_W:0] run_sum;
   reg     [          LEN_W-1:0] run_length;
-  reg     [(BYTES+1)*LEN_W-1:0] length;
-  reg     [            BYTES:0] end_image;
-  reg     [            BYTES:0] end_no_dict;
-  reg     [            BYTES:0] listed;
-  reg     [(BYTES+2)*POS_W-1:0] prefix;
-  reg     [          POS_W-1:0] slot_index;
+  reg                           run_keep;
+  reg     [      (SLOTS+1)-1:0] pick_valid;
+  reg     [(SLOTS+1)*POS_W-1:0] pick_pos;
+  reg     [          POS_W-1:0] cut_shifted;
+  reg     [          POS_W-1:0] cut_plain;
+  reg     [(SLOTS+1)*LEN_W-1:0] pick_length;
+  reg     [      (SLOTS+1)-1:0] pick_keep;
+  reg     [      (SLOTS+1)-1:0] pick_image;
+  reg     [      (SLOTS+1)-1:0] pick_no_dict;
+  reg     [      (SLOTS+1)-1:0] pick_first;
+  reg     [          POS_W-1:0] pick_span;
   reg     [          POS_W-1:0] cut;
-  reg     [          POS_W-1:0] sub_count;
   reg     [    `TJW_DATA_W-1:0] shifted_data;
   reg     [          BYTES-1:0] shifted_member;
   reg     [          BYTES-1:0] shifted_start;
-  reg     [          POS_W-1:0] out_mark_pos;
-  reg     [          POS_W-1:0] span;
+  reg     [          POS_W-1:0] mark_ends;
+  reg                           mark_on_end;
+  reg     [        MARKERS-1:0] mark_fit;
+  reg     [   MARKERS*MK_W-1:0] mark_word;
   reg     [          POS_W-1:0] slot_position;
-  wire    [               31:0] skip_wide = {{(32 - POS_W) {1'b0}}, skip};
-  reg     [                2:0] mark_slot;
+  reg     [          LEN_W-1:0] slot_length;
+  reg                           slot_keep;
   integer                       i;
   integer                       p;
-  integer                       d;
+  integer                       k;
   integer                       j;
   integer                       m;
 
-  // Continuity, byte 0 against the carried token
+  // Byte 0 against the carried token
   always @* begin
-    continues    = in_link;
-    continues[0] = in_link[0] && carry_open && (in_section[0+:SEC_W] == carry_section);
-    starts       = in_token & ~continues;
-    boundary     = in_boundary;
-  end
-
-  // Token ends, by position after the last byte
-  always @* begin
-    end_at    = in_end;
-    end_at[0] = carry_open && ((in_count == 0) ? boundary : !continues[0]);
-  end
-
-  // Latest start at or before each byte, log-step
-  always @* begin
-    last_valid = starts;
-    for (i = 0; i < BYTES; i = i + 1) begin
-      last_index[i*POS_W+:POS_W] = i[POS_W-1:0];
-    end
-    for (d = 1; d < BYTES; d = d * 2) begin
-      for (i = BYTES - 1; i >= d; i = i - 1) begin
-        if (!last_valid[i]) begin
-          last_valid[i] = last_valid[i-d];
-          last_index[i*POS_W+:POS_W] = last_index[(i-d)*POS_W+:POS_W];
-        end
-      end
-    end
+    continues   = in_link[0] && carry_open && (in_section[0+:SEC_W] == carry_section);
+    starts      = in_token & ~in_link;
+    starts[0]   = in_token[0] && !continues;
+    end_zero    = carry_open && ((in_count == 0) ? in_boundary : !continues);
+    listed_zero = end_zero && masked_in(carry_section, cfg_section_mask);
   end
 
   // Length of the carried token where it stops
   always @* begin
-    run = BYTES[POS_W-1:0];
-    for (i = BYTES - 1; i >= 0; i = i - 1) begin
-      if (!continues[i]) begin
-        run = i[POS_W-1:0];
-      end
-    end
-    run_sum = {1'b0, carry_length} + {{(LEN_W + 1 - POS_W) {1'b0}}, run};
+    run_sum = {1'b0, carry_length} + {{(LEN_W + 1 - POS_W) {1'b0}}, in_run};
     run_length = run_sum[LEN_W] ? {LEN_W{1'b1}} : run_sum[LEN_W-1:0];
+    run_keep = (run_length >= cfg_min_len);
   end
 
-  // Length, section and image of the token ending at each position
+  // Output piece q lists ends 16q to 16q + 15, and candidate k holds the inner
+  // end numbered 16q + k - 1. In piece 0, candidate 0 is the end at position 0.
+  // There are at most 33 ends, so three pieces. The upper bits of an end's
+  // number are matched against the piece a cycle ahead, and here only the low
+  // four bits against the constant of each candidate.
   always @* begin
-    length[0+:LEN_W] = carry_length;
-    end_image[0]     = carry_in[C_IMAGE];
-    end_no_dict[0]   = carry_in[C_NO_DICT];
-    span             = {POS_W{1'b0}};
-    listed           = {(BYTES + 1) {1'b0}};
-    for (p = 1; p <= BYTES; p = p + 1) begin
-      if (last_valid[p-1]) begin
-        span = p[POS_W-1:0] - last_index[(p-1)*POS_W+:POS_W];
-        length[p*LEN_W+:LEN_W] = {{(LEN_W - POS_W) {1'b0}}, span};
-      end else begin
-        length[p*LEN_W+:LEN_W] = run_length;
+    pick_valid   = {(SLOTS + 1) {1'b0}};
+    pick_pos     = {((SLOTS + 1) * POS_W) {1'b0}};
+    cut_shifted  = {POS_W{1'b0}};
+    cut_plain    = {POS_W{1'b0}};
+    pick_length  = {((SLOTS + 1) * LEN_W) {1'b0}};
+    pick_keep    = {(SLOTS + 1) {1'b0}};
+    pick_image   = {(SLOTS + 1) {1'b0}};
+    pick_no_dict = {(SLOTS + 1) {1'b0}};
+    pick_first   = {(SLOTS + 1) {1'b0}};
+    pick_span    = {POS_W{1'b0}};
+    for (k = 0; k <= SLOTS; k = k + 1) begin
+      for (p = 1; p <= BYTES; p = p + 1) begin
+        if (in_listed[p] && (k == 0 ? in_piece_before[p] : in_piece_now[p]) &&
+            (in_prefix[p*POS_W+:4] == k[3:0] - 1'b1)) begin
+          pick_valid[k]            = 1'b1;
+          pick_pos[k*POS_W+:POS_W] = p[POS_W-1:0];
+          if (k == SLOTS - 1) begin
+            cut_shifted = p[POS_W-1:0];
+          end
+          if (k == SLOTS) begin
+            cut_plain = p[POS_W-1:0];
+          end
+          pick_span                   = in_span[(p-1)*POS_W+:POS_W];
+          pick_length[k*LEN_W+:LEN_W] = {{(LEN_W - POS_W) {1'b0}}, pick_span};
+          pick_keep[k]                = in_span_keep[p-1];
+          pick_first[k]               = in_first_run[p-1];
+          pick_image[k]               = in_image[p-1];
+          pick_no_dict[k]             = in_no_dict[p-1];
+        end
       end
-      end_image[p]   = in_image[p-1];
-      end_no_dict[p] = in_no_dict[p-1];
     end
-    listed    = in_listed;
-    listed[0] = end_at[0] && masked_in(carry_section, cfg_section_mask);
+    if (piece[0]) begin
+      pick_valid[0]         = 1'b1;
+      pick_pos[0+:POS_W]    = {POS_W{1'b0}};
+      pick_length[0+:LEN_W] = carry_length;
+      pick_keep[0]          = (carry_length >= cfg_min_len);
+      pick_first[0]         = 1'b0;
+      pick_image[0]         = carry_in[C_IMAGE];
+      pick_no_dict[0]       = carry_in[C_NO_DICT];
+    end
   end
 
-  // Exclusive prefix count of listed ends. The end at position 0 depends on the
-  // carried token, which comes late from the context slice, so the others are
-  // counted a stage earlier and it is added here with a final select.
-  always @* begin
-    prefix = in_prefix;
-    if (listed[0]) begin
-      for (p = 1; p <= BYTES + 1; p = p + 1) begin
-        prefix[p*POS_W+:POS_W] = in_prefix[p*POS_W+:POS_W] + 1'b1;
-      end
-    end
-  end
+  wire [POS_W-1:0] total = in_prefix[(BYTES+1)*POS_W+:POS_W] + {{(POS_W - 1) {1'b0}}, listed_zero};
+  assign more = (piece[0] && (total > SLOTS[POS_W-1:0])) ||
+      (piece[1] && (total > 2 * SLOTS[POS_W-1:0]));
+  wire [POS_W-1:0] ends_done = piece[1] ? SLOTS[POS_W-1:0] :
+                               piece[2] ? 2 * SLOTS[POS_W-1:0] : {POS_W{1'b0}};
 
-  wire [POS_W-1:0] total = prefix[(BYTES+1)*POS_W+:POS_W];
-  assign more = (total - ends_done) > SLOTS[POS_W-1:0];
-
-  // End slots of this output beat
+  // End slots of this output beat, shifted by one when the end at position 0 is listed
   always @* begin
     out_end_valid = {SLOTS{1'b0}};
     out_end       = {(SLOTS * TE_W) {1'b0}};
     cut           = in_count;
-    slot_position = {POS_W{1'b0}};
-    slot_index    = {POS_W{1'b0}};
     for (j = 0; j < SLOTS; j = j + 1) begin
-      slot_index = ends_done + j[POS_W-1:0];
-      for (p = 0; p <= BYTES; p = p + 1) begin
-        if (listed[p] && (prefix[p*POS_W+:POS_W] == slot_index)) begin
-          slot_position                   = p[POS_W-1:0] - skip;
-          out_end_valid[j]                = 1'b1;
-          out_end[j*TE_W+:POS_W]          = slot_position;
-          out_end[j*TE_W+TE_LEN+:LEN_W]   = length[p*LEN_W+:LEN_W];
-          out_end[j*TE_W+`TJW_TE_KEEP]    = (length[p*LEN_W+:LEN_W] >= cfg_min_len);
-          out_end[j*TE_W+`TJW_TE_IMAGE]   = end_image[p];
-          out_end[j*TE_W+`TJW_TE_NO_DICT] = end_no_dict[p];
-          if (more && (j == SLOTS - 1)) begin
-            cut = p[POS_W-1:0];
-          end
-        end
+      k = listed_zero ? j : j + 1;
+      slot_position = pick_pos[k*POS_W+:POS_W] - skip;
+      if (pick_first[k] && continues) begin
+        slot_length = run_length;
+        slot_keep   = run_keep;
+      end else begin
+        slot_length = pick_length[k*LEN_W+:LEN_W];
+        slot_keep   = pick_keep[k];
       end
+      if (pick_valid[k]) begin
+        out_end_valid[j]                = 1'b1;
+        out_end[j*TE_W+:POS_W]          = slot_position;
+        out_end[j*TE_W+TE_LEN+:LEN_W]   = slot_length;
+        out_end[j*TE_W+`TJW_TE_KEEP]    = slot_keep;
+        out_end[j*TE_W+`TJW_TE_IMAGE]   = pick_image[k];
+        out_end[j*TE_W+`TJW_TE_NO_DICT] = pick_no_dict[k];
+      end
+    end
+    if (more) begin
+      cut = listed_zero ? cut_shifted : cut_plain;
     end
   end
 
   assign next_skip = cut;
 
-  // Bytes of this output beat
+  // Bytes of this output beat, shifted down by skip. With more ends to come, a
+  // byte stays in this piece when the ends up to it fit, which we work out for
+  // both values of the late end at position 0 and shift along with the bytes.
+  localparam LANE_W = 13;
+  reg [BYTES*LANE_W-1:0] lane;
+  reg [       POS_W-1:0] fit_limit;
+  reg [       BYTES-1:0] shifted_by_count;
+  reg [       BYTES-1:0] shifted_fit;
+  reg [       BYTES-1:0] shifted_fit_shifted;
+
   always @* begin
-    shifted_data   = {`TJW_DATA_W{1'b0}};
-    shifted_member = {BYTES{1'b0}};
-    shifted_start  = {BYTES{1'b0}};
+    fit_limit = piece[0] ? SLOTS[POS_W-1:0] - 1'b1 : 2 * SLOTS[POS_W-1:0] - 1'b1;
     for (i = 0; i < BYTES; i = i + 1) begin
-      for (p = 0; p < BYTES; p = p + 1) begin
-        if (p == i + skip_wide) begin
-          shifted_data[i*8+:8] = in_data[p*8+:8];
-          shifted_member[i] = in_token[p] &&
-              masked_in(in_section[p*SEC_W+:SEC_W], cfg_section_mask);
-          shifted_start[i] = starts[p] && masked_in(in_section[p*SEC_W+:SEC_W], cfg_section_mask);
-        end
+      lane[i*LANE_W+:LANE_W] = {
+        in_prefix[(i+1)*POS_W+:POS_W] < fit_limit,
+        in_prefix[(i+1)*POS_W+:POS_W] <= fit_limit,
+        i < in_count,
+        starts[i] && masked_in(in_section[i*SEC_W+:SEC_W], cfg_section_mask),
+        in_token[i] && masked_in(in_section[i*SEC_W+:SEC_W], cfg_section_mask),
+        in_data[i*8+:8]
+      };
+    end
+    for (k = 0; k < POS_W - 1; k = k + 1) begin
+      if (skip[k]) begin
+        lane = lane >> ((1 << k) * LANE_W);
       end
+    end
+    if (skip[POS_W-1]) begin
+      lane = {(BYTES * LANE_W) {1'b0}};
+    end
+    for (i = 0; i < BYTES; i = i + 1) begin
+      shifted_data[i*8+:8]   = lane[i*LANE_W+:8];
+      shifted_member[i]      = lane[i*LANE_W+8];
+      shifted_start[i]       = lane[i*LANE_W+9];
+      shifted_by_count[i]    = lane[i*LANE_W+10];
+      shifted_fit[i]         = lane[i*LANE_W+11];
+      shifted_fit_shifted[i] = lane[i*LANE_W+12];
     end
   end
 
-  // The cut arrives late, so it only masks the shifted lanes
+  // Lanes of this piece
   always @* begin
-    sub_count = cut - skip;
+    if (!more) begin
+      out_keep = shifted_by_count;
+    end else if (listed_zero) begin
+      out_keep = shifted_fit_shifted;
+    end else begin
+      out_keep = shifted_fit;
+    end
     for (i = 0; i < BYTES; i = i + 1) begin
-      out_keep[i]      = (i < sub_count);
       out_data[i*8+:8] = shifted_data[i*8+:8] & {8{out_keep[i]}};
     end
     out_member = shifted_member & out_keep;
     out_start  = shifted_start & out_keep;
   end
 
-  // Markers of this output beat, placed after the ends before them
+  // Markers of this output beat, placed after the ends before them. A marker
+  // belongs to this piece when the ends up to its position fit in it. Marker
+  // positions are sorted, so the markers of a piece are a run starting after
+  // those already sent, and the late fit only gates a fixed selection.
   always @* begin
+    for (m = 0; m < MARKERS; m = m + 1) begin
+      mark_ends = in_mark_count[m*POS_W+:POS_W] + {{(POS_W - 1) {1'b0}}, listed_zero};
+      if (in_mark[m*MK_W+:POS_W] == 0) begin
+        mark_on_end = listed_zero;
+      end else begin
+        mark_on_end = in_mark_on_end[m];
+      end
+      mark_fit[m] = in_mark_valid[m] && (!more || (mark_ends < ends_done + SLOTS[POS_W-1:0]) ||
+          ((mark_ends == ends_done + SLOTS[POS_W-1:0]) && mark_on_end));
+      mark_word[m*MK_W+:MK_W] = {in_mark[m*MK_W+POS_W+:MK_W-POS_W], mark_ends - ends_done};
+    end
     out_mark_valid  = {MARKERS{1'b0}};
     out_mark        = {(MARKERS * MK_W) {1'b0}};
     next_marks_done = marks_done;
-    mark_slot       = 3'd0;
-    for (m = 0; m < MARKERS; m = m + 1) begin
-      out_mark_pos = in_mark[m*MK_W+:POS_W];
-      if (in_mark_valid[m] && (m >= marks_done) && (!more || (out_mark_pos <= cut))) begin
-        out_mark_valid[mark_slot[1:0]] = 1'b1;
-        out_mark[mark_slot*MK_W+:MK_W] = in_mark[m*MK_W+:MK_W];
-        if (out_mark_pos > BYTES[POS_W-1:0]) begin
-          out_mark_pos = BYTES[POS_W-1:0];
+    for (j = 0; j < MARKERS; j = j + 1) begin
+      for (m = j; m < MARKERS; m = m + 1) begin
+        if ((m - j == {29'd0, marks_done}) && mark_fit[m]) begin
+          out_mark_valid[j]      = 1'b1;
+          out_mark[j*MK_W+:MK_W] = mark_word[m*MK_W+:MK_W];
         end
-        out_mark[mark_slot*MK_W+:POS_W] = prefix[(out_mark_pos+1)*POS_W+:POS_W] - ends_done;
-        mark_slot = mark_slot + 3'd1;
+      end
+    end
+    for (m = 0; m < MARKERS; m = m + 1) begin
+      if ((m >= marks_done) && mark_fit[m]) begin
         next_marks_done = next_marks_done + 3'd1;
       end
     end
@@ -268,15 +321,19 @@ module tjw_tokenizer_ends #(
   always @* begin
     carry_out = {CARRY_W{1'b0}};
     if (in_count == 0) begin
-      if (carry_open && !end_at[0]) begin
+      if (carry_open && !end_zero) begin
         carry_out = carry_in;
       end
-    end else if (in_token[in_count-1] && !end_at[in_count]) begin
+    end else if (in_tail_open) begin
       carry_out[C_OPEN]           = 1'b1;
-      carry_out[C_SECTION+:SEC_W] = in_section[(in_count-1)*SEC_W+:SEC_W];
-      carry_out[C_IMAGE]          = in_image[in_count-1];
-      carry_out[C_NO_DICT]        = in_no_dict[in_count-1];
-      carry_out[C_LENGTH+:LEN_W]  = length[in_count*LEN_W+:LEN_W];
+      carry_out[C_SECTION+:SEC_W] = in_tail_section;
+      carry_out[C_IMAGE]          = in_tail_image;
+      carry_out[C_NO_DICT]        = in_tail_no_dict;
+      if (in_tail_first && continues) begin
+        carry_out[C_LENGTH+:LEN_W] = run_length;
+      end else begin
+        carry_out[C_LENGTH+:LEN_W] = {{(LEN_W - POS_W) {1'b0}}, in_tail_span};
+      end
     end
   end
 
