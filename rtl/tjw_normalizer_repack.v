@@ -1,8 +1,9 @@
 // Repacker and output buffer of the normalizer.
 // Decoded chunks of up to 34 bytes are appended to a residual of fewer than 32
 // bytes, and every cycle up to two dense beats are cut from the front and
-// written to a four-entry output FIFO. The residual is flushed at a segment end
-// and whenever no chunk is taken, so bytes never wait for later traffic.
+// written to a four-entry output FIFO. The pool is flushed at a segment end,
+// whenever no chunk is taken and when it holds a request end, so bytes never
+// wait for later traffic.
 
 `include "tjw_defs.vh"
 
@@ -206,7 +207,9 @@ module tjw_normalizer_repack #(
 
   // Beats to cut this cycle
   always @* begin
-    flush = pool_ended || !take;
+    // A request end goes out at once when the pool fits one beat, so it never
+    // waits behind beats whose bytes were all removed.
+    flush = pool_ended || !take || ((pool_mark_count != 3'd0) && (pool_count <= BYTES));
     emit_one = room && ((pool_count >= BYTES) ||
         (flush && ((pool_count != 0) || (pool_mark_count != 0) || pool_ended)));
     emit_two = room && ((pool_count >= 2 * BYTES) || (flush && (pool_count > BYTES)));
