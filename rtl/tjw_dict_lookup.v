@@ -2,7 +2,7 @@
 // partitions, and a lane reads only the image of its token, which leaves the
 // other image free for the loader. The three words are checked for parity,
 // ANDed, and each vector's highest level is encoded into the lane's hit
-// record. The lane group travels alongside with the same five-cycle delay.
+// record. The lane group travels alongside with the same three-cycle delay.
 
 `include "tjw_defs.vh"
 
@@ -62,7 +62,7 @@ module tjw_dict_lookup #(
   // Group fields that ride along with the lookup
   localparam SIDE_W = MARKS_W + 2 * FLOW_ID_WIDTH + `TJW_LANE_POS_W;
   localparam CTRL_W = 1 + LANES + `TJW_GROUP_MARKERS + 4;
-  localparam STAGES = 5;
+  localparam STAGES = 3;
 
   // Highest set level of one vector's byte, as {hit, level}
   function [3:0] encode_vector;
@@ -215,73 +215,41 @@ module tjw_dict_lookup #(
         image_read_reg <= image_reg;
       end
 
-      // Stage 3: words of the lane's image
-      reg                        lookup_word_reg;
-      reg                        image_word_reg;
-      reg [PARTS*WORD_PAR_W-1:0] word_reg;
+      // Stage 3: words of the lane's image, parity, AND and level encoders.
+      // The memories' read data arrives early in the cycle, so the whole
+      // check fits behind it.
+      wire [PARTS*WORD_PAR_W-1:0] words = image_read_reg ?
+          {read_word[PARTS+2], read_word[PARTS+1], read_word[PARTS]} :
+          {read_word[2], read_word[1], read_word[0]};
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          lookup_word_reg <= 1'b0;
-        end else begin
-          lookup_word_reg <= lookup_read_reg;
-        end
-      end
-
-      always @(posedge clk) begin
-        image_word_reg <= image_read_reg;
-        word_reg <= image_read_reg ?
-            {read_word[PARTS+2], read_word[PARTS+1], read_word[PARTS]} :
-            {read_word[2], read_word[1], read_word[0]};
-      end
-
-      // Stage 4: parity and AND
-      reg               lookup_and_reg;
-      reg               image_and_reg;
-      reg               parity_and_reg;
-      reg  [WORD_W-1:0] and_reg;
-
-      wire [ PARTS-1:0] bad_word;
-      wire [WORD_W-1:0] clean_word     [0:PARTS-1];
+      wire [PARTS-1:0] bad_word;
+      wire [WORD_W-1:0] clean_word[0:PARTS-1];
 
       for (part = 0; part < PARTS; part = part + 1) begin : g_check
-        wire [WORD_PAR_W-1:0] word = word_reg[part*WORD_PAR_W+:WORD_PAR_W];
+        wire [WORD_PAR_W-1:0] word = words[part*WORD_PAR_W+:WORD_PAR_W];
 
         assign bad_word[part]   = ^word;
         assign clean_word[part] = bad_word[part] ? {WORD_W{1'b0}} : word[WORD_W-1:0];
       end
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          lookup_and_reg <= 1'b0;
-        end else begin
-          lookup_and_reg <= lookup_word_reg;
-        end
-      end
+      wire [WORD_W-1:0] and_word = clean_word[0] & clean_word[1] & clean_word[2];
 
-      always @(posedge clk) begin
-        image_and_reg  <= image_word_reg;
-        parity_and_reg <= |bad_word;
-        and_reg        <= clean_word[0] & clean_word[1] & clean_word[2];
-      end
+      reg  [ HIT_W-1:0] hit_reg;
 
-      // Stage 5: level encoders
-      reg  [HIT_W-1:0] hit_reg;
-
-      wire [HIT_W-1:0] hit_next;
+      wire [ HIT_W-1:0] hit_next;
 
       genvar vector;
       for (vector = 0; vector < VECTORS; vector = vector + 1) begin : g_vector
-        assign hit_next[4*vector+:4] = encode_vector(and_reg[LEVELS*vector+:LEVELS]);
+        assign hit_next[4*vector+:4] = encode_vector(and_word[LEVELS*vector+:LEVELS]);
       end
-      assign hit_next[`TJW_HIT_PARITY] = parity_and_reg;
-      assign hit_next[`TJW_HIT_IMAGE]  = image_and_reg;
+      assign hit_next[`TJW_HIT_PARITY] = |bad_word;
+      assign hit_next[`TJW_HIT_IMAGE]  = image_read_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           hit_reg <= {HIT_W{1'b0}};
         end else begin
-          hit_reg <= lookup_and_reg ? hit_next : {HIT_W{1'b0}};
+          hit_reg <= lookup_read_reg ? hit_next : {HIT_W{1'b0}};
         end
       end
 

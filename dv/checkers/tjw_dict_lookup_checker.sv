@@ -22,7 +22,7 @@ module tjw_dict_lookup_checker #(
     input logic [RAMS-1:0] ram_write
 );
 
-  localparam DELAY = 5;
+  localparam DELAY = 3;
 
   // Single-port memories
   a_no_read_write :
