@@ -1,8 +1,8 @@
 // Decision unit. Score records land in a flop FIFO that takes two a cycle and
 // is sized for every credit, so it can never refuse one. One record a cycle
-// is popped into a three-stage verdict path (thresholds, pairwise compares,
-// winner and record build) that ends in a skid buffer on m_axis_verdict. The
-// whole verdict path holds when the skid buffer is full.
+// is popped into a two-stage verdict path (thresholds, then pairwise
+// compares with the winner and record build) that ends in a skid buffer on
+// m_axis_verdict. The whole verdict path holds when the skid buffer is full.
 
 `include "tjw_defs.vh"
 
@@ -121,11 +121,7 @@ module tjw_decision #(
     end
   endgenerate
 
-  // Stage 2: every pair compared
-  reg              valid2_reg;
-  reg  [ SR_W-1:0] record2_reg;
-  reg  [PAIRS-1:0] greater2_reg;
-
+  // Stage 2: every pair compared, then the winner and the verdict record
   wire [PAIRS-1:0] greater;
 
   generate
@@ -138,8 +134,7 @@ module tjw_decision #(
     end
   endgenerate
 
-  // Stage 3: winner and verdict record. A class wins when it beats every
-  // lower class and no higher class beats it.
+  // A class wins when it beats every lower class and no higher class beats it
   reg [CLASSES-1:0] winner;
   reg [2:0] winner_class;
   integer candidate;
@@ -150,9 +145,9 @@ module tjw_decision #(
       winner[candidate] = 1'b1;
       for (other = 0; other < CLASSES; other = other + 1) begin
         if (other < candidate) begin
-          winner[candidate] = winner[candidate] && greater2_reg[pair(candidate, other)];
+          winner[candidate] = winner[candidate] && greater[pair(candidate, other)];
         end else if (other > candidate) begin
-          winner[candidate] = winner[candidate] && !greater2_reg[pair(other, candidate)];
+          winner[candidate] = winner[candidate] && !greater[pair(other, candidate)];
         end
       end
     end
@@ -164,38 +159,36 @@ module tjw_decision #(
     end
   end
 
-  wire [FLAG_W-1:0] flags2 = record2_reg[`TJW_SR_FLAGS(FLOW_ID_WIDTH)];
+  wire [FLAG_W-1:0] flags1 = record1_reg[`TJW_SR_FLAGS(FLOW_ID_WIDTH)];
   reg [VERDICT_W-1:0] verdict;
 
   always @(*) begin
     verdict = {VERDICT_W{1'b0}};
     verdict[`TJW_VD_FLOW] = {
-      {(16 - FLOW_ID_WIDTH) {1'b0}}, record2_reg[`TJW_SR_FLOW(FLOW_ID_WIDTH)]
+      {(16 - FLOW_ID_WIDTH) {1'b0}}, record1_reg[`TJW_SR_FLOW(FLOW_ID_WIDTH)]
     };
-    verdict[`TJW_VD_REQNUM] = record2_reg[`TJW_SR_REQNUM(FLOW_ID_WIDTH)];
+    verdict[`TJW_VD_REQNUM] = record1_reg[`TJW_SR_REQNUM(FLOW_ID_WIDTH)];
     verdict[`TJW_VD_CLASS] = winner_class;
     verdict[`TJW_VD_ATTACK] = winner_class != 3'd0;
-    verdict[`TJW_VD_IMAGE] = record2_reg[
+    verdict[`TJW_VD_IMAGE] = record1_reg[
     `TJW_SR_IMAGE(FLOW_ID_WIDTH)
-    ] && !flags2[`TJW_FLAG_NO_DICT];
-    verdict[`TJW_VD_TOKENS] = record2_reg[`TJW_SR_TOKENS(FLOW_ID_WIDTH)];
-    verdict[`TJW_VD_FLAGS] = flags2;
-    verdict[`TJW_VD_SCORES] = record2_reg[`TJW_SR_SCORES(FLOW_ID_WIDTH)];
+    ] && !flags1[`TJW_FLAG_NO_DICT];
+    verdict[`TJW_VD_TOKENS] = record1_reg[`TJW_SR_TOKENS(FLOW_ID_WIDTH)];
+    verdict[`TJW_VD_FLAGS] = flags1;
+    verdict[`TJW_VD_SCORES] = record1_reg[`TJW_SR_SCORES(FLOW_ID_WIDTH)];
   end
 
-  reg                 valid3_reg;
-  reg [VERDICT_W-1:0] verdict3_reg;
+  reg                 valid2_reg;
+  reg [VERDICT_W-1:0] verdict2_reg;
 
   // Pipeline control, the whole path moves or holds together
   always @(posedge clk) begin
     if (!rst_n) begin
       valid1_reg <= 1'b0;
       valid2_reg <= 1'b0;
-      valid3_reg <= 1'b0;
     end else if (advance) begin
       valid1_reg <= !empty;
       valid2_reg <= valid1_reg;
-      valid3_reg <= valid2_reg;
     end
   end
 
@@ -203,9 +196,7 @@ module tjw_decision #(
     if (advance) begin
       record1_reg    <= head;
       effective1_reg <= effective;
-      record2_reg    <= record1_reg;
-      greater2_reg   <= greater;
-      verdict3_reg   <= verdict;
+      verdict2_reg   <= verdict;
     end
   end
 
@@ -219,9 +210,9 @@ module tjw_decision #(
   ) u_output (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(valid3_reg),
+      .s_valid(valid2_reg),
       .s_ready(skid_ready),
-      .s_data (verdict3_reg),
+      .s_data (verdict2_reg),
       .m_valid(out_valid),
       .m_ready(m_axis_verdict_tready),
       .m_data (m_axis_verdict_tdata)
