@@ -29,22 +29,28 @@ Units
                        opens, release sweep
 2  ``tjw_framer``      HTTP framing, sections, request ends, request numbers, image 189 bits 12
                        sampling
-3  ``tjw_normalizer``  DROP removal, plus-to-space, percent-decoding, case folding, 15 bits  5
+3  ``tjw_normalizer``  DROP removal, plus-to-space, percent-decoding, case folding, 15 bits  6
                        repacking into dense beats
-4  ``tjw_tokenizer``   Delimiters, token starts and ends, lengths, minimum length,  22 bits  3
+4  ``tjw_tokenizer``   Delimiters, token starts and ends, lengths, minimum length,  22 bits  4
                        section mask
 5  ``tjw_hash``        CRC-32 and CRC-32C per token, three indices                  64 bits  6
 6  ``tjw_lane_sched``  Token queue, lane groups, credits                            none     3
-7  ``tjw_dict_lookup`` Dictionary memories, parity, AND, level encoders             none     5
+7  ``tjw_dict_lookup`` Dictionary memories, parity, AND, level encoders             none     3
 8  ``tjw_score``       Codebooks, multipliers, adder trees, accumulators            274 bits 4
-9  ``tjw_decision``    Thresholds, arg-max, verdict FIFO                            none     3 + 2
+9  ``tjw_decision``    Thresholds, arg-max, verdict FIFO                            none     2 + 2
 10 ``tjw_ctrl``        Registers, loader, commit, reference counts, counters, irq   none     --
 == =================== ============================================================ ======== =======
 
-The latencies add up to 45 cycles against the 48-cycle target. The plan gave
-the framer 6 cycles, but a framer that meets 384 MHz needs 12 (see below), so
-the remaining margin is small, and a request end that the normalizer holds
-back behind empty beats can miss the target (see the README's known issues).
+The latencies add up to 44 cycles against the 48-cycle target. The plan gave
+the framer 6 cycles, but a framer that meets 384 MHz needs 12 (see below),
+and the normalizer and tokenizer each take one cycle more than planned to
+register their context data. The dictionary lookup and the decision unit
+give back three cycles: the lookup checks parity, ANDs the words and encodes
+the levels in the cycle after the read (the macros' read data arrives about
+0.2 ns after the clock), and the decision unit picks the winner in the same
+cycle as the pairwise compares. The normalizer sends
+a beat as soon as it holds a request end and fits one beat, so a request end
+never waits behind beats whose bytes were all removed.
 
 The framer works in three parts. Four table stages pack the kept bytes and
 judge every line of the beat ahead of time (blank line, header kind,
@@ -140,7 +146,10 @@ Per-flow context
 Each stateful stage keeps its slice of a flow's state in ``tjw_ctx_slice``.
 The stage holds the state of the segment it is working on in its working
 registers, reads the next segment's state one cycle ahead, and writes its
-working state back after the segment's last beat.
+working state back after the segment's last beat. The framer, normalizer,
+tokenizer and hash engine register ``ctx_data`` before they use it, and take
+their own working registers instead when the segment just before was of the
+same flow, so the slice's forwarding path never feeds their logic directly.
 
 ``tjw_ctx_slice`` (``FLOW_ID_WIDTH``, ``DATA_WIDTH``) ports:
 
