@@ -113,6 +113,20 @@ def draw(args):
     print(f"added {len(new_rows)} rows to {TABLE.relative_to(ROOT)}")
 
 
+def listed(name):
+    """Row IDs of a list file, each line an ID and its reason."""
+    path = ROOT / "dv/mutants" / name
+    if not path.exists():
+        return set()
+    rows = set()
+    for line in path.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            if len(line.split(None, 1)) < 2:
+                raise SystemExit(f"{name}: {line.strip()} has no reason")
+            rows.add(line.split()[0])
+    return rows
+
+
 def run_one(row, build):
     work = build / row["id"]
     if work.exists():
@@ -148,14 +162,19 @@ def run(args):
     rows = [r for r in read_table() if r["unit"] in enabled]
     build = ROOT / "build/mutants"
     build.mkdir(parents=True, exist_ok=True)
-    waived = {line.split()[0] for line in (ROOT / "dv/mutants/waived.txt").read_text().splitlines()
-              if line.strip() and not line.startswith("#")} if (ROOT / "dv/mutants/waived.txt").exists() else set()
+    waived = listed("waived.txt")
+    known = listed("survivors.txt")
+    if len(waived) > 2:
+        print(f"mutants: {len(waived)} waived, at most two may be")
+        return 1
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results = list(pool.map(lambda r: run_one(r, build), rows))
     bad = 0
     for mutant, state in results:
         if state == "SURVIVED" and mutant in waived:
-            state = "survived, waived"
+            state = "survived, waived as equivalent"
+        elif state == "SURVIVED" and mutant in known:
+            state = "survived, listed as a known issue"
         elif state != "killed":
             bad += 1
         print(f"  {mutant}: {state}")

@@ -6,7 +6,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Timer, ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge, SimTimeoutError, Timer, with_timeout
 from cocotbext.axi import (AxiBurstType, AxiLiteBus, AxiLiteMaster, AxiMasterWrite, AxiStreamBus,
                            AxiStreamFrame, AxiStreamSink, AxiStreamSource, AxiWriteBus)
 
@@ -17,6 +17,7 @@ from tjw_scoreboard import Scoreboard
 import tjw_traffic as traffic
 
 CLOCK_PERIOD_PS = 2604
+BUS_WATCHDOG_CYCLES = 100000
 
 
 def parameter(dut, name, default):
@@ -227,8 +228,17 @@ class TjwEnv:
         self.scoreboard.check()
 
     # Registers
+    async def bounded(self, transfer, what):
+        """Cycle watchdog on one bus transfer: a response that never comes fails the test."""
+        try:
+            return await with_timeout(transfer, BUS_WATCHDOG_CYCLES * CLOCK_PERIOD_PS, "ps")
+        except SimTimeoutError:
+            self.scoreboard.error(f"cycle {self.cycle}: {what} got no response in {BUS_WATCHDOG_CYCLES} cycles")
+            raise AssertionError(f"watchdog: {what} got no response in {BUS_WATCHDOG_CYCLES} cycles")
+
     async def reg_write(self, address, value, expect_resp=None, model=True):
-        response = await self.axil.write(address, int(value).to_bytes(4, "little"))
+        response = await self.bounded(self.axil.write(address, int(value).to_bytes(4, "little")),
+                                      f"register write {address:#05x}")
         resp = int(response.resp)
         if address == regs.CONTROL and value & regs.CONTROL_COUNTER_CLEAR:
             self.stall_cycles = 0
@@ -241,7 +251,7 @@ class TjwEnv:
         return resp
 
     async def reg_read(self, address, check=True, expect=None):
-        response = await self.axil.read(address, 4)
+        response = await self.bounded(self.axil.read(address, 4), f"register read {address:#05x}")
         value = int.from_bytes(response.data, "little")
         resp = int(response.resp)
         if check:
@@ -285,7 +295,8 @@ class TjwEnv:
     async def dict_write(self, address, data, size=None, burst=AxiBurstType.INCR, expect_resp=None,
                          model=True):
         """One burst on s_axi_dict; the model judges it when it is a legal INCR burst."""
-        response = await self.dict_master.write(address, data, size=size, burst=burst)
+        response = await self.bounded(self.dict_master.write(address, data, size=size, burst=burst),
+                                      f"dictionary burst at {address:#07x}")
         if response is None:
             return None
         resp = int(response.resp)

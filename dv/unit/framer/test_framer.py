@@ -285,7 +285,7 @@ def queue_flows(harness, streams, rng, low=1, high=200, holes=0.3, close=None):
         started.add(flow)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_directed(dut):
     """Sections and ends of two requests worked out by hand."""
     harness = await start(dut, 11, ready_chance=1.0, valid_chance=1.0)
@@ -314,7 +314,7 @@ async def test_directed(dut):
     assert harness.seen[6][-1] == FEnd(0, 0, 0)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_corner_cases(dut):
     """Three requests meeting in one beat, a chunk-size line cut by other flows, a close mid-token."""
     harness = await start(dut, 15, ready_chance=0.7)
@@ -339,7 +339,7 @@ async def test_corner_cases(dut):
     assert closed[-1].flags == 1, closed
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_ordinary(dut):
     """Valid requests of every form over interleaved flows, cut anywhere, with stalls."""
     harness = await start(dut, 21)
@@ -351,7 +351,7 @@ async def test_ordinary(dut):
     dut._log.info(f"slow cycles {harness.slow}")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_full_rate(dut):
     """With the output always ready, a beat is taken every cycle but for the counted exceptions."""
     harness = await start(dut, 25, ready_chance=1.0, valid_chance=1.0)
@@ -365,7 +365,7 @@ async def test_full_rate(dut):
     assert harness.stalls <= harness.slow + harness.waits + 2, "input stalled without a reason"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_pipelined_small(dut):
     """Many tiny requests in a beat, so beats with more than four ends are split."""
     harness = await start(dut, 31)
@@ -380,7 +380,7 @@ async def test_pipelined_small(dut):
     assert harness.slow > 0, "no beat took the slow path"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_errors(dut):
     """Framing errors, odd header spellings and damaged bytes, checked byte for byte."""
     harness = await start(dut, 41)
@@ -393,7 +393,7 @@ async def test_errors(dut):
     harness.check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_close_abort(dut):
     """Flows closed or aborted at random points, then opened again."""
     harness = await start(dut, 51)
@@ -408,7 +408,7 @@ async def test_close_abort(dut):
     harness.check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_long_lines(dut):
     """Lines at and just past the 8,192-byte limit in every kind of line."""
     harness = await start(dut, 61, ready_chance=0.95, valid_chance=0.95)
@@ -421,7 +421,7 @@ async def test_long_lines(dut):
     harness.check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_no_dict(dut):
     """Requests that start while no image is active take no reference."""
     harness = await start(dut, 71)
@@ -433,7 +433,7 @@ async def test_no_dict(dut):
     harness.check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_expire(dut):
     """Open requests on the old image are cut by an expire beat after a commit."""
     harness = await start(dut, 81)
@@ -457,7 +457,7 @@ async def test_expire(dut):
     harness.check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_reset_traffic(dut):
     """A reset in mid-traffic, then a beat offered in the first cycle after it."""
     harness = await start(dut, 91)

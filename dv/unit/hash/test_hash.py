@@ -297,7 +297,7 @@ def flow_ids(rng, width, count):
     return sorted(flows)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_first_cycle_after_reset(dut):
     """A one-token beat offered in the first cycle after reset is taken and hashed."""
     bench = HashBench(dut, cocotb.RANDOM_SEED)
@@ -310,7 +310,7 @@ async def test_first_cycle_after_reset(dut):
     await bench.run([beat], {3: tokens}, valid_rate=1.0, ready_rate=1.0)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_random_tokens(dut):
     """Tokens of 1 to 300 bytes cut at every position, four flows, backpressure."""
     bench = HashBench(dut, cocotb.RANDOM_SEED + 1)
@@ -320,7 +320,7 @@ async def test_random_tokens(dut):
     await bench.run(order, tokens)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_back_to_back_segments(dut):
     """One-beat segments of two flows on one bank, full rate in and out."""
     bench = HashBench(dut, cocotb.RANDOM_SEED + 2)
@@ -330,7 +330,7 @@ async def test_back_to_back_segments(dut):
     await bench.run(order, tokens, valid_rate=1.0, ready_rate=1.0)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_short_tokens(dut):
     """One- and two-byte tokens, up to sixteen ends per beat."""
     bench = HashBench(dut, cocotb.RANDOM_SEED + 3)
@@ -341,7 +341,7 @@ async def test_short_tokens(dut):
     await bench.run(order, tokens, ready_rate=0.9)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_saturated_lengths(dut):
     """Tokens around 65,535 bytes and above, split over segments with another flow between."""
     bench = HashBench(dut, cocotb.RANDOM_SEED + 4)
@@ -352,7 +352,7 @@ async def test_saturated_lengths(dut):
     await bench.run(order, tokens, valid_rate=0.95, ready_rate=0.95)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_reset_mid_traffic(dut):
     """Reset with beats in flight, then fresh traffic is hashed from the initial state."""
     bench = HashBench(dut, cocotb.RANDOM_SEED + 5)

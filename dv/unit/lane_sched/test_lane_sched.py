@@ -236,7 +236,7 @@ class LaneBench:
         assert self.outstanding == 0, f"{self.outstanding} records still outstanding"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_first_cycle_after_reset(dut):
     """A beat offered in the first cycle after reset is taken and issued."""
     bench = LaneBench(dut, cocotb.RANDOM_SEED)
@@ -246,7 +246,7 @@ async def test_first_cycle_after_reset(dut):
     await bench.run(beats, items, valid_rate=1.0)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_random_streams(dut):
     """Random tokens, markers and segments with sparse credit returns."""
     bench = LaneBench(dut, cocotb.RANDOM_SEED + 1)
@@ -255,7 +255,7 @@ async def test_random_streams(dut):
     await bench.run(beats, items)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_full_beats(dut):
     """Sixteen tokens per beat at full input rate, the lanes are the limit."""
     bench = LaneBench(dut, cocotb.RANDOM_SEED + 2)
@@ -267,7 +267,7 @@ async def test_full_beats(dut):
     assert bench.slow_cycles > 0, "no held cycle counted with sixteen tokens per beat"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_empty_segments(dut):
     """Back-to-back one-beat segments, most of them empty, keep their two-cycle spacing."""
     bench = LaneBench(dut, cocotb.RANDOM_SEED + 3)
@@ -277,7 +277,7 @@ async def test_empty_segments(dut):
     await bench.run(beats, items, valid_rate=1.0)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_credit_starvation(dut):
     """No credits return for long stretches, nothing past the credits is issued."""
     bench = LaneBench(dut, cocotb.RANDOM_SEED + 4)
@@ -297,7 +297,7 @@ async def test_credit_starvation(dut):
     await bench.run([], items, drain=4000)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_reset_mid_traffic(dut):
     """Reset with items queued, then a new stream passes from an empty queue and full credits."""
     bench = LaneBench(dut, cocotb.RANDOM_SEED + 5)
