@@ -1,0 +1,75 @@
+#!/usr/bin/env python3
+"""Routed-layout figures of one unit folder, or a table of units below a folder."""
+import json
+import re
+import sys
+from pathlib import Path
+
+COLUMNS = ["cells", "macros", "routed", "drc", "setup_WC", "hold_WC", "setup_BC", "hold_BC", "equivalent"]
+SLACKS = ["setup_WC", "hold_WC", "setup_BC", "hold_BC"]
+
+
+def figures(work):
+    unit = work.name
+    result = {"unit": unit}
+
+    synth_log = work / "syn" / "synth.log"
+    if synth_log.exists():
+        match = re.search(r"^cells (\d+)", synth_log.read_text(), re.M)
+        result["cells"] = int(match.group(1)) if match else None
+    netlist = work / "syn" / f"tjw_{unit}.v"
+    if netlist.exists():
+        result["macros"] = len(re.findall(r"^\s*fakeram\w+\s", netlist.read_text(), re.M))
+
+    route = work / "logs" / "asap7" / unit / "base" / "5_2_route.json"
+    if route.exists():
+        result["drc"] = json.loads(route.read_text()).get("detailedroute__route__drc_errors")
+
+    corners = work / "reports" / "asap7" / unit / "base" / "corners.txt"
+    if corners.exists():
+        for line in corners.read_text().split("\n"):
+            if line.strip():
+                name, value = line.split()
+                result[name] = int(value) if name == "unrouted_nets" else float(value)
+        final = work / "results" / "asap7" / unit / "base" / "6_final.odb"
+        result["routed"] = "yes" if final.exists() and result.get("unrouted_nets") == 0 else "no"
+    else:
+        result["routed"] = "no"
+
+    exit_code = work / "eq" / "exit_code"
+    if exit_code.exists():
+        code = exit_code.read_text().strip()
+        result["equivalent"] = "yes" if code == "0" else f"no (exit {code})"
+
+    slacks = [result.get(name) for name in SLACKS]
+    result["pass"] = (
+        result["routed"] == "yes"
+        and result.get("drc") == 0
+        and all(slack is not None and slack >= 0 for slack in slacks)
+        and result.get("equivalent") == "yes"
+    )
+    return result
+
+
+def row(result):
+    cells = [str(result.get(name, "-")) for name in COLUMNS]
+    return " | ".join([result["unit"]] + cells + ["pass" if result["pass"] else "FAIL"])
+
+
+def main():
+    if sys.argv[1] == "--table":
+        out = Path(sys.argv[2])
+        names = sys.argv[3:] or sorted(path.parent.name for path in out.glob("*/syn"))
+        works = [out / name for name in names]
+        results = [figures(work) for work in works]
+        print(" | ".join(["unit"] + COLUMNS + ["result"]))
+        for result in results:
+            print(row(result))
+        return 0 if results and all(result["pass"] for result in results) else 1
+    result = figures(Path(sys.argv[1]))
+    print(row(result))
+    return 0 if result["pass"] else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
