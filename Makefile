@@ -3,6 +3,7 @@
 BUILD ?= build
 SEED ?= 1
 include tools/tools.mk
+include tools/pnr.mk
 
 RTL_F := rtl/tjw_waf.f
 CHECKERS_F := dv/checkers/tjw_checkers.f
@@ -13,7 +14,7 @@ LAYOUT_F := rtl/tjw_waf_layout.f
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS := $(sort $(basename $(notdir $(wildcard dv/tests/test_*.py))))
 
-.PHONY: all lint test model-test unit-test top-test elab formal coverage mutants mutant-test synth clean
+.PHONY: all lint test model-test unit-test top-test elab formal coverage mutants mutant-test synth pnr clean
 all: lint test elab
 
 # Lint both shipped builds
@@ -77,6 +78,10 @@ formal:
 
 synth:
 	$(SYNTH) $(BUILD)/synth
+
+# Unit-by-unit layout at layout size, each routed netlist proved against its RTL
+pnr:
+	$(PNR) $(BUILD)/pnr $(PNR_UNITS)
 
 clean:
 	rm -rf $(BUILD)
