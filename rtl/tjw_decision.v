@@ -203,8 +203,6 @@ module tjw_decision #(
   // Output buffer
   wire skid_ready;
 
-  wire out_valid;
-
   tjw_skid #(
       .WIDTH(VERDICT_W)
   ) u_output (
@@ -213,15 +211,12 @@ module tjw_decision #(
       .s_valid(valid2_reg),
       .s_ready(skid_ready),
       .s_data (verdict2_reg),
-      .m_valid(out_valid),
+      .m_valid(m_axis_verdict_tvalid),
       .m_ready(m_axis_verdict_tready),
       .m_data (m_axis_verdict_tdata)
   );
 
   assign advance = skid_ready;
-
-  // The port is quiet from the start of reset, before its first clock edge
-  assign m_axis_verdict_tvalid = rst_n && out_valid;
 
   // Credits and events, one cycle after the pop or the transfer
   wire              verdict_fire = m_axis_verdict_tvalid && m_axis_verdict_tready;

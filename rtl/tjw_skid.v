@@ -49,9 +49,11 @@ module tjw_skid #(
     end
   end
 
-  // Ready leaves reset high so that a beat is taken in the first cycle after it
+  // Both sides are quiet from the first cycle of reset, before its first clock
+  // edge, and ready leaves reset high so that a beat is taken in the first
+  // cycle after it
   assign s_ready = rst_n && ready_reg;
-  assign m_valid = out_valid_reg;
+  assign m_valid = rst_n && out_valid_reg;
   assign m_data  = out_data_reg;
 
 endmodule

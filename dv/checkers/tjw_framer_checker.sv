@@ -59,16 +59,8 @@ module tjw_framer_checker #(
   a_ready_low_in_reset :
   assert property (p_ready_low_in_reset);
 
-  // The output register clears at the first reset edge, so check from the
-  // edge after it. The flag covers the first edge of the simulation, where
-  // $past has no history.
-  logic reset_edge_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_edge_seen <= 1'b1;
-
   property p_valid_low_in_reset;
-    @(posedge clk) !rst_n && !$past(
-        rst_n
-    ) && reset_edge_seen |-> !m_byte_valid;
+    @(posedge clk) !rst_n |-> !m_byte_valid;
   endproperty
   a_valid_low_in_reset :
   assert property (p_valid_low_in_reset);
