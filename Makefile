@@ -17,8 +17,11 @@ TOP_TESTS := $(sort $(basename $(notdir $(wildcard dv/tests/test_*.py))))
 .PHONY: all lint test model-test unit-test top-test elab formal coverage mutants mutant-test synth pnr clean
 all: lint test elab
 
-# Lint both shipped builds
+# Lint both shipped builds, and every RTL file in Verible's format
 lint:
+	@status=0; for f in rtl/*.v rtl/*.vh; do \
+	  verible-verilog-format --verify $$f > /dev/null 2>&1 || { echo "lint: $$f is not formatted"; status=1; }; \
+	done; exit $$status
 	verilator --lint-only -Wall -Irtl rtl/lint_waivers.vlt -F $(RTL_F) --top-module tjw_waf
 	verilator --lint-only -Wall -Irtl rtl/lint_waivers.vlt -F $(LAYOUT_F) --top-module tjw_waf
 	slang -q -Irtl -F $(RTL_F) --top tjw_waf

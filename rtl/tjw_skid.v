@@ -14,16 +14,16 @@ module tjw_skid #(
     output wire [WIDTH-1:0] m_data
 );
 
-  reg             out_valid_reg;
-  reg [WIDTH-1:0] out_data_reg;
-  reg             skid_valid_reg;
-  reg [WIDTH-1:0] skid_data_reg;
-  reg             ready_reg;
+  reg              out_valid_reg;
+  reg  [WIDTH-1:0] out_data_reg;
+  reg              skid_valid_reg;
+  reg  [WIDTH-1:0] skid_data_reg;
+  reg              ready_reg;
 
-  wire s_fire = s_valid && s_ready;
+  wire             s_fire = s_valid && s_ready;
 
   // Control
-  wire skid_next = (out_valid_reg && !m_ready) && (skid_valid_reg || s_fire);
+  wire             skid_next = (out_valid_reg && !m_ready) && (skid_valid_reg || s_fire);
 
   always @(posedge clk) begin
     if (!rst_n) begin

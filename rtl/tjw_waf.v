@@ -15,55 +15,55 @@ module tjw_waf #(
     input wire rst_n,
 
     // Payload segments
-    input  wire                     s_axis_seg_tvalid,
-    output wire                     s_axis_seg_tready,
-    input  wire [`TJW_DATA_W-1:0]   s_axis_seg_tdata,
+    input  wire                       s_axis_seg_tvalid,
+    output wire                       s_axis_seg_tready,
+    input  wire [    `TJW_DATA_W-1:0] s_axis_seg_tdata,
     input  wire [`TJW_BEAT_BYTES-1:0] s_axis_seg_tkeep,
-    input  wire [FLOW_ID_WIDTH+4:0] s_axis_seg_tuser,
+    input  wire [  FLOW_ID_WIDTH+4:0] s_axis_seg_tuser,
 
     // Verdicts
-    output wire                       m_axis_verdict_tvalid,
-    input  wire                       m_axis_verdict_tready,
-    output wire [`TJW_VERDICT_W-1:0]  m_axis_verdict_tdata,
+    output wire                      m_axis_verdict_tvalid,
+    input  wire                      m_axis_verdict_tready,
+    output wire [`TJW_VERDICT_W-1:0] m_axis_verdict_tdata,
 
     // Registers
     input  wire        s_axil_awvalid,
     output wire        s_axil_awready,
     input  wire [11:0] s_axil_awaddr,
-    input  wire [2:0]  s_axil_awprot,
+    input  wire [ 2:0] s_axil_awprot,
     input  wire        s_axil_wvalid,
     output wire        s_axil_wready,
     input  wire [31:0] s_axil_wdata,
-    input  wire [3:0]  s_axil_wstrb,
+    input  wire [ 3:0] s_axil_wstrb,
     output wire        s_axil_bvalid,
     input  wire        s_axil_bready,
-    output wire [1:0]  s_axil_bresp,
+    output wire [ 1:0] s_axil_bresp,
     input  wire        s_axil_arvalid,
     output wire        s_axil_arready,
     input  wire [11:0] s_axil_araddr,
-    input  wire [2:0]  s_axil_arprot,
+    input  wire [ 2:0] s_axil_arprot,
     output wire        s_axil_rvalid,
     input  wire        s_axil_rready,
     output wire [31:0] s_axil_rdata,
-    output wire [1:0]  s_axil_rresp,
+    output wire [ 1:0] s_axil_rresp,
 
     // Dictionary images, write only
     input  wire                     s_axi_dict_awvalid,
     output wire                     s_axi_dict_awready,
     input  wire [DICT_ID_WIDTH-1:0] s_axi_dict_awid,
-    input  wire [17:0]              s_axi_dict_awaddr,
-    input  wire [7:0]               s_axi_dict_awlen,
-    input  wire [2:0]               s_axi_dict_awsize,
-    input  wire [1:0]               s_axi_dict_awburst,
+    input  wire [             17:0] s_axi_dict_awaddr,
+    input  wire [              7:0] s_axi_dict_awlen,
+    input  wire [              2:0] s_axi_dict_awsize,
+    input  wire [              1:0] s_axi_dict_awburst,
     input  wire                     s_axi_dict_wvalid,
     output wire                     s_axi_dict_wready,
-    input  wire [63:0]              s_axi_dict_wdata,
-    input  wire [7:0]               s_axi_dict_wstrb,
+    input  wire [             63:0] s_axi_dict_wdata,
+    input  wire [              7:0] s_axi_dict_wstrb,
     input  wire                     s_axi_dict_wlast,
     output wire                     s_axi_dict_bvalid,
     input  wire                     s_axi_dict_bready,
     output wire [DICT_ID_WIDTH-1:0] s_axi_dict_bid,
-    output wire [1:0]               s_axi_dict_bresp,
+    output wire [              1:0] s_axi_dict_bresp,
 
     output wire irq
 );
@@ -72,28 +72,28 @@ module tjw_waf #(
   localparam SR_W = `TJW_SR_W(FLOW_ID_WIDTH);
 
   // Ingress to framer
-  wire                         seg_valid;
-  wire                         seg_ready;
-  wire [      `TJW_DATA_W-1:0] seg_data;
-  wire [   `TJW_BEAT_BYTES-1:0] seg_keep;
-  wire [    FLOW_ID_WIDTH-1:0] seg_flow;
-  wire                         seg_first;
-  wire                         seg_last;
-  wire                         seg_init;
-  wire                         seg_close;
-  wire                         seg_abort;
-  wire                         seg_expire;
+  wire                                    seg_valid;
+  wire                                    seg_ready;
+  wire [                 `TJW_DATA_W-1:0] seg_data;
+  wire [             `TJW_BEAT_BYTES-1:0] seg_keep;
+  wire [               FLOW_ID_WIDTH-1:0] seg_flow;
+  wire                                    seg_first;
+  wire                                    seg_last;
+  wire                                    seg_init;
+  wire                                    seg_close;
+  wire                                    seg_abort;
+  wire                                    seg_expire;
 
   // Framer to normalizer
   wire                                    byte_valid;
   wire                                    byte_ready;
   wire [                 `TJW_DATA_W-1:0] byte_data;
-  wire [              `TJW_BEAT_BYTES-1:0] byte_keep;
-  wire [`TJW_BEAT_BYTES*`TJW_SEC_W-1:0]   byte_section;
-  wire [              `TJW_BEAT_BYTES-1:0] byte_plus;
-  wire [              `TJW_BEAT_BYTES-1:0] byte_image;
-  wire [              `TJW_BEAT_BYTES-1:0] byte_no_dict;
-  wire [                 `TJW_MARKERS-1:0] byte_mark_valid;
+  wire [             `TJW_BEAT_BYTES-1:0] byte_keep;
+  wire [  `TJW_BEAT_BYTES*`TJW_SEC_W-1:0] byte_section;
+  wire [             `TJW_BEAT_BYTES-1:0] byte_plus;
+  wire [             `TJW_BEAT_BYTES-1:0] byte_image;
+  wire [             `TJW_BEAT_BYTES-1:0] byte_no_dict;
+  wire [                `TJW_MARKERS-1:0] byte_mark_valid;
   wire [      `TJW_MARKERS*`TJW_MK_W-1:0] byte_mark;
   wire [               FLOW_ID_WIDTH-1:0] byte_flow;
   wire                                    byte_first;
@@ -105,11 +105,11 @@ module tjw_waf #(
   wire                                    norm_valid;
   wire                                    norm_ready;
   wire [                 `TJW_DATA_W-1:0] norm_data;
-  wire [              `TJW_BEAT_BYTES-1:0] norm_keep;
-  wire [`TJW_BEAT_BYTES*`TJW_SEC_W-1:0]   norm_section;
-  wire [              `TJW_BEAT_BYTES-1:0] norm_image;
-  wire [              `TJW_BEAT_BYTES-1:0] norm_no_dict;
-  wire [                 `TJW_MARKERS-1:0] norm_mark_valid;
+  wire [             `TJW_BEAT_BYTES-1:0] norm_keep;
+  wire [  `TJW_BEAT_BYTES*`TJW_SEC_W-1:0] norm_section;
+  wire [             `TJW_BEAT_BYTES-1:0] norm_image;
+  wire [             `TJW_BEAT_BYTES-1:0] norm_no_dict;
+  wire [                `TJW_MARKERS-1:0] norm_mark_valid;
   wire [      `TJW_MARKERS*`TJW_MK_W-1:0] norm_mark;
   wire [               FLOW_ID_WIDTH-1:0] norm_flow;
   wire                                    norm_first;
@@ -118,108 +118,108 @@ module tjw_waf #(
   wire                                    norm_close;
 
   // Tokenizer to hash engine
-  wire                                      tok_valid;
-  wire                                      tok_ready;
-  wire [                   `TJW_DATA_W-1:0] tok_data;
-  wire [                `TJW_BEAT_BYTES-1:0] tok_keep;
-  wire [                `TJW_BEAT_BYTES-1:0] tok_member;
-  wire [                `TJW_BEAT_BYTES-1:0] tok_start;
-  wire [               `TJW_TOKEN_ENDS-1:0] tok_end_valid;
-  wire [`TJW_TOKEN_ENDS*`TJW_TE_W-1:0]      tok_end;
-  wire [                   `TJW_MARKERS-1:0] tok_mark_valid;
-  wire [        `TJW_MARKERS*`TJW_MK_W-1:0] tok_mark;
-  wire [                 FLOW_ID_WIDTH-1:0] tok_flow;
-  wire                                      tok_first;
-  wire                                      tok_last;
-  wire                                      tok_init;
-  wire                                      tok_close;
+  wire                                    tok_valid;
+  wire                                    tok_ready;
+  wire [                 `TJW_DATA_W-1:0] tok_data;
+  wire [             `TJW_BEAT_BYTES-1:0] tok_keep;
+  wire [             `TJW_BEAT_BYTES-1:0] tok_member;
+  wire [             `TJW_BEAT_BYTES-1:0] tok_start;
+  wire [             `TJW_TOKEN_ENDS-1:0] tok_end_valid;
+  wire [   `TJW_TOKEN_ENDS*`TJW_TE_W-1:0] tok_end;
+  wire [                `TJW_MARKERS-1:0] tok_mark_valid;
+  wire [      `TJW_MARKERS*`TJW_MK_W-1:0] tok_mark;
+  wire [               FLOW_ID_WIDTH-1:0] tok_flow;
+  wire                                    tok_first;
+  wire                                    tok_last;
+  wire                                    tok_init;
+  wire                                    tok_close;
 
   // Hash engine to lane scheduler
-  wire                                 rec_valid;
-  wire                                 rec_ready;
-  wire [          `TJW_TOKEN_ENDS-1:0] rec_slot_valid;
-  wire [     `TJW_TOKEN_ENDS*TR_W-1:0] rec_slot;
-  wire [             `TJW_MARKERS-1:0] rec_mark_valid;
-  wire [  `TJW_MARKERS*`TJW_MK_W-1:0]  rec_mark;
-  wire [            FLOW_ID_WIDTH-1:0] rec_flow;
-  wire                                 rec_first;
-  wire                                 rec_last;
-  wire                                 rec_init;
-  wire                                 rec_close;
+  wire                                    rec_valid;
+  wire                                    rec_ready;
+  wire [             `TJW_TOKEN_ENDS-1:0] rec_slot_valid;
+  wire [        `TJW_TOKEN_ENDS*TR_W-1:0] rec_slot;
+  wire [                `TJW_MARKERS-1:0] rec_mark_valid;
+  wire [      `TJW_MARKERS*`TJW_MK_W-1:0] rec_mark;
+  wire [               FLOW_ID_WIDTH-1:0] rec_flow;
+  wire                                    rec_first;
+  wire                                    rec_last;
+  wire                                    rec_init;
+  wire                                    rec_close;
 
   // Lane scheduler to dictionary lookup
-  wire                                        grp_valid;
-  wire [                          LANES-1:0]  grp_lane_valid;
-  wire [                     LANES*TR_W-1:0]  grp_lane;
-  wire [             `TJW_GROUP_MARKERS-1:0]  grp_mark_valid;
-  wire [`TJW_GROUP_MARKERS*`TJW_MK_W-1:0]     grp_mark;
-  wire                                        grp_start;
-  wire [                  FLOW_ID_WIDTH-1:0]  grp_flow;
-  wire                                        grp_init;
-  wire                                        grp_switch;
-  wire [                `TJW_LANE_POS_W-1:0]  grp_switch_pos;
-  wire [                  FLOW_ID_WIDTH-1:0]  grp_switch_flow;
-  wire                                        grp_switch_init;
+  wire                                    grp_valid;
+  wire [                       LANES-1:0] grp_lane_valid;
+  wire [                  LANES*TR_W-1:0] grp_lane;
+  wire [          `TJW_GROUP_MARKERS-1:0] grp_mark_valid;
+  wire [`TJW_GROUP_MARKERS*`TJW_MK_W-1:0] grp_mark;
+  wire                                    grp_start;
+  wire [               FLOW_ID_WIDTH-1:0] grp_flow;
+  wire                                    grp_init;
+  wire                                    grp_switch;
+  wire [             `TJW_LANE_POS_W-1:0] grp_switch_pos;
+  wire [               FLOW_ID_WIDTH-1:0] grp_switch_flow;
+  wire                                    grp_switch_init;
 
   // Dictionary lookup to scoring
-  wire                                        hit_valid;
-  wire [                          LANES-1:0]  hit_lane_valid;
-  wire [               LANES*`TJW_HIT_W-1:0]  hit_lane;
-  wire [             `TJW_GROUP_MARKERS-1:0]  hit_mark_valid;
-  wire [`TJW_GROUP_MARKERS*`TJW_MK_W-1:0]     hit_mark;
-  wire                                        hit_start;
-  wire [                  FLOW_ID_WIDTH-1:0]  hit_flow;
-  wire                                        hit_init;
-  wire                                        hit_switch;
-  wire [                `TJW_LANE_POS_W-1:0]  hit_switch_pos;
-  wire [                  FLOW_ID_WIDTH-1:0]  hit_switch_flow;
-  wire                                        hit_switch_init;
+  wire                                    hit_valid;
+  wire [                       LANES-1:0] hit_lane_valid;
+  wire [            LANES*`TJW_HIT_W-1:0] hit_lane;
+  wire [          `TJW_GROUP_MARKERS-1:0] hit_mark_valid;
+  wire [`TJW_GROUP_MARKERS*`TJW_MK_W-1:0] hit_mark;
+  wire                                    hit_start;
+  wire [               FLOW_ID_WIDTH-1:0] hit_flow;
+  wire                                    hit_init;
+  wire                                    hit_switch;
+  wire [             `TJW_LANE_POS_W-1:0] hit_switch_pos;
+  wire [               FLOW_ID_WIDTH-1:0] hit_switch_flow;
+  wire                                    hit_switch_init;
 
   // Scoring to decision
-  wire [       1:0] sr_valid;
-  wire [SR_W-1:0]   sr0;
-  wire [SR_W-1:0]   sr1;
-  wire              credit_return;
+  wire [                             1:0] sr_valid;
+  wire [                        SR_W-1:0] sr0;
+  wire [                        SR_W-1:0] sr1;
+  wire                                    credit_return;
 
   // Control
-  wire [`TJW_DELIM_TABLE_W-1:0] cfg_delim;
-  wire [        `TJW_MASK_W-1:0] cfg_section_mask;
-  wire [   `TJW_TOKEN_LEN_W-1:0] cfg_min_len;
-  wire [      `TJW_SCORES_W-1:0] cfg_thresh;
-  wire                           dict_active_valid;
-  wire                           dict_active_image;
-  wire [                    2:0] img_acquire;
-  wire                           img_acquire_image;
-  wire                           img_release;
-  wire                           img_release_image;
-  wire                           release_start;
-  wire                           release_busy;
-  wire                           dict_wr_valid;
-  wire                           dict_wr_image;
-  wire [                    1:0] dict_wr_part;
-  wire [    DICT_ADDR_WIDTH-1:0] dict_wr_addr;
-  wire [    `TJW_WORD_PAR_W-1:0] dict_wr_data;
-  wire                           cb_wr_valid;
-  wire                           cb_wr_image;
-  wire [                    3:0] cb_wr_vector;
-  wire [          `TJW_CB_W-1:0] cb_wr_data;
+  wire [          `TJW_DELIM_TABLE_W-1:0] cfg_delim;
+  wire [                 `TJW_MASK_W-1:0] cfg_section_mask;
+  wire [            `TJW_TOKEN_LEN_W-1:0] cfg_min_len;
+  wire [               `TJW_SCORES_W-1:0] cfg_thresh;
+  wire                                    dict_active_valid;
+  wire                                    dict_active_image;
+  wire [                             2:0] img_acquire;
+  wire                                    img_acquire_image;
+  wire                                    img_release;
+  wire                                    img_release_image;
+  wire                                    release_start;
+  wire                                    release_busy;
+  wire                                    dict_wr_valid;
+  wire                                    dict_wr_image;
+  wire [                             1:0] dict_wr_part;
+  wire [             DICT_ADDR_WIDTH-1:0] dict_wr_addr;
+  wire [             `TJW_WORD_PAR_W-1:0] dict_wr_data;
+  wire                                    cb_wr_valid;
+  wire                                    cb_wr_image;
+  wire [                             3:0] cb_wr_vector;
+  wire [                   `TJW_CB_W-1:0] cb_wr_data;
 
   // Events for counters
-  wire [`TJW_BYTE_COUNT_W-1:0] ev_bytes;
-  wire                         ev_implicit_open;
-  wire                         ev_repair;
-  wire                         ev_input_stall;
-  wire                         ev_slow_ingress;
-  wire [`TJW_BYTE_COUNT_W-1:0] ev_discard_bytes;
-  wire                         ev_slow_framer;
-  wire                         ev_slow_tokenizer;
-  wire                         ev_slow_lanes;
-  wire [                  3:0] ev_tokens;
-  wire [                  3:0] ev_slice_wait;
-  wire                         ev_verdict;
-  wire [                  2:0] ev_verdict_class;
-  wire                         ev_verdict_attack;
-  wire [       `TJW_FLAG_W-1:0] ev_verdict_flags;
+  wire [           `TJW_BYTE_COUNT_W-1:0] ev_bytes;
+  wire                                    ev_implicit_open;
+  wire                                    ev_repair;
+  wire                                    ev_input_stall;
+  wire                                    ev_slow_ingress;
+  wire [           `TJW_BYTE_COUNT_W-1:0] ev_discard_bytes;
+  wire                                    ev_slow_framer;
+  wire                                    ev_slow_tokenizer;
+  wire                                    ev_slow_lanes;
+  wire [                             3:0] ev_tokens;
+  wire [                             3:0] ev_slice_wait;
+  wire                                    ev_verdict;
+  wire [                             2:0] ev_verdict_class;
+  wire                                    ev_verdict_attack;
+  wire [                 `TJW_FLAG_W-1:0] ev_verdict_flags;
 
   // 1 flow context manager
   tjw_ingress #(
@@ -256,41 +256,41 @@ module tjw_waf #(
   tjw_framer #(
       .FLOW_ID_WIDTH(FLOW_ID_WIDTH)
   ) u_framer (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .s_seg_valid        (seg_valid),
-      .s_seg_ready        (seg_ready),
-      .s_seg_data         (seg_data),
-      .s_seg_keep         (seg_keep),
-      .s_seg_flow         (seg_flow),
-      .s_seg_first        (seg_first),
-      .s_seg_last         (seg_last),
-      .s_seg_init         (seg_init),
-      .s_seg_close        (seg_close),
-      .s_seg_abort        (seg_abort),
-      .s_seg_expire       (seg_expire),
-      .m_byte_valid       (byte_valid),
-      .m_byte_ready       (byte_ready),
-      .m_byte_data        (byte_data),
-      .m_byte_keep        (byte_keep),
-      .m_byte_section     (byte_section),
-      .m_byte_plus        (byte_plus),
-      .m_byte_image       (byte_image),
-      .m_byte_no_dict     (byte_no_dict),
-      .m_byte_mark_valid  (byte_mark_valid),
-      .m_byte_mark        (byte_mark),
-      .m_byte_flow        (byte_flow),
-      .m_byte_first       (byte_first),
-      .m_byte_last        (byte_last),
-      .m_byte_init        (byte_init),
-      .m_byte_close       (byte_close),
-      .dict_active_valid  (dict_active_valid),
-      .dict_active_image  (dict_active_image),
-      .img_acquire        (img_acquire),
-      .img_acquire_image  (img_acquire_image),
-      .ev_discard_bytes   (ev_discard_bytes),
-      .ev_slow            (ev_slow_framer),
-      .ev_slice_wait      (ev_slice_wait[0])
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_seg_valid      (seg_valid),
+      .s_seg_ready      (seg_ready),
+      .s_seg_data       (seg_data),
+      .s_seg_keep       (seg_keep),
+      .s_seg_flow       (seg_flow),
+      .s_seg_first      (seg_first),
+      .s_seg_last       (seg_last),
+      .s_seg_init       (seg_init),
+      .s_seg_close      (seg_close),
+      .s_seg_abort      (seg_abort),
+      .s_seg_expire     (seg_expire),
+      .m_byte_valid     (byte_valid),
+      .m_byte_ready     (byte_ready),
+      .m_byte_data      (byte_data),
+      .m_byte_keep      (byte_keep),
+      .m_byte_section   (byte_section),
+      .m_byte_plus      (byte_plus),
+      .m_byte_image     (byte_image),
+      .m_byte_no_dict   (byte_no_dict),
+      .m_byte_mark_valid(byte_mark_valid),
+      .m_byte_mark      (byte_mark),
+      .m_byte_flow      (byte_flow),
+      .m_byte_first     (byte_first),
+      .m_byte_last      (byte_last),
+      .m_byte_init      (byte_init),
+      .m_byte_close     (byte_close),
+      .dict_active_valid(dict_active_valid),
+      .dict_active_image(dict_active_image),
+      .img_acquire      (img_acquire),
+      .img_acquire_image(img_acquire_image),
+      .ev_discard_bytes (ev_discard_bytes),
+      .ev_slow          (ev_slow_framer),
+      .ev_slice_wait    (ev_slice_wait[0])
   );
 
   // 3 normalizer
@@ -415,34 +415,34 @@ module tjw_waf #(
       .DICT_ADDR_WIDTH(DICT_ADDR_WIDTH),
       .LANES          (LANES)
   ) u_lane_sched (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .s_rec_valid       (rec_valid),
-      .s_rec_ready       (rec_ready),
-      .s_rec_slot_valid  (rec_slot_valid),
-      .s_rec_slot        (rec_slot),
-      .s_rec_mark_valid  (rec_mark_valid),
-      .s_rec_mark        (rec_mark),
-      .s_rec_flow        (rec_flow),
-      .s_rec_first       (rec_first),
-      .s_rec_last        (rec_last),
-      .s_rec_init        (rec_init),
-      .s_rec_close       (rec_close),
-      .m_grp_valid       (grp_valid),
-      .m_grp_lane_valid  (grp_lane_valid),
-      .m_grp_lane        (grp_lane),
-      .m_grp_mark_valid  (grp_mark_valid),
-      .m_grp_mark        (grp_mark),
-      .m_grp_start       (grp_start),
-      .m_grp_flow        (grp_flow),
-      .m_grp_init        (grp_init),
-      .m_grp_switch      (grp_switch),
-      .m_grp_switch_pos  (grp_switch_pos),
-      .m_grp_switch_flow (grp_switch_flow),
-      .m_grp_switch_init (grp_switch_init),
-      .credit_return     (credit_return),
-      .ev_slow           (ev_slow_lanes),
-      .ev_tokens         (ev_tokens)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_rec_valid      (rec_valid),
+      .s_rec_ready      (rec_ready),
+      .s_rec_slot_valid (rec_slot_valid),
+      .s_rec_slot       (rec_slot),
+      .s_rec_mark_valid (rec_mark_valid),
+      .s_rec_mark       (rec_mark),
+      .s_rec_flow       (rec_flow),
+      .s_rec_first      (rec_first),
+      .s_rec_last       (rec_last),
+      .s_rec_init       (rec_init),
+      .s_rec_close      (rec_close),
+      .m_grp_valid      (grp_valid),
+      .m_grp_lane_valid (grp_lane_valid),
+      .m_grp_lane       (grp_lane),
+      .m_grp_mark_valid (grp_mark_valid),
+      .m_grp_mark       (grp_mark),
+      .m_grp_start      (grp_start),
+      .m_grp_flow       (grp_flow),
+      .m_grp_init       (grp_init),
+      .m_grp_switch     (grp_switch),
+      .m_grp_switch_pos (grp_switch_pos),
+      .m_grp_switch_flow(grp_switch_flow),
+      .m_grp_switch_init(grp_switch_init),
+      .credit_return    (credit_return),
+      .ev_slow          (ev_slow_lanes),
+      .ev_tokens        (ev_tokens)
   );
 
   // 7 dictionary lookup
