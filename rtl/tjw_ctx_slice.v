@@ -38,10 +38,22 @@ module tjw_ctx_slice #(
   reg [DATA_WIDTH-1:0] forward_data_reg;
   reg [DATA_WIDTH-1:0] hold_data_reg;
 
+  // Bank copies of the buffer state, so that each port select is one gate
+  // from flops and entry1_valid_reg stays off the macro pins
+  reg [1:0] full_reg;
+  reg [1:0] pending_reg;
+
+  // Each macro gets its own copy of the port logic. The copies reach back
+  // to these kept wires and no further, so that the stage's own lookup logic
+  // is built once.
+  (* keep = "true" *) wire lookup_valid_kept = lookup_valid;
+  (* keep = "true" *) wire [FLOW_ID_WIDTH-1:0] lookup_flow_kept = lookup_flow;
+
   wire buffer_full = entry1_valid_reg;
   wire lookup_fire = lookup_valid && !buffer_full;
-  wire lookup_bank = lookup_flow[0];
-  wire retire = entry0_valid_reg && !(lookup_fire && lookup_bank == entry0_flow_reg[0]);
+  wire lookup_bank = lookup_flow_kept[0];
+  wire [1:0] read;
+  wire retire = |(pending_reg & ~read);
 
   // Banks
   wire [DATA_WIDTH-1:0] bank_rdata[0:1];
@@ -50,17 +62,22 @@ module tjw_ctx_slice #(
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
       localparam [0:0] BANK = bank;
-      wire read = lookup_fire && lookup_bank == BANK;
-      wire write = retire && entry0_flow_reg[0] == BANK;
+
+      wire [BANK_ADDR_WIDTH-1:0] address;
+
+      assign read[bank] = lookup_valid_kept && lookup_bank == BANK && !full_reg[bank];
+      assign address = read[bank] ? lookup_flow_kept[FLOW_ID_WIDTH-1:1] :
+          entry0_flow_reg[FLOW_ID_WIDTH-1:1];
 
       tjw_ram_sp #(
           .ADDR_WIDTH(BANK_ADDR_WIDTH),
-          .DATA_WIDTH(DATA_WIDTH)
+          .DATA_WIDTH(DATA_WIDTH),
+          .COPY_PINS (1)
       ) u_ram (
           .clk  (clk),
-          .en   (read || write),
-          .we   (!read),
-          .addr (read ? lookup_flow[FLOW_ID_WIDTH-1:1] : entry0_flow_reg[FLOW_ID_WIDTH-1:1]),
+          .en   (read[bank] || pending_reg[bank]),
+          .we   (!read[bank]),
+          .addr (address),
           .wdata(entry0_data_reg),
           .rdata(bank_rdata[bank])
       );
@@ -68,27 +85,48 @@ module tjw_ctx_slice #(
   endgenerate
 
   // Buffer update
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      entry0_valid_reg <= 1'b0;
-      entry1_valid_reg <= 1'b0;
-    end else begin
-      if (retire) begin
-        entry0_valid_reg <= entry1_valid_reg || store_valid;
-        entry1_valid_reg <= entry1_valid_reg && store_valid;
-      end else if (store_valid) begin
-        entry0_valid_reg <= 1'b1;
-        entry1_valid_reg <= entry0_valid_reg;
+  reg entry0_valid_next;
+  reg entry1_valid_next;
+  reg [FLOW_ID_WIDTH-1:0] entry0_flow_next;
+
+  always @(*) begin
+    entry0_valid_next = entry0_valid_reg;
+    entry1_valid_next = entry1_valid_reg;
+    entry0_flow_next  = entry0_flow_reg;
+    if (retire) begin
+      entry0_valid_next = entry1_valid_reg || store_valid;
+      entry1_valid_next = entry1_valid_reg && store_valid;
+      entry0_flow_next  = entry1_valid_reg ? entry1_flow_reg : store_flow;
+    end else if (store_valid) begin
+      entry0_valid_next = 1'b1;
+      entry1_valid_next = entry0_valid_reg;
+      if (!entry0_valid_reg) begin
+        entry0_flow_next = store_flow;
       end
     end
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      entry0_valid_reg <= 1'b0;
+      entry1_valid_reg <= 1'b0;
+      full_reg         <= 2'b00;
+      pending_reg      <= 2'b00;
+    end else begin
+      entry0_valid_reg <= entry0_valid_next;
+      entry1_valid_reg <= entry1_valid_next;
+      full_reg <= {2{entry1_valid_next}};
+      pending_reg <= {
+        entry0_valid_next && entry0_flow_next[0], entry0_valid_next && !entry0_flow_next[0]
+      };
+    end
+  end
+
+  always @(posedge clk) begin
+    entry0_flow_reg <= entry0_flow_next;
     if (retire) begin
-      entry0_flow_reg <= entry1_valid_reg ? entry1_flow_reg : store_flow;
       entry0_data_reg <= entry1_valid_reg ? entry1_data_reg : store_data;
     end else if (store_valid && !entry0_valid_reg) begin
-      entry0_flow_reg <= store_flow;
       entry0_data_reg <= store_data;
     end
     if (store_valid && (retire ? entry1_valid_reg : entry0_valid_reg)) begin
@@ -110,12 +148,12 @@ module tjw_ctx_slice #(
     end
   end
 
+  // These are only read in the cycle after an accepted lookup, so they load
+  // every cycle and keep lookup_fire off their enables.
   always @(posedge clk) begin
-    if (lookup_fire) begin
-      result_flow_reg  <= lookup_flow;
-      forward_hit_reg  <= store_hit || entry0_hit;
-      forward_data_reg <= store_hit ? store_data : entry0_data_reg;
-    end
+    result_flow_reg  <= lookup_flow;
+    forward_hit_reg  <= store_hit || entry0_hit;
+    forward_data_reg <= store_hit ? store_data : entry0_data_reg;
     if (fresh_reg) begin
       hold_data_reg <= ctx_data;
     end

@@ -5,7 +5,8 @@
 
 module tjw_ram_sp #(
     parameter ADDR_WIDTH = 11,
-    parameter DATA_WIDTH = 32
+    parameter DATA_WIDTH = 32,
+    parameter COPY_PINS  = 0
 ) (
     input  wire                  clk,
     input  wire                  en,
@@ -114,85 +115,103 @@ module tjw_ram_sp #(
         for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
           localparam LSB = column * MACRO_WIDTH;
           localparam OUT_LSB = row * ROW_WIDTH + LSB;
+          wire [MACRO_ADDR_WIDTH-1:0] pin_addr;
+          wire pin_enable;
+          wire pin_we;
+
+          // Each macro gets its own gates ahead of the control pins
+          if (COPY_PINS) begin : g_copy
+            (* dont_touch = "true" *) wire [MACRO_ADDR_WIDTH-1:0] copy_addr = macro_addr;
+            (* dont_touch = "true" *) wire copy_enable = row_enable;
+            (* dont_touch = "true" *) wire copy_we = we;
+
+            assign pin_addr   = copy_addr;
+            assign pin_enable = copy_enable;
+            assign pin_we     = copy_we;
+          end else begin : g_share
+            assign pin_addr   = macro_addr;
+            assign pin_enable = row_enable;
+            assign pin_we     = we;
+          end
 
           if (MACRO_ADDR_WIDTH == 11) begin : g_2048x39
             fakeram7_2048x39 u_macro (
                 .clk    (clk),
-                .ce_in  (row_enable),
-                .we_in  (we),
-                .addr_in(macro_addr),
+                .ce_in  (pin_enable),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
                 .wd_in  (wdata_wide[LSB+:MACRO_WIDTH]),
                 .rd_out (read_rows[OUT_LSB+:MACRO_WIDTH])
             );
           end else if (MACRO_ADDR_WIDTH == 7) begin : g_128x64
             fakeram7_128x64 u_macro (
                 .clk    (clk),
-                .ce_in  (row_enable),
-                .we_in  (we),
-                .addr_in(macro_addr),
+                .ce_in  (pin_enable),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
                 .wd_in  (wdata_wide[LSB+:MACRO_WIDTH]),
                 .rd_out (read_rows[OUT_LSB+:MACRO_WIDTH])
             );
           end else if (MACRO_ADDR_WIDTH == 6) begin : g_64x256
             fakeram7_64x256 u_macro (
                 .clk    (clk),
-                .ce_in  (row_enable),
-                .we_in  (we),
-                .addr_in(macro_addr),
+                .ce_in  (pin_enable),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
                 .wd_in  (wdata_wide[LSB+:MACRO_WIDTH]),
                 .rd_out (read_rows[OUT_LSB+:MACRO_WIDTH])
             );
           end else if (MACRO_ADDR_WIDTH == 5) begin : g_32x46
             fakeram_32x46 u_macro (
                 .clk    (clk),
-                .ce_in  (row_enable),
-                .we_in  (we),
-                .addr_in(macro_addr),
+                .ce_in  (pin_enable),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
                 .wd_in  (wdata_wide[LSB+:MACRO_WIDTH]),
                 .rd_out (read_rows[OUT_LSB+:MACRO_WIDTH])
             );
           end else if (MACRO_WIDTH == 32) begin : g_256x32
             fakeram7_256x32 u_macro (
                 .clk    (clk),
-                .ce_in  (row_enable),
-                .we_in  (we),
-                .addr_in(macro_addr),
+                .ce_in  (pin_enable),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
                 .wd_in  (wdata_wide[LSB+:MACRO_WIDTH]),
                 .rd_out (read_rows[OUT_LSB+:MACRO_WIDTH])
             );
           end else if (MACRO_WIDTH == 34) begin : g_256x34
             fakeram7_256x34 u_macro (
                 .clk    (clk),
-                .ce_in  (row_enable),
-                .we_in  (we),
-                .addr_in(macro_addr),
+                .ce_in  (pin_enable),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
                 .wd_in  (wdata_wide[LSB+:MACRO_WIDTH]),
                 .rd_out (read_rows[OUT_LSB+:MACRO_WIDTH])
             );
           end else if (MACRO_WIDTH == 64) begin : g_256x64
             fakeram_256x64 u_macro (
                 .clk    (clk),
-                .ce_in  (row_enable),
-                .we_in  (we),
-                .addr_in(macro_addr),
+                .ce_in  (pin_enable),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
                 .wd_in  (wdata_wide[LSB+:MACRO_WIDTH]),
                 .rd_out (read_rows[OUT_LSB+:MACRO_WIDTH])
             );
           end else if (MACRO_WIDTH == 128) begin : g_256x128
             fakeram_256x128 u_macro (
                 .clk    (clk),
-                .ce_in  (row_enable),
-                .we_in  (we),
-                .addr_in(macro_addr),
+                .ce_in  (pin_enable),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
                 .wd_in  (wdata_wide[LSB+:MACRO_WIDTH]),
                 .rd_out (read_rows[OUT_LSB+:MACRO_WIDTH])
             );
           end else begin : g_256x256
             fakeram7_256x256 u_macro (
                 .clk    (clk),
-                .ce_in  (row_enable),
-                .we_in  (we),
-                .addr_in(macro_addr),
+                .ce_in  (pin_enable),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
                 .wd_in  (wdata_wide[LSB+:MACRO_WIDTH]),
                 .rd_out (read_rows[OUT_LSB+:MACRO_WIDTH])
             );

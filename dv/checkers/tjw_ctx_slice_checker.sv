@@ -17,7 +17,9 @@ module tjw_ctx_slice_checker #(
     input logic                     entry0_valid_reg,
     input logic                     entry0_bank,
     input logic                     entry1_valid_reg,
-    input logic                     retire
+    input logic                     retire,
+    input logic [              1:0] full_reg,
+    input logic [              1:0] pending_reg
 );
 
   localparam FLOWS = 1 << FLOW_ID_WIDTH;
@@ -76,6 +78,16 @@ module tjw_ctx_slice_checker #(
   a_buffer_order :
   assert property (@(posedge clk) disable iff (!rst_n) entry1_valid_reg |-> entry0_valid_reg)
   else $error("write buffer entry 1 valid without entry 0");
+
+  // Port copies of the buffer state
+  a_full_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) full_reg == {2{entry1_valid_reg}})
+  else $error("bank copy of the full flag differs from entry 1");
+
+  a_pending_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pending_reg == {entry0_valid_reg && entry0_bank, entry0_valid_reg && !entry0_bank})
+  else $error("bank copy of the pending write differs from entry 0");
 
   // Ready and wait
   a_ready_only_full :
@@ -138,5 +150,7 @@ bind tjw_ctx_slice tjw_ctx_slice_checker #(
     .entry0_valid_reg(entry0_valid_reg),
     .entry0_bank     (entry0_flow_reg[0]),
     .entry1_valid_reg(entry1_valid_reg),
-    .retire          (retire)
+    .retire          (retire),
+    .full_reg        (full_reg),
+    .pending_reg     (pending_reg)
 );

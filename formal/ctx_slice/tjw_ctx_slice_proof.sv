@@ -124,6 +124,10 @@ module tjw_ctx_slice_proof #(
       if (dut.entry1_valid_reg) begin
         assert (dut.entry0_valid_reg);
       end
+      assert (dut.full_reg == {2{dut.entry1_valid_reg}});
+      assert (dut.pending_reg == {
+        dut.entry0_valid_reg && dut.entry0_flow_reg[0], dut.entry0_valid_reg && !dut.entry0_flow_reg[0]
+      });
       cover (lookup_valid && !lookup_ready && store_valid);
     end
   end
