@@ -368,7 +368,7 @@ module tjw_ctrl #(
   reg  [           4:0] read_delim_reg;
   reg  [          31:0] read_low_reg;
   reg  [          31:0] read_high_reg;
-  reg                   read_carry_reg;
+  reg  [           2:0] read_carry_reg;
   reg  [          31:0] counter_latch_reg;
   reg                   rvalid_reg;
   reg  [          31:0] rdata_reg;
@@ -379,7 +379,7 @@ module tjw_ctrl #(
   wire                  ar_ready = rst_n && !read_busy_reg;
   wire [          31:0] counter_low;
   wire [          31:0] counter_high;
-  wire                  counter_carry;
+  wire [           2:0] counter_carry;
   reg  [          31:0] register_value;
 
   always @(*) begin
@@ -453,22 +453,37 @@ module tjw_ctrl #(
     end
   end
 
-  // Finish
+  // Finish, with the counter's pending carries added in
+  wire [15:0] read_low_upper = read_low_reg[31:16] + {15'd0, read_carry_reg[0]};
+
   always @(posedge clk) begin
     if (read_finish_reg) begin
       case (read_source_reg)
         SOURCE_DELIM: rdata_reg <= {27'd0, read_delim_reg};
-        SOURCE_COUNTER: rdata_reg <= read_high_word_reg ? counter_latch_reg : read_low_reg;
+        SOURCE_COUNTER:
+        rdata_reg <= read_high_word_reg ? counter_latch_reg : {read_low_upper, read_low_reg[15:0]};
         default: rdata_reg <= read_register_reg;
       endcase
     end
   end
 
+  // High word latch. The high word can be read three cycles after its low
+  // word at the earliest, so the latch adds the carries in two steps.
+  wire counter_latch = read_finish_reg && read_source_reg == SOURCE_COUNTER && !read_high_word_reg;
+  wire low_wraps = read_carry_reg[0] && &read_low_reg[31:16];
+  wire [16:0] latch_lower = {1'b0, read_high_reg[15:0]} + {16'd0, read_carry_reg[1]} + {16'd0, low_wraps};
+  reg [1:0] latch_carry_reg;
+
   always @(posedge clk) begin
     if (!rst_n || counter_clear_reg) begin
       counter_latch_reg <= 32'd0;
-    end else if (read_finish_reg && read_source_reg == SOURCE_COUNTER && !read_high_word_reg) begin
-      counter_latch_reg <= read_high_reg + {31'd0, read_carry_reg};
+      latch_carry_reg   <= 2'd0;
+    end else if (counter_latch) begin
+      counter_latch_reg <= {read_high_reg[31:16], latch_lower[15:0]};
+      latch_carry_reg   <= {1'b0, read_carry_reg[2]} + {1'b0, latch_lower[16]};
+    end else begin
+      counter_latch_reg[31:16] <= counter_latch_reg[31:16] + {14'd0, latch_carry_reg};
+      latch_carry_reg <= 2'd0;
     end
   end
 

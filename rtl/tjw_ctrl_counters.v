@@ -26,7 +26,7 @@ module tjw_ctrl_counters (
     input  wire [                  4:0] read_index,
     output wire [                 31:0] read_low,
     output wire [                 31:0] read_high,
-    output wire                         read_carry
+    output wire [                  2:0] read_carry
 );
 
   localparam STEP_W = `TJW_BYTE_COUNT_W;
@@ -68,42 +68,48 @@ module tjw_ctrl_counters (
     end
   end
 
-  // Counter halves
-  // The high word takes the low word's carry one cycle late, to keep a 64-bit
-  // carry chain out of the cycle. A reader adds the pending carry itself.
+  // Counter words
+  // Each counter adds in four 16-bit pieces, and a piece's carry reaches the
+  // next piece one cycle later, to keep long carry chains out of the cycle.
+  // A reader adds the pending carries itself.
+  localparam PIECE_W = 16;
+
   wire [`TJW_COUNTERS*32-1:0] low_flat;
   wire [`TJW_COUNTERS*32-1:0] high_flat;
-  wire [`TJW_COUNTERS-1:0] carry_flat;
+  wire [ `TJW_COUNTERS*3-1:0] carry_flat;
 
   genvar g;
   generate
     for (g = 0; g < `TJW_COUNTERS; g = g + 1) begin : g_counter
-      reg  [31:0] low_reg;
-      reg  [31:0] high_reg;
-      reg         carry_reg;
-      wire [32:0] low_sum = {1'b0, low_reg} + {{(33 - STEP_W) {1'b0}}, step_reg[g]};
+      reg [31:0] low_reg;
+      reg [31:0] high_reg;
+      reg [2:0] carry_reg;
+      wire [PIECE_W:0] piece0 = {1'b0, low_reg[PIECE_W-1:0]} + {{(PIECE_W + 1 - STEP_W) {1'b0}}, step_reg[g]};
+      wire [PIECE_W:0] piece1 = {1'b0, low_reg[31:PIECE_W]} + {{PIECE_W{1'b0}}, carry_reg[0]};
+      wire [PIECE_W:0] piece2 = {1'b0, high_reg[PIECE_W-1:0]} + {{PIECE_W{1'b0}}, carry_reg[1]};
+      wire [PIECE_W-1:0] piece3 = high_reg[31:PIECE_W] + {{(PIECE_W - 1) {1'b0}}, carry_reg[2]};
 
       always @(posedge clk) begin
         if (!rst_n || clear) begin
           low_reg   <= 32'd0;
           high_reg  <= 32'd0;
-          carry_reg <= 1'b0;
+          carry_reg <= 3'd0;
         end else begin
-          low_reg   <= low_sum[31:0];
-          carry_reg <= low_sum[32];
-          high_reg  <= high_reg + {31'd0, carry_reg};
+          low_reg   <= {piece1[PIECE_W-1:0], piece0[PIECE_W-1:0]};
+          high_reg  <= {piece3, piece2[PIECE_W-1:0]};
+          carry_reg <= {piece2[PIECE_W], piece1[PIECE_W], piece0[PIECE_W]};
         end
       end
 
       assign low_flat[32*g+:32]  = low_reg;
       assign high_flat[32*g+:32] = high_reg;
-      assign carry_flat[g]       = carry_reg;
+      assign carry_flat[3*g+:3]  = carry_reg;
     end
   endgenerate
 
   // Read select
   assign read_low   = low_flat[32*read_index+:32];
   assign read_high  = high_flat[32*read_index+:32];
-  assign read_carry = carry_flat[read_index];
+  assign read_carry = carry_flat[3*read_index+:3];
 
 endmodule

@@ -51,7 +51,17 @@ module tjw_ctrl_checker #(
     input logic        cb_wr_valid,
     input logic        cb_wr_image,
     input logic [15:0] refcount0,
-    input logic [15:0] refcount1
+    input logic [15:0] refcount1,
+
+    input logic        counter_clear,
+    input logic        read_finish,
+    input logic        read_counter,
+    input logic        read_high_word,
+    input logic [31:0] read_low,
+    input logic [31:0] read_high,
+    input logic [ 2:0] read_carry,
+    input logic [31:0] rdata,
+    input logic [31:0] counter_latch
 );
 
   // Reset
@@ -215,6 +225,42 @@ module tjw_ctrl_checker #(
       codebook_image_count == 0)
   else $error("codebook write to image %0d while active or referenced", cb_wr_image);
 
+  // Counter reads: the low word and the latched high word together give
+  // the 64-bit value seen at the read, pending carries included
+  wire [63:0] counter_value = {read_high, read_low} +
+      {15'd0, read_carry[2], 15'd0, read_carry[1], 15'd0, read_carry[0], 16'd0};
+  wire low_read = read_finish && read_counter && !read_high_word;
+  logic low_wait_reg;
+  logic [1:0] latch_wait_reg;
+  logic [63:0] expect_value_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      low_wait_reg   <= 1'b0;
+      latch_wait_reg <= 2'b00;
+    end else begin
+      low_wait_reg <= low_read;
+      if (counter_clear) begin
+        latch_wait_reg <= 2'b00;
+      end else begin
+        latch_wait_reg <= {latch_wait_reg[0], low_read};
+      end
+    end
+    if (low_read) begin
+      expect_value_reg <= counter_value;
+    end
+  end
+
+  a_counter_low_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      low_wait_reg |-> rdata == expect_value_reg[31:0])
+  else $error("counter low word %0h, expected %0h", rdata, expect_value_reg[31:0]);
+
+  a_counter_high_latch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      latch_wait_reg[1] |-> counter_latch == expect_value_reg[63:32])
+  else $error("counter high latch %0h, expected %0h", counter_latch, expect_value_reg[63:32]);
+
 endmodule
 
 bind tjw_ctrl tjw_ctrl_checker #(
@@ -265,5 +311,14 @@ bind tjw_ctrl tjw_ctrl_checker #(
     .cb_wr_valid       (cb_wr_valid),
     .cb_wr_image       (cb_wr_image),
     .refcount0         (refcount0_reg),
-    .refcount1         (refcount1_reg)
+    .refcount1         (refcount1_reg),
+    .counter_clear     (counter_clear_reg),
+    .read_finish       (read_finish_reg),
+    .read_counter      (read_source_reg == SOURCE_COUNTER),
+    .read_high_word    (read_high_word_reg),
+    .read_low          (read_low_reg),
+    .read_high         (read_high_reg),
+    .read_carry        (read_carry_reg),
+    .rdata             (rdata_reg),
+    .counter_latch     (counter_latch_reg)
 );
