@@ -284,14 +284,12 @@ module tjw_hash #(
         end
       end
 
-      begin : g_register
-        always @(posedge clk) begin
-          if (advance) begin
-            slot_reg[group+2]          <= group_slot[group];
-            slot_anchored_reg[group+2] <= group_slot_anchored[group];
-            last_reg[group+2]          <= group_last[group];
-            last_anchored_reg[group+2] <= group_last_anchored[group];
-          end
+      always @(posedge clk) begin
+        if (advance) begin
+          slot_reg[group+2]          <= group_slot[group];
+          slot_anchored_reg[group+2] <= group_slot_anchored[group];
+          last_reg[group+2]          <= group_last[group];
+          last_anchored_reg[group+2] <= group_last_anchored[group];
         end
       end
     end
