@@ -183,6 +183,17 @@ stage waits one cycle. A stalled stage therefore never starves its own
 write-back. The scoring unit cannot wait, and there the two-cycle spacing of
 segment starts leaves a free port cycle for every write-back.
 
+The lookup reaches the macro pins in the same cycle, so we keep that path
+short. Each bank has its own register copies of the buffer's full flag and
+of "entry 0 waits for this bank", so the bank's read select is one gate
+from the stage's lookup inputs and these flops. Every macro then gets its
+own address mux and enable gates (``COPY_PINS`` of ``tjw_ram_sp``), and no
+net drives all the macros of a bank. The copies reach back only to the kept
+``lookup_valid`` and ``lookup_flow`` wires, so the stage's own lookup logic
+is built once. The registers that hold the lookup's flow and forwarded
+store load in every cycle, because they are read only in the cycle after
+an accepted lookup.
+
 Flow control and credits
 ------------------------
 
@@ -236,3 +247,26 @@ Score slice          2 banks of 2,048 x 274   1         2 x 8
 Hash, tokenizer,     2 banks of 2,048 x 64,   1 each    2 x 2, 2 x 1 and 2 x 1
 normalizer slices    22 and 15
 ==================== ======================== ========= =========================
+
+With ``COPY_PINS`` set, each macro gets its own copy of the gates ahead of
+its address, enable and write-enable pins. The context slices set it, and
+the dictionary partitions, with two macros each, do not.
+
+Counters
+--------
+
+The 32 event counters are 64 bits wide, held as a low and a high 32-bit
+register. Each counter adds in four 16-bit pieces. A piece's carry reaches
+the next piece one cycle later through a carry register, so no carry chain
+is longer than 16 bits. The value of a counter is therefore its two words
+plus up to three pending carries (into bits 16, 32 and 48). The largest
+step is 63 per cycle, so the lowest piece never carries in two cycles
+running, but the read path doesn't rely on that.
+
+A counter read captures both words and the pending carries of the counter
+in one cycle. The low word is returned with the carry into bit 16 added. A
+low word read also loads the high word latch, with the other carries and
+the low word's wrap added. The latch finishes its upper half one cycle
+later, which is early enough because the next read is answered at least
+three cycles after that. Software sees the same values at the same times
+as with a plain 64-bit counter.
