@@ -61,6 +61,17 @@ each byte its section and request-end flags from the now known start state,
 and a last stage packs the markers, splitting a beat with more than four
 request ends.
 
+The lane scheduler takes its 3 cycles as follows. The first flattens a record
+beat into items in stream order (segment start, markers and tokens) in an
+input register. The second cuts one lane group from a window register that
+holds the head of the item queue, and refills the window from the queue and
+the input register in the same cycle. The third registers the group. Every
+window place is judged on the places ahead of it alone, so the cut takes a
+few levels of logic and not a walk along the window. The queue count, the
+beat's item count and the write pointer are kept decoded in registers
+(one-hot and thermometer), so that the refill and the queue writes select
+with AND-OR logic and no adder sits in front of them.
+
 Streams
 -------
 

@@ -124,6 +124,8 @@ module tjw_lane_sched #(
   // Input register, one beat of items on its way into the queue
   reg [ITEM_W-1:0] in_item_reg[0:BEAT_ITEMS-1];
   reg [COUNT_W-1:0] in_count_reg;
+  reg [BEAT_ITEMS-1:0] in_valid_reg;
+  reg [BEAT_ITEMS:0] in_hot_reg;
   reg ready_reg;
 
   // Ready leaves reset high and is masked during reset, so a beat can be
@@ -133,11 +135,29 @@ module tjw_lane_sched #(
   wire accept = s_rec_valid && s_rec_ready;
   wire [COUNT_W-1:0] accept_count = accept ? {{(COUNT_W - 5) {1'b0}}, beat_count} : {COUNT_W{1'b0}};
 
+  // Item count also as a thermometer and one-hot
+  reg [BEAT_ITEMS-1:0] accept_valid;
+  reg [BEAT_ITEMS:0] accept_hot;
+  integer arrival;
+
+  always @(*) begin
+    for (arrival = 0; arrival < BEAT_ITEMS; arrival = arrival + 1) begin
+      accept_valid[arrival] = arrival[COUNT_W-1:0] < accept_count;
+    end
+    for (arrival = 0; arrival <= BEAT_ITEMS; arrival = arrival + 1) begin
+      accept_hot[arrival] = accept_count == arrival[COUNT_W-1:0];
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       in_count_reg <= {COUNT_W{1'b0}};
+      in_valid_reg <= {BEAT_ITEMS{1'b0}};
+      in_hot_reg   <= {{BEAT_ITEMS{1'b0}}, 1'b1};
     end else begin
       in_count_reg <= accept_count;
+      in_valid_reg <= accept_valid;
+      in_hot_reg   <= accept_hot;
     end
   end
 
@@ -152,9 +172,10 @@ module tjw_lane_sched #(
     end
   endgenerate
 
-  // Item queue
+  // Item queue. The write pointer is kept one-hot, so that the write select
+  // of an entry is an AND of two flops.
   reg [ITEM_W-1:0] queue_reg[0:DEPTH-1];
-  reg [QUEUE_LOG2-1:0] write_ptr_reg;
+  reg [DEPTH-1:0] write_hot_reg;
   reg [QUEUE_LOG2-1:0] read_ptr_reg;
   reg [COUNT_W-1:0] count_reg;
 
@@ -164,12 +185,11 @@ module tjw_lane_sched #(
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
       localparam [QUEUE_LOG2-1:0] ENTRY = entry;
-      wire [QUEUE_LOG2-1:0] offset = ENTRY - write_ptr_reg;
       integer item;
 
       always @(posedge clk) begin
         for (item = 0; item < BEAT_ITEMS; item = item + 1) begin
-          if (offset == item[QUEUE_LOG2-1:0] && item[COUNT_W-1:0] < push_count) begin
+          if (write_hot_reg[ENTRY-item[QUEUE_LOG2-1:0]] && in_valid_reg[item]) begin
             queue_reg[entry] <= in_item_reg[item];
           end
         end
@@ -177,14 +197,29 @@ module tjw_lane_sched #(
     end
   endgenerate
 
+  reg [DEPTH-1:0] write_hot_next;
+  integer slot_index;
+
+  always @(*) begin
+    for (slot_index = 0; slot_index < DEPTH; slot_index = slot_index + 1) begin
+      write_hot_next[slot_index] = 1'b0;
+      for (arrival = 0; arrival <= BEAT_ITEMS; arrival = arrival + 1) begin
+        if (in_hot_reg[arrival] &&
+            write_hot_reg[slot_index[QUEUE_LOG2-1:0]-arrival[QUEUE_LOG2-1:0]]) begin
+          write_hot_next[slot_index] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Group selection over the queue head
   reg [`TJW_CREDIT_W-1:0] credit_reg;
   reg segment_recent_reg;
   reg [FLOW_ID_WIDTH-1:0] flow_reg;
 
   reg [ITEM_W-1:0] window_reg[0:WINDOW-1];
-  reg [2*WINDOW-1:0] count_hot_reg;
-  reg [2*WINDOW-1:0] count_above_reg;
+  reg [DEPTH:0] count_hot_reg;
+  reg [DEPTH-1:0] count_above_reg;
   reg [WINDOW-1:0] window_token_reg;
   reg [WINDOW-1:0] window_mark_reg;
   reg [WINDOW-1:0] window_segment_reg;
@@ -412,19 +447,41 @@ module tjw_lane_sched #(
   // behind it or from the input register, chosen before the scan ends, and
   // the cut then shifts the next window in with a one-hot select. Item
   // kinds and validity are decoded here too, so the scan starts at flops.
-  wire [COUNT_W-1:0] count_pushed = count_reg + push_count;
+  reg [DEPTH:0] pushed_hot;
+  reg [DEPTH-1:0] pushed_above;
   reg [ITEM_W-1:0] refill[0:2*WINDOW-1];
   reg [2*WINDOW-1:0] refill_valid;
   reg [2*WINDOW-1:0] refill_token;
   reg [2*WINDOW-1:0] refill_mark;
   reg [2*WINDOW-1:0] refill_segment;
   reg [ITEM_W-1:0] window_next[0:WINDOW-1];
-  reg [2*WINDOW-1:0] count_hot_next;
-  reg [2*WINDOW-1:0] count_above_next;
+  reg [DEPTH:0] count_hot_next;
+  reg [DEPTH-1:0] count_above_next;
   reg [WINDOW-1:0] window_token_next;
   reg [WINDOW-1:0] window_mark_next;
   reg [WINDOW-1:0] window_segment_next;
-  integer arrival;
+
+  // The queue count plus the input beat, decoded as the one-hot queue count
+  // shifted by the one-hot beat count. A sum in binary and its compares
+  // were too slow here.
+  always @(*) begin
+    for (position = 0; position <= DEPTH; position = position + 1) begin
+      pushed_hot[position] = 1'b0;
+      for (arrival = 0; arrival <= BEAT_ITEMS; arrival = arrival + 1) begin
+        if (arrival <= position && count_hot_reg[position-arrival] && in_hot_reg[arrival]) begin
+          pushed_hot[position] = 1'b1;
+        end
+      end
+    end
+    for (position = 0; position < DEPTH; position = position + 1) begin
+      pushed_above[position] = count_above_reg[position];
+      for (arrival = 0; arrival < BEAT_ITEMS; arrival = arrival + 1) begin
+        if (arrival <= position && count_hot_reg[position-arrival] && in_valid_reg[arrival]) begin
+          pushed_above[position] = 1'b1;
+        end
+      end
+    end
+  end
 
   always @(*) begin
     for (position = 0; position < 2 * WINDOW; position = position + 1) begin
@@ -441,7 +498,7 @@ module tjw_lane_sched #(
           refill[position] = queue_reg[read_ptr_reg+position[QUEUE_LOG2-1:0]];
         end
       end
-      refill_valid[position] = position < count_pushed;
+      refill_valid[position] = pushed_above[position];
       refill_token[position] = refill_valid[position] && refill[position][ITEM_W-1-:2] == KIND_TOKEN;
       refill_mark[position] = refill_valid[position] && refill[position][ITEM_W-1-:2] == KIND_MARK;
       refill_segment[position] = refill_valid[position] && refill[position][ITEM_W-1];
@@ -464,15 +521,19 @@ module tjw_lane_sched #(
     end
 
     // Queue count after the cut, decoded for the refill
-    for (position = 0; position < 2 * WINDOW; position = position + 1) begin
-      count_hot_next[position]   = 1'b0;
+    for (position = 0; position <= DEPTH; position = position + 1) begin
+      count_hot_next[position] = 1'b0;
+      for (other = 0; other <= WINDOW; other = other + 1) begin
+        if (cut[other] && position + other <= DEPTH) begin
+          count_hot_next[position] = count_hot_next[position] | pushed_hot[position+other];
+        end
+      end
+    end
+    for (position = 0; position < DEPTH; position = position + 1) begin
       count_above_next[position] = 1'b0;
       for (other = 0; other <= WINDOW; other = other + 1) begin
-        if (cut[other]) begin
-          count_hot_next[position] = count_hot_next[position] |
-                                     (count_pushed == position[COUNT_W-1:0] + other[COUNT_W-1:0]);
-          count_above_next[position] = count_above_next[position] |
-                                       (position + other < count_pushed);
+        if (cut[other] && position + other < DEPTH) begin
+          count_above_next[position] = count_above_next[position] | pushed_above[position+other];
         end
       end
     end
@@ -480,8 +541,8 @@ module tjw_lane_sched #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      count_hot_reg      <= {{(2 * WINDOW - 1) {1'b0}}, 1'b1};
-      count_above_reg    <= {(2 * WINDOW) {1'b0}};
+      count_hot_reg      <= {{DEPTH{1'b0}}, 1'b1};
+      count_above_reg    <= {DEPTH{1'b0}};
       window_token_reg   <= {WINDOW{1'b0}};
       window_mark_reg    <= {WINDOW{1'b0}};
       window_segment_reg <= {WINDOW{1'b0}};
@@ -503,10 +564,11 @@ module tjw_lane_sched #(
     end
   endgenerate
 
-  // Queue pointers, credits and ready, worked out for every possible cut
-  // ahead of time so that only a one-hot select follows the scan. Ready
-  // leaves room for the beat in the input register and one more.
-  wire [COUNT_W-1:0] count_held = count_pushed + accept_count;
+  // Queue pointers and count, worked out for every possible cut ahead of
+  // time so that only a one-hot select follows the scan. Ready leaves room
+  // for the beat in the input register and one more, and is read off the
+  // decoded count after the cut.
+  wire [COUNT_W-1:0] count_pushed = count_reg + push_count;
   reg [COUNT_W-1:0] count_next;
   reg [QUEUE_LOG2-1:0] read_ptr_next;
   reg ready_next;
@@ -514,12 +576,18 @@ module tjw_lane_sched #(
   always @(*) begin
     count_next    = {COUNT_W{1'b0}};
     read_ptr_next = {QUEUE_LOG2{1'b0}};
-    ready_next    = 1'b0;
     for (position = 0; position <= WINDOW; position = position + 1) begin
       if (cut[position]) begin
         count_next    = count_next | (count_pushed - position[COUNT_W-1:0]);
         read_ptr_next = read_ptr_next | (read_ptr_reg + position[QUEUE_LOG2-1:0]);
-        ready_next    = ready_next | (count_held - position[COUNT_W-1:0] <= DEPTH - BEAT_ITEMS);
+      end
+    end
+
+    ready_next = 1'b1;
+    for (arrival = 0; arrival <= BEAT_ITEMS; arrival = arrival + 1) begin
+      if (accept_hot[arrival] && (arrival > DEPTH - BEAT_ITEMS ||
+                                  count_above_next[DEPTH-BEAT_ITEMS-arrival])) begin
+        ready_next = 1'b0;
       end
     end
   end
@@ -533,7 +601,7 @@ module tjw_lane_sched #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      write_ptr_reg      <= {QUEUE_LOG2{1'b0}};
+      write_hot_reg      <= {{(DEPTH - 1) {1'b0}}, 1'b1};
       read_ptr_reg       <= {QUEUE_LOG2{1'b0}};
       count_reg          <= {COUNT_W{1'b0}};
       ready_reg          <= 1'b1;
@@ -541,7 +609,7 @@ module tjw_lane_sched #(
       segment_recent_reg <= 1'b0;
       flow_reg           <= {FLOW_ID_WIDTH{1'b0}};
     end else begin
-      write_ptr_reg      <= write_ptr_reg + push_count[QUEUE_LOG2-1:0];
+      write_hot_reg      <= write_hot_next;
       read_ptr_reg       <= read_ptr_next;
       count_reg          <= count_next;
       ready_reg          <= ready_next;

@@ -6,8 +6,7 @@ module tjw_lane_sched_checker #(
     parameter FLOW_ID_WIDTH   = 12,
     parameter DICT_ADDR_WIDTH = 11,
     parameter LANES           = 8,
-    parameter QUEUE_LOG2      = 6,
-    localparam WINDOW         = LANES + `TJW_GROUP_MARKERS + 1
+    parameter QUEUE_LOG2      = 6
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
@@ -19,9 +18,9 @@ module tjw_lane_sched_checker #(
     input logic [          `TJW_GROUP_MARKERS-1:0] m_grp_mark_valid,
     input logic [`TJW_GROUP_MARKERS*`TJW_MK_W-1:0] m_grp_mark,
     input logic                                    m_grp_start,
-    input logic [                 FLOW_ID_WIDTH-1:0] m_grp_flow,
+    input logic [               FLOW_ID_WIDTH-1:0] m_grp_flow,
     input logic                                    m_grp_switch,
-    input logic [                 FLOW_ID_WIDTH-1:0] m_grp_switch_flow,
+    input logic [               FLOW_ID_WIDTH-1:0] m_grp_switch_flow,
     input logic [             `TJW_LANE_POS_W-1:0] m_grp_switch_pos,
     input logic                                    credit_return,
     input logic [                             3:0] ev_tokens,
@@ -31,14 +30,14 @@ module tjw_lane_sched_checker #(
     input logic [                    QUEUE_LOG2:0] take,
     input logic [                             1:0] marks_taken,
     input logic                                    segment_recent_reg,
-    input logic [                    2*WINDOW-1:0] count_above_reg
+    input logic [             (1<<QUEUE_LOG2)-1:0] count_above_reg
 );
 
   localparam DEPTH = 1 << QUEUE_LOG2;
 
-  logic [2*WINDOW-1:0] queued_places;
+  logic [DEPTH-1:0] queued_places;
   always_comb begin
-    for (int place = 0; place < 2 * WINDOW; place++) begin
+    for (int place = 0; place < DEPTH; place++) begin
       queued_places[place] = place < count_reg;
     end
   end
@@ -48,9 +47,11 @@ module tjw_lane_sched_checker #(
   wire group_segment = m_grp_valid && (m_grp_start || m_grp_switch);
 
   // Items inside the scheduler and the flow after the last group
-  wire [4:0] group_items = m_grp_valid ? 5'($countones(m_grp_lane_valid)) +
-                                         5'($countones(m_grp_mark_valid)) +
-                                         5'(m_grp_start) + 5'(m_grp_switch) : 5'd0;
+  wire [4:0] group_items = m_grp_valid ? 5'($countones(
+      m_grp_lane_valid
+  )) + 5'($countones(
+      m_grp_mark_valid
+  )) + 5'(m_grp_start) + 5'(m_grp_switch) : 5'd0;
   logic [QUEUE_LOG2+1:0] pending_reg;
   logic [FLOW_ID_WIDTH-1:0] group_flow_reg;
 

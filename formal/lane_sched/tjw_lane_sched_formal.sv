@@ -12,24 +12,24 @@ module tjw_lane_sched_formal #(
     parameter QUEUE_LOG2      = 5,
     parameter SLOTS           = 4
 ) (
-    input wire                               clk,
-    input wire                               rst_n,
-    input wire                               s_rec_valid,
-    input wire [                  SLOTS-1:0] slot_valid,
+    input wire                                   clk,
+    input wire                                   rst_n,
+    input wire                                   s_rec_valid,
+    input wire [                      SLOTS-1:0] slot_valid,
     input wire [SLOTS*(3*DICT_ADDR_WIDTH+2)-1:0] slot,
-    input wire [                        1:0] mark_valid,
-    input wire [                        2:0] mark_pos0,
-    input wire [                        2:0] mark_pos1,
-    input wire [                        1:0] mark_tag0,
-    input wire [                        1:0] mark_tag1,
-    input wire [          FLOW_ID_WIDTH-1:0] s_rec_flow,
-    input wire                               s_rec_first,
-    input wire                               s_rec_last,
-    input wire                               s_rec_init,
-    input wire                               s_rec_close,
-    input wire                               credit_return,
-    input wire                               watch_pick,
-    input wire [                        4:0] watch_index
+    input wire [                            1:0] mark_valid,
+    input wire [                            2:0] mark_pos0,
+    input wire [                            2:0] mark_pos1,
+    input wire [                            1:0] mark_tag0,
+    input wire [                            1:0] mark_tag1,
+    input wire [              FLOW_ID_WIDTH-1:0] s_rec_flow,
+    input wire                                   s_rec_first,
+    input wire                                   s_rec_last,
+    input wire                                   s_rec_init,
+    input wire                                   s_rec_close,
+    input wire                                   credit_return,
+    input wire                                   watch_pick,
+    input wire [                            4:0] watch_index
 );
 
   localparam TR_W = 3 * DICT_ADDR_WIDTH + 2;
@@ -61,21 +61,21 @@ module tjw_lane_sched_formal #(
     mark_pos0
   };
 
-  wire                                    s_rec_ready;
-  wire                                    m_grp_valid;
-  wire [                       LANES-1:0] m_grp_lane_valid;
-  wire [                  LANES*TR_W-1:0] m_grp_lane;
-  wire [          `TJW_GROUP_MARKERS-1:0] m_grp_mark_valid;
-  wire [`TJW_GROUP_MARKERS*MK_W-1:0]      m_grp_mark;
-  wire                                    m_grp_start;
-  wire [               FLOW_ID_WIDTH-1:0] m_grp_flow;
-  wire                                    m_grp_init;
-  wire                                    m_grp_switch;
-  wire [             `TJW_LANE_POS_W-1:0] m_grp_switch_pos;
-  wire [               FLOW_ID_WIDTH-1:0] m_grp_switch_flow;
-  wire                                    m_grp_switch_init;
-  wire                                    ev_slow;
-  wire [                             3:0] ev_tokens;
+  wire s_rec_ready;
+  wire m_grp_valid;
+  wire [LANES-1:0] m_grp_lane_valid;
+  wire [LANES*TR_W-1:0] m_grp_lane;
+  wire [`TJW_GROUP_MARKERS-1:0] m_grp_mark_valid;
+  wire [`TJW_GROUP_MARKERS*MK_W-1:0] m_grp_mark;
+  wire m_grp_start;
+  wire [FLOW_ID_WIDTH-1:0] m_grp_flow;
+  wire m_grp_init;
+  wire m_grp_switch;
+  wire [`TJW_LANE_POS_W-1:0] m_grp_switch_pos;
+  wire [FLOW_ID_WIDTH-1:0] m_grp_switch_flow;
+  wire m_grp_switch_init;
+  wire ev_slow;
+  wire [3:0] ev_tokens;
 
   tjw_lane_sched #(
       .FLOW_ID_WIDTH  (FLOW_ID_WIDTH),
@@ -368,14 +368,25 @@ module tjw_lane_sched_formal #(
       assert (dut.in_count_reg <= BEAT_ITEMS);
       assert (dut.ready_reg == (dut.count_reg + dut.in_count_reg <= DEPTH - BEAT_ITEMS));
       assert (idle_reg <= 2);
-      assert (dut.write_ptr_reg - dut.read_ptr_reg == dut.count_reg[QUEUE_LOG2-1:0]);
+      for (position = 0; position < DEPTH; position = position + 1) begin
+        assert (dut.write_hot_reg[position] ==
+                (position[QUEUE_LOG2-1:0] == dut.read_ptr_reg + dut.count_reg[QUEUE_LOG2-1:0]));
+      end
       for (position = 0; position < WINDOW; position = position + 1) begin
         assert ({1'b0, dut.window_token_reg[position]} + {1'b0, dut.window_mark_reg[position]} +
                 {1'b0, dut.window_segment_reg[position]} == {1'b0, dut.count_above_reg[position]});
       end
-      for (position = 0; position < 2 * WINDOW; position = position + 1) begin
+      for (position = 0; position <= DEPTH; position = position + 1) begin
         assert (dut.count_hot_reg[position] == (dut.count_reg == position));
+      end
+      for (position = 0; position < DEPTH; position = position + 1) begin
         assert (dut.count_above_reg[position] == (position < dut.count_reg));
+      end
+      for (position = 0; position <= BEAT_ITEMS; position = position + 1) begin
+        assert (dut.in_hot_reg[position] == (dut.in_count_reg == position));
+      end
+      for (position = 0; position < BEAT_ITEMS; position = position + 1) begin
+        assert (dut.in_valid_reg[position] == (position < dut.in_count_reg));
       end
 `endif
     end
