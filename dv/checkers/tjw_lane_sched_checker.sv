@@ -1,26 +1,36 @@
-// Assertions on the lane scheduler: group shape, spacing, credits and item count
+// Assertions on the lane scheduler: group shape, item order, spacing, credits and item count
 
 `include "tjw_defs.vh"
 
 module tjw_lane_sched_checker #(
-    parameter FLOW_ID_WIDTH   = 12,
-    parameter DICT_ADDR_WIDTH = 11,
-    parameter LANES           = 8,
-    parameter QUEUE_LOG2      = 6
+    parameter  FLOW_ID_WIDTH   = 12,
+    parameter  DICT_ADDR_WIDTH = 11,
+    parameter  LANES           = 8,
+    parameter  QUEUE_LOG2      = 6,
+    localparam TR_W            = `TJW_TR_W(DICT_ADDR_WIDTH)
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
     input logic                                    s_rec_valid,
     input logic                                    s_rec_ready,
+    input logic [             `TJW_TOKEN_ENDS-1:0] s_rec_slot_valid,
+    input logic [        `TJW_TOKEN_ENDS*TR_W-1:0] s_rec_slot,
     input logic [                `TJW_MARKERS-1:0] s_rec_mark_valid,
+    input logic [      `TJW_MARKERS*`TJW_MK_W-1:0] s_rec_mark,
+    input logic [               FLOW_ID_WIDTH-1:0] s_rec_flow,
+    input logic                                    s_rec_first,
+    input logic                                    s_rec_init,
     input logic                                    m_grp_valid,
     input logic [                       LANES-1:0] m_grp_lane_valid,
+    input logic [                  LANES*TR_W-1:0] m_grp_lane,
     input logic [          `TJW_GROUP_MARKERS-1:0] m_grp_mark_valid,
     input logic [`TJW_GROUP_MARKERS*`TJW_MK_W-1:0] m_grp_mark,
     input logic                                    m_grp_start,
     input logic [               FLOW_ID_WIDTH-1:0] m_grp_flow,
+    input logic                                    m_grp_init,
     input logic                                    m_grp_switch,
     input logic [               FLOW_ID_WIDTH-1:0] m_grp_switch_flow,
+    input logic                                    m_grp_switch_init,
     input logic [             `TJW_LANE_POS_W-1:0] m_grp_switch_pos,
     input logic                                    credit_return,
     input logic [                             3:0] ev_tokens,
@@ -66,6 +76,114 @@ module tjw_lane_sched_checker #(
       end
     end
   end
+
+  // Item order. Every item that enters is kept in a reference queue in stream
+  // order, with the flow of its segment, and each group must rebuild the
+  // head of that queue: start, then per lane position the markers before a
+  // switch, the switch, the markers after it and the lane's token.
+  localparam KIND_SEGMENT = 2'd0;
+  localparam KIND_TOKEN = 2'd1;
+  localparam KIND_MARK = 2'd2;
+  localparam PAYLOAD_W = (TR_W > `TJW_MK_W) ? TR_W : `TJW_MK_W;
+  localparam ENTRY_W = 2 + PAYLOAD_W + FLOW_ID_WIDTH;
+  localparam GROUP_ITEMS = LANES + `TJW_GROUP_MARKERS + 1;
+
+  function automatic logic [ENTRY_W-1:0] entry(logic [1:0] kind, logic [PAYLOAD_W-1:0] payload,
+                                               logic [FLOW_ID_WIDTH-1:0] flow);
+    return {kind, payload, flow};
+  endfunction
+
+  logic [ENTRY_W-1:0] order_queue[$];
+  logic [FLOW_ID_WIDTH-1:0] in_flow_reg;
+  logic [ENTRY_W-1:0] group_entry[GROUP_ITEMS];
+  int group_count;
+  logic group_in_order;
+
+  always_comb begin
+    logic [FLOW_ID_WIDTH-1:0] flow;
+    logic [`TJW_MK_W-1:0] value;
+    group_count = 0;
+    for (int item = 0; item < GROUP_ITEMS; item++) begin
+      group_entry[item] = '0;
+    end
+    flow = m_grp_flow;
+    if (m_grp_start) begin
+      group_entry[group_count] = entry(KIND_SEGMENT, PAYLOAD_W'(m_grp_init), m_grp_flow);
+      group_count++;
+    end
+    for (int lane = 0; lane <= LANES; lane++) begin
+      for (int after = 0; after < 2; after++) begin
+        if (after == 1 && m_grp_switch && m_grp_switch_pos == lane) begin
+          flow = m_grp_switch_flow;
+          group_entry[group_count] = entry(KIND_SEGMENT, PAYLOAD_W'(m_grp_switch_init), flow);
+          group_count++;
+        end
+        for (int marker = 0; marker < `TJW_GROUP_MARKERS; marker++) begin
+          value = m_grp_mark[marker*`TJW_MK_W+:`TJW_MK_W];
+          if (m_grp_mark_valid[marker] && value[3:0] == lane &&
+              value[`TJW_MK_AFTER_SWITCH] == after[0] && group_count < GROUP_ITEMS) begin
+            group_entry[group_count] =
+                entry(KIND_MARK, PAYLOAD_W'({value[`TJW_MK_W-1:6], 6'd0}), flow);
+            group_count++;
+          end
+        end
+      end
+      if (lane < LANES && m_grp_lane_valid[lane] && group_count < GROUP_ITEMS) begin
+        group_entry[group_count] = entry(KIND_TOKEN, PAYLOAD_W'(m_grp_lane[lane*TR_W+:TR_W]), flow);
+        group_count++;
+      end
+    end
+
+    group_in_order = group_count <= order_queue.size();
+    for (int item = 0; item < GROUP_ITEMS; item++) begin
+      if (item < group_count && item < order_queue.size() &&
+          group_entry[item] != order_queue[item]) begin
+        group_in_order = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [FLOW_ID_WIDTH-1:0] flow;
+    logic [`TJW_MK_W-1:0] value;
+    logic [PAYLOAD_W-1:0] payload;
+    if (!rst_n) begin
+      order_queue.delete();
+      in_flow_reg <= '0;
+    end else begin
+      if (m_grp_valid) begin
+        for (int item = 0; item < group_count; item++) begin
+          if (order_queue.size() != 0) begin
+            void'(order_queue.pop_front());
+          end
+        end
+      end
+      if (s_rec_valid && s_rec_ready) begin
+        flow = s_rec_first ? s_rec_flow : in_flow_reg;
+        in_flow_reg <= flow;
+        if (s_rec_first) begin
+          order_queue.push_back(entry(KIND_SEGMENT, PAYLOAD_W'(s_rec_init), flow));
+        end
+        for (int place = 0; place <= `TJW_TOKEN_ENDS; place++) begin
+          for (int marker = 0; marker < `TJW_MARKERS; marker++) begin
+            value = s_rec_mark[marker*`TJW_MK_W+:`TJW_MK_W];
+            if (s_rec_mark_valid[marker] && value[`TJW_MK_POS] == place) begin
+              payload = PAYLOAD_W'({value[`TJW_MK_W-1:6], 6'd0});
+              order_queue.push_back(entry(KIND_MARK, payload, flow));
+            end
+          end
+          if (place < `TJW_TOKEN_ENDS && s_rec_slot_valid[place]) begin
+            payload = PAYLOAD_W'(s_rec_slot[place*TR_W+:TR_W]);
+            order_queue.push_back(entry(KIND_TOKEN, payload, flow));
+          end
+        end
+      end
+    end
+  end
+
+  a_item_order :
+  assert property (@(posedge clk) disable iff (!rst_n) m_grp_valid |-> group_in_order)
+  else $error("group items differ from the items that entered, or leave out of order");
 
   // Ready and reset
   a_ready_in_reset :
@@ -170,15 +288,24 @@ bind tjw_lane_sched tjw_lane_sched_checker #(
     .rst_n             (rst_n),
     .s_rec_valid       (s_rec_valid),
     .s_rec_ready       (s_rec_ready),
+    .s_rec_slot_valid  (s_rec_slot_valid),
+    .s_rec_slot        (s_rec_slot),
     .s_rec_mark_valid  (s_rec_mark_valid),
+    .s_rec_mark        (s_rec_mark),
+    .s_rec_flow        (s_rec_flow),
+    .s_rec_first       (s_rec_first),
+    .s_rec_init        (s_rec_init),
     .m_grp_valid       (m_grp_valid),
     .m_grp_lane_valid  (m_grp_lane_valid),
+    .m_grp_lane        (m_grp_lane),
     .m_grp_mark_valid  (m_grp_mark_valid),
     .m_grp_mark        (m_grp_mark),
     .m_grp_start       (m_grp_start),
     .m_grp_flow        (m_grp_flow),
+    .m_grp_init        (m_grp_init),
     .m_grp_switch      (m_grp_switch),
     .m_grp_switch_flow (m_grp_switch_flow),
+    .m_grp_switch_init (m_grp_switch_init),
     .m_grp_switch_pos  (m_grp_switch_pos),
     .credit_return     (credit_return),
     .ev_tokens         (ev_tokens),
