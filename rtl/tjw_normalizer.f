@@ -1,5 +1,6 @@
 tjw_normalizer.v
 tjw_normalizer_count.v
+tjw_normalizer_route.v
 tjw_normalizer_compact.v
 tjw_normalizer_decode.v
 tjw_normalizer_repack.v

@@ -53,10 +53,12 @@ module tjw_normalizer #(
   localparam POS_W = `TJW_POS_W;
   localparam MARKERS = `TJW_MARKERS;
   localparam MK_W = `TJW_MK_W;
+  localparam POS_LANES = 1 << POS_W;
   localparam HOLD_W = 15;
   localparam PREFIX_W = (BYTES + 1) * POS_W;
-  localparam SKID_W = `TJW_DATA_W + BYTES * (SEC_W + 5) + PREFIX_W + MARKERS * (MK_W + 1) +
-      FLOW_ID_WIDTH + 4;
+  localparam PRESET = 2;
+  localparam SKID_W = `TJW_DATA_W + BYTES * (SEC_W + 5 + 2 * PRESET) + PREFIX_W +
+      MARKERS * (MK_W + 1) + FLOW_ID_WIDTH + 4;
   localparam ESC_W = 4;
   localparam MAX_ESCAPES = 11;
   localparam PLUS = 8'h2B;
@@ -95,6 +97,20 @@ module tjw_normalizer #(
       .prefix(entry_dead)
   );
 
+  // Moves of the first compaction steps
+  wire [BYTES*PRESET-1:0] entry_stay;
+  wire [BYTES*PRESET-1:0] entry_take;
+
+  tjw_normalizer_route #(
+      .LANES(BYTES),
+      .STEPS(PRESET)
+  ) u_route (
+      .alive   (entry_alive),
+      .distance(entry_dead[BYTES*POS_W-1:0]),
+      .stay    (entry_stay),
+      .take    (entry_take)
+  );
+
   // Input skid buffer
   wire                     in_valid;
   wire                     in_ready;
@@ -103,6 +119,8 @@ module tjw_normalizer #(
   wire [        BYTES-1:0] in_alive;
   wire [      BYTES*2-1:0] in_kind;
   wire [     PREFIX_W-1:0] in_dead;
+  wire [ BYTES*PRESET-1:0] in_stay;
+  wire [ BYTES*PRESET-1:0] in_take;
   wire [  BYTES*SEC_W-1:0] in_section;
   wire [        BYTES-1:0] in_image;
   wire [        BYTES-1:0] in_no_dict;
@@ -126,6 +144,8 @@ module tjw_normalizer #(
         entry_alive,
         entry_kind,
         entry_dead,
+        entry_stay,
+        entry_take,
         s_byte_section,
         s_byte_image,
         s_byte_no_dict,
@@ -142,8 +162,8 @@ module tjw_normalizer #(
       .m_data(in_bus)
   );
 
-  assign {in_data, in_alive, in_kind, in_dead, in_section, in_image, in_no_dict, in_mark_valid, in_mark,
-          in_flow, in_first, in_last, in_init, in_close} = in_bus;
+  assign {in_data, in_alive, in_kind, in_dead, in_stay, in_take, in_section, in_image, in_no_dict,
+          in_mark_valid, in_mark, in_flow, in_first, in_last, in_init, in_close} = in_bus;
 
   // Compaction, first three steps. The last two follow the stage register.
   wire [ `TJW_DATA_W-1:0] compact_data;
@@ -158,10 +178,11 @@ module tjw_normalizer #(
   reg  [       POS_W-1:0] mark_pos;
 
   tjw_normalizer_compact #(
-      .LANES(BYTES),
-      .FIRST(0),
-      .STEPS(3),
-      .TAG_W(2)
+      .LANES (BYTES),
+      .FIRST (0),
+      .STEPS (3),
+      .TAG_W (2),
+      .PRESET(PRESET)
   ) u_compact_low (
       .in_data     (in_data),
       .in_section  (in_section),
@@ -170,6 +191,8 @@ module tjw_normalizer #(
       .in_alive    (in_alive),
       .in_distance (in_dead[BYTES*POS_W-1:0]),
       .in_tag      (in_kind),
+      .in_stay     (in_stay),
+      .in_take     (in_take),
       .out_data    (compact_data),
       .out_section (compact_section),
       .out_image   (compact_image),
@@ -180,6 +203,8 @@ module tjw_normalizer #(
   );
 
   // Markers count surviving lanes
+  wire [POS_LANES*POS_W-1:0] dead_pad = {{((POS_LANES - BYTES - 1) * POS_W) {1'b0}}, in_dead};
+
   always @* begin
     compact_count = BYTES[POS_W-1:0] - in_dead[BYTES*POS_W+:POS_W];
     compact_mark  = in_mark;
@@ -188,7 +213,7 @@ module tjw_normalizer #(
       if (mark_pos > BYTES[POS_W-1:0]) begin
         mark_pos = BYTES[POS_W-1:0];
       end
-      compact_mark[i*MK_W+:POS_W] = mark_pos - in_dead[mark_pos*POS_W+:POS_W];
+      compact_mark[i*MK_W+:POS_W] = mark_pos - dead_pad[mark_pos*POS_W+:POS_W];
     end
   end
 
@@ -223,8 +248,6 @@ module tjw_normalizer #(
   reg                        h_close_reg;
   reg                        h_first_reg;
   reg                        h_init_reg;
-  reg                        h_seen_reg;
-  reg  [         HOLD_W-1:0] hold_in_reg;
   reg  [          BYTES-1:0] h_escape_reg;
   reg  [        BYTES*2-1:0] h_kind_reg;
   reg  [            BYTES:0] h_break_reg;
@@ -252,6 +275,7 @@ module tjw_normalizer #(
   reg  [          LANES-1:0] p_image_reg;
   reg  [          LANES-1:0] p_no_dict_reg;
   reg  [          POS_W-1:0] p_count_reg;
+  reg  [                2:0] p_mark_count_reg;
   reg  [        MARKERS-1:0] p_mark_valid_reg;
   reg  [   MARKERS*MK_W-1:0] p_mark_reg;
   reg  [  FLOW_ID_WIDTH-1:0] p_flow_reg;
@@ -259,10 +283,6 @@ module tjw_normalizer #(
   reg                        p_last_reg;
   reg                        p_init_reg;
   reg                        p_close_reg;
-
-  reg  [         HOLD_W-1:0] hold_reg;
-  reg                        store_valid_reg;
-  reg  [  FLOW_ID_WIDTH-1:0] store_flow_reg;
 
   // Handshakes between stages
   wire                       repack_take;
@@ -279,27 +299,32 @@ module tjw_normalizer #(
 
   wire a_load = in_valid && in_ready;
 
-  // Context slice
-  wire [HOLD_W-1:0] ctx_data;
+  // Held escape of the flow, looked up as a segment's first beat enters stage A
+  wire [HOLD_W-1:0] hold_in;
+  wire [HOLD_W-1:0] hold_out;
 
-  tjw_ctx_slice #(
+  tjw_ctx_stage #(
       .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
       .DATA_WIDTH   (HOLD_W)
-  ) u_slice (
+  ) u_context (
       .clk         (clk),
       .rst_n       (rst_n),
       .lookup_valid(in_valid && in_first && a_free),
       .lookup_flow (in_flow),
       .lookup_ready(lookup_ready),
-      .ctx_data    (ctx_data),
-      .store_valid (store_valid_reg),
-      .store_flow  (store_flow_reg),
-      .store_data  (hold_reg),
-      .wait_event  (ev_slice_wait)
+      .wait_event  (ev_slice_wait),
+      .load        (a_move),
+      .load_flow   (a_flow_reg),
+      .load_first  (a_first_reg),
+      .load_init   (a_init_reg),
+      .stage_flow  (h_flow_reg),
+      .advance     (h_move),
+      .advance_last(h_last_reg),
+      .state_next  (hold_out),
+      .state_in    (hold_in)
   );
 
   // Decoding
-  wire [HOLD_W-1:0] hold_out;
   wire [LANES*8-1:0] decode_data;
   wire [LANES*SEC_W-1:0] decode_section;
   wire [LANES-1:0] decode_image;
@@ -321,7 +346,7 @@ module tjw_normalizer #(
       .in_mark_at      (h_mark_at_reg),
       .in_mark         (h_mark_reg),
       .flush           (h_last_reg && h_close_reg),
-      .hold_in         (hold_in_reg),
+      .hold_in         (hold_in),
       .out_data        (decode_data),
       .out_section     (decode_section),
       .out_image       (decode_image),
@@ -386,6 +411,8 @@ module tjw_normalizer #(
       .in_alive    (a_alive_reg),
       .in_distance (a_distance_reg),
       .in_tag      (a_kind_reg),
+      .in_stay     ({BYTES{1'b0}}),
+      .in_take     ({BYTES{1'b0}}),
       .out_data    (packed_data),
       .out_section (packed_section),
       .out_image   (packed_image),
@@ -433,21 +460,11 @@ module tjw_normalizer #(
 
   // Stage H: compacted beat and the held escape it starts from. The slice
   // result is registered here, so its forwarding path never feeds the decoder.
-  // When the segment just before belonged to the same flow, its write-back may
-  // not have reached the slice yet, and we take our own working state instead.
-  wire own_flow = h_seen_reg && (h_flow_reg == a_flow_reg);
-
   always @(posedge clk) begin
     if (!rst_n) begin
       h_valid_reg <= 1'b0;
-      h_seen_reg  <= 1'b0;
-    end else begin
-      if (h_free) begin
-        h_valid_reg <= a_move;
-      end
-      if (a_move) begin
-        h_seen_reg <= 1'b1;
-      end
+    end else if (h_free) begin
+      h_valid_reg <= a_move;
     end
   end
 
@@ -469,15 +486,6 @@ module tjw_normalizer #(
       h_kind_reg       <= packed_kind;
       h_break_reg      <= beat_break;
       h_mark_at_reg    <= beat_mark_at;
-      if (a_first_reg && a_init_reg) begin
-        hold_in_reg <= {HOLD_W{1'b0}};
-      end else if (a_first_reg && !own_flow) begin
-        hold_in_reg <= ctx_data;
-      end else if (h_move) begin
-        hold_in_reg <= hold_out;
-      end else begin
-        hold_in_reg <= hold_reg;
-      end
     end
   end
 
@@ -487,9 +495,8 @@ module tjw_normalizer #(
   reg [(BYTES+1)*ESC_W-1:0] beat_escapes_before;
   integer d;
   reg [(LANES+1)*ESC_W-1:0] escapes_before;
-  wire [1:0] held_count = hold_in_reg[1:0];
+  wire [1:0] held_count = hold_in[1:0];
   wire held_escape = (held_count != 2'd0) && front_escape;
-  wire [31:0] held_wide = {30'd0, held_count};
 
   always @* begin
     beat_escapes_before = {((BYTES + 1) * ESC_W) {1'b0}};
@@ -502,35 +509,20 @@ module tjw_normalizer #(
             beat_escapes_before[(i-d)*ESC_W+:ESC_W];
       end
     end
-    for (i = 0; i <= LANES; i = i + 1) begin
-      if (i < held_wide) begin
-        escapes_before[i*ESC_W+:ESC_W] = {ESC_W{1'b0}};
-      end else if (i - held_wide > BYTES) begin
-        escapes_before[i*ESC_W+:ESC_W] = beat_escapes_before[BYTES*ESC_W+:ESC_W];
-      end else begin
-        escapes_before[i*ESC_W+:ESC_W] = beat_escapes_before[(i-held_wide)*ESC_W+:ESC_W];
-      end
-    end
+    // The lanes past the beat's end hold its total
+    escapes_before = {
+      beat_escapes_before[BYTES*ESC_W+:ESC_W],
+      beat_escapes_before[BYTES*ESC_W+:ESC_W],
+      beat_escapes_before
+    } << (held_count * ESC_W);
   end
 
   // Stage B: decoded chunk and the held escape
   always @(posedge clk) begin
     if (!rst_n) begin
-      b_valid_reg     <= 1'b0;
-      hold_reg        <= {HOLD_W{1'b0}};
-      store_valid_reg <= 1'b0;
-      store_flow_reg  <= {FLOW_ID_WIDTH{1'b0}};
-    end else begin
-      if (b_free) begin
-        b_valid_reg <= h_move;
-      end
-      if (h_move) begin
-        hold_reg <= hold_out;
-      end
-      store_valid_reg <= h_move && h_last_reg;
-      if (h_move) begin
-        store_flow_reg <= h_flow_reg;
-      end
+      b_valid_reg <= 1'b0;
+    end else if (b_free) begin
+      b_valid_reg <= h_move;
     end
   end
 
@@ -560,16 +552,20 @@ module tjw_normalizer #(
   // escape takes three lanes, so each output lane picks from 12 candidates.
   // Markers never fall inside an escape and shift the same way. Only the total
   // also loses the held tail and the lanes past the end, so it is counted apart.
-  reg     [     LANES*8-1:0] pack_data;
-  reg     [ LANES*SEC_W-1:0] pack_section;
-  reg     [       LANES-1:0] pack_image;
-  reg     [       LANES-1:0] pack_no_dict;
-  reg     [       POS_W-1:0] pack_count;
-  reg     [MARKERS*MK_W-1:0] pack_mark;
-  reg     [       POS_W-1:0] pack_mark_pos;
-  reg     [       ESC_W-1:0] pack_escapes;
-  integer                    e;
-  integer                    m;
+  reg [LANES*8-1:0] pack_data;
+  reg [LANES*SEC_W-1:0] pack_section;
+  reg [LANES-1:0] pack_image;
+  reg [LANES-1:0] pack_no_dict;
+  reg [POS_W-1:0] pack_count;
+  reg [MARKERS*MK_W-1:0] pack_mark;
+  reg [POS_W-1:0] pack_mark_pos;
+  reg [ESC_W-1:0] pack_escapes;
+  reg [2:0] pack_mark_count;
+  integer e;
+  integer m;
+  wire [POS_LANES*ESC_W-1:0] escapes_pad = {
+    {((POS_LANES - LANES - 1) * ESC_W) {1'b0}}, b_escapes_before_reg
+  };
 
   always @* begin
     pack_data    = {(LANES * 8) {1'b0}};
@@ -595,14 +591,16 @@ module tjw_normalizer #(
     for (i = 0; i < LANES; i = i + 1) begin
       pack_count = pack_count + {{(POS_W - 1) {1'b0}}, b_alive_reg[i]};
     end
-    pack_mark    = b_mark_reg;
-    pack_escapes = {ESC_W{1'b0}};
+    pack_mark       = b_mark_reg;
+    pack_escapes    = {ESC_W{1'b0}};
+    pack_mark_count = 3'd0;
     for (m = 0; m < MARKERS; m = m + 1) begin
-      pack_mark_pos = b_mark_reg[m*MK_W+:POS_W];
+      pack_mark_count = pack_mark_count + {2'b00, b_mark_valid_reg[m]};
+      pack_mark_pos   = b_mark_reg[m*MK_W+:POS_W];
       if (pack_mark_pos >= LANES[POS_W-1:0]) begin
         pack_mark[m*MK_W+:POS_W] = pack_count;
       end else begin
-        pack_escapes = b_escapes_before_reg[pack_mark_pos*ESC_W+:ESC_W] +
+        pack_escapes = escapes_pad[pack_mark_pos*ESC_W+:ESC_W] +
             {{(ESC_W - 1) {1'b0}}, b_held_escape_reg && (pack_mark_pos != 0)};
         pack_mark[m*MK_W+:POS_W] = pack_mark_pos - {{(POS_W - ESC_W - 1) {1'b0}}, pack_escapes, 1'b0};
       end
@@ -624,6 +622,7 @@ module tjw_normalizer #(
       p_image_reg      <= pack_image;
       p_no_dict_reg    <= pack_no_dict;
       p_count_reg      <= pack_count;
+      p_mark_count_reg <= pack_mark_count;
       p_mark_valid_reg <= b_mark_valid_reg;
       p_mark_reg       <= pack_mark;
       p_flow_reg       <= b_flow_reg;
@@ -647,6 +646,7 @@ module tjw_normalizer #(
       .s_image     (p_image_reg),
       .s_no_dict   (p_no_dict_reg),
       .s_count     (p_count_reg),
+      .s_mark_count(p_mark_count_reg),
       .s_mark_valid(p_mark_valid_reg),
       .s_mark      (p_mark_reg),
       .s_flow      (p_flow_reg),

@@ -2,15 +2,19 @@
 // beat to the front. Every survivor carries the number of dead lanes before it
 // and moves down by one bit of that distance per step, from the lowest bit.
 // Survivors keep their order and the distances never shrink along the beat,
-// so no two of them meet in a step.
+// so no two of them meet in a step. The moves of the first PRESET steps can
+// come in ready made, found ahead of a register from the flags and distances
+// alone, so that those steps do not wait for the moves before them.
 
 `include "tjw_defs.vh"
 
 module tjw_normalizer_compact #(
-    parameter LANES = 32,
-    parameter FIRST = 0,
-    parameter STEPS = 5,
-    parameter TAG_W = 1
+    parameter LANES   = 32,
+    parameter FIRST   = 0,
+    parameter STEPS   = 5,
+    parameter TAG_W   = 1,
+    parameter PRESET  = 0,
+    parameter MOVES_W = (PRESET > 0) ? PRESET : 1
 ) (
     input  wire [         LANES*8-1:0] in_data,
     input  wire [LANES*`TJW_SEC_W-1:0] in_section,
@@ -19,6 +23,8 @@ module tjw_normalizer_compact #(
     input  wire [           LANES-1:0] in_alive,
     input  wire [LANES*`TJW_POS_W-1:0] in_distance,
     input  wire [     LANES*TAG_W-1:0] in_tag,
+    input  wire [   LANES*MOVES_W-1:0] in_stay,
+    input  wire [   LANES*MOVES_W-1:0] in_take,
     output reg  [         LANES*8-1:0] out_data,
     output reg  [LANES*`TJW_SEC_W-1:0] out_section,
     output reg  [           LANES-1:0] out_image,
@@ -42,6 +48,8 @@ module tjw_normalizer_compact #(
 
   reg     [LANES*ITEM_W-1:0] item;
   reg     [LANES*ITEM_W-1:0] moved;
+  reg                        stay;
+  reg                        take;
   integer                    i;
   integer                    s;
 
@@ -60,11 +68,18 @@ module tjw_normalizer_compact #(
     for (s = FIRST; s < FIRST + STEPS; s = s + 1) begin
       moved = {(LANES * ITEM_W) {1'b0}};
       for (i = 0; i < LANES; i = i + 1) begin
-        if (item[i*ITEM_W+I_VALID] && !item[i*ITEM_W+I_SHIFT+s]) begin
+        if (s < FIRST + PRESET) begin
+          stay = in_stay[(s-FIRST)*LANES+i];
+          take = in_take[(s-FIRST)*LANES+i];
+        end else begin
+          stay = item[i*ITEM_W+I_VALID] && !item[i*ITEM_W+I_SHIFT+s];
+          take = (i + (1 << s) < LANES) && item[(i+(1<<s))*ITEM_W+I_VALID] &&
+              item[(i+(1<<s))*ITEM_W+I_SHIFT+s];
+        end
+        if (stay) begin
           moved[i*ITEM_W+:ITEM_W] = item[i*ITEM_W+:ITEM_W];
         end
-        if ((i + (1 << s) < LANES) && item[(i+(1<<s))*ITEM_W+I_VALID] &&
-            item[(i+(1<<s))*ITEM_W+I_SHIFT+s]) begin
+        if ((i + (1 << s) < LANES) && take) begin
           moved[i*ITEM_W+:ITEM_W] = item[(i+(1<<s))*ITEM_W+:ITEM_W];
         end
       end

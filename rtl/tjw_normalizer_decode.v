@@ -35,6 +35,7 @@ module tjw_normalizer_decode #(
   localparam SEC_W = `TJW_SEC_W;
   localparam POS_W = `TJW_POS_W;
   localparam MK_W = `TJW_MK_W;
+  localparam POS_LANES = 1 << POS_W;
   localparam PERCENT = 8'h25;
 
   // Held escape fields
@@ -63,47 +64,52 @@ module tjw_normalizer_decode #(
     end
   endfunction
 
-  wire    [            1:0] hold_count = hold_in[HOLD_COUNT+:2];
-  wire    [            7:0] hold_digit = hold_in[HOLD_DIGIT+:8];
-  wire    [      SEC_W-1:0] hold_section = hold_in[HOLD_SECTION+:SEC_W];
-  wire    [           31:0] hold_wide = {30'd0, hold_count};
+  wire [1:0] hold_count = hold_in[HOLD_COUNT+:2];
+  wire [7:0] hold_digit = hold_in[HOLD_DIGIT+:8];
+  wire [SEC_W-1:0] hold_section = hold_in[HOLD_SECTION+:SEC_W];
+  wire [31:0] hold_wide = {30'd0, hold_count};
 
-  reg     [    LANES*8-1:0] lane_data;
-  reg     [LANES*SEC_W-1:0] lane_section;
-  reg     [      LANES-1:0] lane_image;
-  reg     [      LANES-1:0] lane_no_dict;
-  reg     [      LANES-1:0] lane_hex;
-  reg     [      LANES-1:0] lane_pct;
-  wire    [           31:0] count_wide = {{(32 - POS_W) {1'b0}}, in_count};
-  reg     [      LANES+1:0] before_end;
-  reg     [      POS_W-1:0] out_mark_pos;
-  reg     [      LANES-1:0] run_break;
-  reg     [      LANES-1:0] escape;
-  reg     [      LANES-1:0] consumed;
-  reg     [      LANES-1:0] tail_one;
-  reg     [      LANES-1:0] tail_two;
-  reg                       hold_one;
-  reg                       hold_two;
-  integer                   k;
-  integer                   m;
+  reg [LANES*8-1:0] lane_data;
+  reg [LANES*SEC_W-1:0] lane_section;
+  reg [LANES-1:0] lane_image;
+  reg [LANES-1:0] lane_no_dict;
+  reg [LANES-1:0] lane_hex;
+  reg [LANES-1:0] lane_pct;
+  wire [31:0] count_wide = {{(32 - POS_W) {1'b0}}, in_count};
+  reg [LANES+1:0] before_end;
+  wire [POS_LANES-1:0] mark_at_pad = {{(POS_LANES - BYTES - 1) {1'b0}}, in_mark_at};
+  wire mark_at_end = mark_at_pad[in_count];
+  reg [POS_W-1:0] out_mark_pos;
+  reg [LANES-1:0] run_break;
+  reg [LANES-1:0] escape;
+  reg [LANES-1:0] consumed;
+  reg [LANES-1:0] tail_one;
+  reg [LANES-1:0] tail_two;
+  reg hold_one;
+  reg hold_two;
+  integer k;
+  integer m;
+
+  // Beat lanes moved behind the held bytes. Shifts keep every read in range.
+  wire [LANES*8-1:0] beat_data = {{(2 * 8) {1'b0}}, in_data} << (hold_count * 8);
+  wire [LANES*SEC_W-1:0] beat_section = {{(2 * SEC_W) {1'b0}}, in_section} << (hold_count * SEC_W);
+  wire [LANES-1:0] beat_image = {2'b00, in_image} << hold_count;
+  wire [LANES-1:0] beat_no_dict = {2'b00, in_no_dict} << hold_count;
+  wire [LANES*2-1:0] beat_kind = {4'b0000, in_kind} << (hold_count * 2);
+  wire [LANES-1:0] beat_break = {1'b0, in_break} << hold_count;
 
   // Held bytes go in front of the beat
   always @* begin
-    lane_data    = {(LANES * 8) {1'b0}};
-    lane_section = {(LANES * SEC_W) {1'b0}};
-    lane_image   = {LANES{1'b0}};
-    lane_no_dict = {LANES{1'b0}};
+    lane_data    = beat_data;
+    lane_section = beat_section;
+    lane_image   = beat_image;
+    lane_no_dict = beat_no_dict;
     for (k = 0; k < LANES; k = k + 1) begin
       if (k < hold_wide) begin
         lane_data[k*8+:8]            = (k == 0) ? PERCENT : hold_digit;
         lane_section[k*SEC_W+:SEC_W] = hold_section;
         lane_image[k]                = hold_in[HOLD_IMAGE];
         lane_no_dict[k]              = hold_in[HOLD_NO_DICT];
-      end else if (k - hold_wide < BYTES) begin
-        lane_data[k*8+:8]            = in_data[(k-hold_wide)*8+:8];
-        lane_section[k*SEC_W+:SEC_W] = in_section[(k-hold_wide)*SEC_W+:SEC_W];
-        lane_image[k]                = in_image[k-hold_wide];
-        lane_no_dict[k]              = in_no_dict[k-hold_wide];
       end
     end
   end
@@ -112,27 +118,16 @@ module tjw_normalizer_decode #(
   // digit and percent flags. Those of the beat's own lanes come precomputed
   // and only move behind the held bytes.
   always @* begin
-    run_break = {LANES{1'b1}};
-    lane_hex  = {LANES{1'b0}};
-    lane_pct  = {LANES{1'b0}};
     for (k = 0; k < LANES; k = k + 1) begin
       if (k < hold_wide) begin
         lane_hex[k] = (k != 0) && is_hex(hold_digit);
         lane_pct[k] = (k == 0) || (hold_digit == PERCENT);
-        if (k != 0) begin
-          run_break[k] = 1'b0;
-        end
-      end else if (k - hold_wide < BYTES) begin
-        lane_hex[k] = in_kind[(k-hold_wide)*2];
-        lane_pct[k] = in_kind[(k-hold_wide)*2+1];
+      end else begin
+        lane_hex[k] = beat_kind[k*2];
+        lane_pct[k] = beat_kind[k*2+1];
       end
-      if ((k != 0) && (k == hold_wide)) begin
-        run_break[k] = (in_section[0+:SEC_W] != hold_section) || in_break[0];
-      end else if ((k > hold_wide) && (k - hold_wide <= BYTES)) begin
-        run_break[k] = in_break[k-hold_wide];
-      end else if (k > hold_wide) begin
-        run_break[k] = 1'b0;
-      end
+      run_break[k] = (k == 0) || beat_break[k] ||
+          ((k == hold_wide) && (in_section[0+:SEC_W] != hold_section));
     end
   end
 
@@ -166,8 +161,8 @@ module tjw_normalizer_decode #(
         tail_one[k] = before_end[k] && !before_end[k+1];
       end
     end
-    hold_one = !flush && !in_mark_at[in_count] && (|tail_one);
-    hold_two = !flush && !in_mark_at[in_count] && (|tail_two);
+    hold_one = !flush && !mark_at_end && (|tail_one);
+    hold_two = !flush && !mark_at_end && (|tail_two);
     consumed = {escape[LANES-3:0], 2'b00} | {escape[LANES-2:0], 1'b0};
     for (k = 0; k < LANES; k = k + 1) begin
       out_alive[k] = before_end[k] && !consumed[k] && !(hold_one && !before_end[k+1]) &&
@@ -179,7 +174,7 @@ module tjw_normalizer_decode #(
   always @* begin
     for (k = 0; k < LANES; k = k + 1) begin
       out_data[k*8+:8] = lane_data[k*8+:8];
-      if (escape[k]) begin
+      if ((k + 2 < LANES) && escape[k]) begin
         out_data[k*8+:8] = {hex_value(lane_data[(k+1)*8+:8]), hex_value(lane_data[(k+2)*8+:8])};
       end
       if ((lane_section[k*SEC_W+:SEC_W] != `TJW_SEC_SEP) && (out_data[k*8+:8] >= 8'h41) &&

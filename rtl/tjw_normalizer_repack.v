@@ -19,6 +19,7 @@ module tjw_normalizer_repack #(
     input  wire [             `TJW_BEAT_BYTES+2-1:0] s_image,
     input  wire [             `TJW_BEAT_BYTES+2-1:0] s_no_dict,
     input  wire [                    `TJW_POS_W-1:0] s_count,
+    input  wire [                               2:0] s_mark_count,
     input  wire [                  `TJW_MARKERS-1:0] s_mark_valid,
     input  wire [        `TJW_MARKERS*`TJW_MK_W-1:0] s_mark,
     input  wire [                 FLOW_ID_WIDTH-1:0] s_flow,
@@ -72,6 +73,8 @@ module tjw_normalizer_repack #(
   // Residual
   reg [BYTES*LANE_W-1:0] res_lane_reg;
   reg [POS_W-1:0] res_count_reg;
+  reg [POS_W-1:0] room_one_reg;
+  reg [POOL_POS_W-1:0] room_two_reg;
   reg [2:0] res_mark_count_reg;
   reg [MARKERS*MK_W-1:0] res_mark_reg;
   reg [FLOW_ID_WIDTH-1:0] res_flow_reg;
@@ -87,7 +90,7 @@ module tjw_normalizer_repack #(
   reg [PTR_W:0] fifo_count_reg;
 
   reg [IN_LANES*LANE_W-1:0] in_lane;
-  reg [2:0] in_mark_count;
+  reg [POOL_LANES*LANE_W-1:0] chunk_lane;
   reg [POOL_LANES*LANE_W-1:0] pool_lane;
   reg [POOL_POS_W-1:0] pool_count;
   reg [2:0] pool_mark_count;
@@ -95,6 +98,7 @@ module tjw_normalizer_repack #(
   reg [MARKERS*POOL_POS_W-1:0] pool_mark_pos;
   reg [MARKERS-1:0] pool_mark_valid;
   reg [MARKERS-1:0] pool_mark_real;
+  reg [MARKERS-1:0] pool_mark_one;
   reg pool_first;
   reg pool_ended;
   reg pool_init;
@@ -109,6 +113,7 @@ module tjw_normalizer_repack #(
   reg [POS_W-1:0] count_one;
   reg [POS_W-1:0] count_two;
   reg [POS_W-1:0] count_rest;
+  reg [POS_W-1:0] count_next;
   reg [ENTRY_W-1:0] entry_one;
   reg [ENTRY_W-1:0] entry_two;
   reg [BYTES*LANE_W-1:0] beat_lane;
@@ -128,47 +133,71 @@ module tjw_normalizer_repack #(
   reg [2:0] count_mark_rest;
   reg [2:0] count_mark_beyond;
   reg [2:0] count_mark_within;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the low bits of a place go into a slot
   reg [POOL_POS_W-1:0] position;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [POOL_POS_W-1:0] chunk_place;
   integer q;
   integer k;
   integer m;
+  integer s;
 
-  wire [31:0] res_count_wide = {{(32 - POS_W) {1'b0}}, res_count_reg};
   wire [31:0] res_mark_count_wide = {29'd0, res_mark_count_reg};
   wire room = (fifo_count_reg <= DEPTH - 2);
   wire [POOL_POS_W-1:0] taken_count = {1'b0, res_count_reg} + {1'b0, s_count};
-  wire take = s_valid && room && !res_ended_reg && (({1'b0, res_mark_count_reg} + {1'b0, in_mark_count}) <= MARKERS);
+  wire take = s_valid && room && !res_ended_reg &&
+      (({1'b0, res_mark_count_reg} + {1'b0, s_mark_count}) <= MARKERS);
 
   // A chunk waits while the pool would hold more than four markers, so that a
   // beat never needs a fifth marker slot. This costs a cycle only on short requests.
   assign s_ready = take;
 
-  // Input lanes and marker count
+  // Input lanes
   always @* begin
     for (k = 0; k < IN_LANES; k = k + 1) begin
       in_lane[k*LANE_W+:LANE_W] = {
         s_no_dict[k], s_image[k], s_section[k*SEC_W+:SEC_W], s_data[k*8+:8]
       };
     end
-    in_mark_count = 3'd0;
+  end
+
+  // Beat of each chunk marker after the residual. The room the residual
+  // leaves in the two beats is kept in registers, so no add sits before the
+  // compares.
+  always @* begin
     for (m = 0; m < MARKERS; m = m + 1) begin
-      in_mark_count = in_mark_count + {2'b00, s_mark_valid[m]};
+      chunk_place = {1'b0, s_mark[m*MK_W+:POS_W]};
+      chunk_one[m] = s_mark_valid[m] && (chunk_place[POS_W-1:0] <= room_one_reg);
+      mark_two[m] = s_mark_valid[m] && (chunk_place[POS_W-1:0] > room_one_reg) &&
+          (chunk_place <= room_two_reg);
+      mark_beyond[m] = s_mark_valid[m] && (chunk_place > room_two_reg);
     end
   end
 
-  // Pool: residual followed by the taken chunk
+  // Pool: residual followed by the taken chunk. The chunk moves behind the
+  // residual in one shift step per count bit, and take only gates the result,
+  // because it settles late. The residual is under 32 bytes, so its count
+  // has five bits in use.
   always @* begin
-    pool_lane = {(POOL_LANES * LANE_W) {1'b0}};
-    for (q = 0; q < BYTES; q = q + 1) begin
-      if (q < res_count_reg) begin
-        pool_lane[q*LANE_W+:LANE_W] = res_lane_reg[q*LANE_W+:LANE_W];
+    chunk_lane = {(POOL_LANES * LANE_W) {1'b0}};
+    for (k = 0; k < IN_LANES; k = k + 1) begin
+      if (k < s_count) begin
+        chunk_lane[k*LANE_W+:LANE_W] = in_lane[k*LANE_W+:LANE_W];
+      end
+    end
+    for (s = 0; s < POS_W - 1; s = s + 1) begin
+      if (res_count_reg[s]) begin
+        chunk_lane = chunk_lane << ((1 << s) * LANE_W);
       end
     end
     for (q = 0; q < POOL_LANES; q = q + 1) begin
-      for (k = 0; k < IN_LANES; k = k + 1) begin
-        if (take && (k < s_count) && (k + res_count_wide == q)) begin
-          pool_lane[q*LANE_W+:LANE_W] = in_lane[k*LANE_W+:LANE_W];
-        end
+      if ((q < BYTES) && (q < res_count_reg)) begin
+        pool_lane[q*LANE_W+:LANE_W] = res_lane_reg[q*LANE_W+:LANE_W];
+      end else if (take) begin
+        pool_lane[q*LANE_W+:LANE_W] = chunk_lane[q*LANE_W+:LANE_W];
+      end else begin
+        pool_lane[q*LANE_W+:LANE_W] = {LANE_W{1'b0}};
       end
     end
     pool_count      = take ? taken_count : {1'b0, res_count_reg};
@@ -178,11 +207,13 @@ module tjw_normalizer_repack #(
     pool_mark       = {(MARKERS * MK_W) {1'b0}};
     pool_mark_pos   = {(MARKERS * POOL_POS_W) {1'b0}};
     pool_mark_valid = {MARKERS{1'b0}};
+    pool_mark_one   = {MARKERS{1'b0}};
     for (m = 0; m < MARKERS; m = m + 1) begin
       if (m < res_mark_count_reg) begin
         pool_mark[m*MK_W+:MK_W] = res_mark_reg[m*MK_W+:MK_W];
         pool_mark_pos[m*POOL_POS_W+:POOL_POS_W] = {1'b0, res_mark_reg[m*MK_W+:POS_W]};
         pool_mark_valid[m] = 1'b1;
+        pool_mark_one[m] = (res_mark_reg[m*MK_W+:POS_W] <= BYTES[POS_W-1:0]);
       end
       for (k = 0; k < MARKERS; k = k + 1) begin
         if (s_mark_valid[k] && (k + res_mark_count_wide == m)) begin
@@ -190,10 +221,11 @@ module tjw_normalizer_repack #(
           pool_mark_pos[m*POOL_POS_W+:POOL_POS_W] = {1'b0, s_mark[k*MK_W+:POS_W]} +
               {1'b0, res_count_reg};
           pool_mark_valid[m] = 1'b1;
+          pool_mark_one[m] = chunk_one[k];
         end
       end
     end
-    pool_mark_count = res_mark_count_reg + (take ? in_mark_count : 3'd0);
+    pool_mark_count = res_mark_count_reg + (take ? s_mark_count : 3'd0);
     for (m = 0; m < MARKERS; m = m + 1) begin
       pool_mark_real[m] = (m < res_mark_count_reg) || (take && pool_mark_valid[m]);
     end
@@ -234,14 +266,10 @@ module tjw_normalizer_repack #(
   // without the residual's marker count. We build the residual for every
   // possible cut and pick one at the end.
   always @* begin
+    position = {POOL_POS_W{1'b0}};
     for (m = 0; m < MARKERS; m = m + 1) begin
-      position = pool_mark_pos[m*POOL_POS_W+:POOL_POS_W];
-      mark_one[m] = pool_mark_valid[m] && (position <= BYTES);
+      mark_one[m] = pool_mark_valid[m] && pool_mark_one[m];
       chunk_pos[m*POOL_POS_W+:POOL_POS_W] = {1'b0, s_mark[m*MK_W+:POS_W]} + {1'b0, res_count_reg};
-      position = chunk_pos[m*POOL_POS_W+:POOL_POS_W];
-      chunk_one[m] = s_mark_valid[m] && (position <= BYTES);
-      mark_two[m] = s_mark_valid[m] && (position > BYTES) && (position <= 2 * BYTES);
-      mark_beyond[m] = s_mark_valid[m] && (position > 2 * BYTES);
     end
     count_mark_one    = 3'd0;
     count_mark_two    = 3'd0;
@@ -350,9 +378,19 @@ module tjw_normalizer_repack #(
   end
 
   // Residual update
+  always @* begin
+    if (flush && emit_one && (pool_count <= cut)) begin
+      count_next = {POS_W{1'b0}};
+    end else begin
+      count_next = pool_count[POS_W-1:0] - cut[POS_W-1:0];
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       res_count_reg      <= {POS_W{1'b0}};
+      room_one_reg       <= BYTES[POS_W-1:0];
+      room_two_reg       <= 2 * BYTES[POOL_POS_W-1:0];
       res_mark_count_reg <= 3'd0;
       res_first_reg      <= 1'b0;
       res_init_reg       <= 1'b0;
@@ -360,11 +398,9 @@ module tjw_normalizer_repack #(
       res_ended_reg      <= 1'b0;
       res_flow_reg       <= {FLOW_ID_WIDTH{1'b0}};
     end else begin
-      if (flush && emit_one && (pool_count <= cut)) begin
-        res_count_reg <= {POS_W{1'b0}};
-      end else begin
-        res_count_reg <= pool_count[POS_W-1:0] - cut[POS_W-1:0];
-      end
+      res_count_reg      <= count_next;
+      room_one_reg       <= BYTES[POS_W-1:0] - count_next;
+      room_two_reg       <= 2 * BYTES[POOL_POS_W-1:0] - {1'b0, count_next};
       res_mark_count_reg <= count_mark_rest;
       res_first_reg      <= pool_first && !emit_one;
       res_init_reg       <= pool_init;
@@ -395,11 +431,12 @@ module tjw_normalizer_repack #(
     end
   end
 
+  // With room, the two entries at the write pointer are free, so both are
+  // written whether or not a beat is cut, and only the pointer waits for the
+  // cut. This keeps the late cut decision off the entries' enables.
   always @(posedge clk) begin
-    if (emit_one) begin
-      fifo_mem[wr_ptr_reg] <= entry_one;
-    end
-    if (emit_two) begin
+    if (room) begin
+      fifo_mem[wr_ptr_reg]      <= entry_one;
       fifo_mem[wr_ptr_reg+1'b1] <= entry_two;
     end
   end
@@ -415,7 +452,8 @@ module tjw_normalizer_repack #(
     end
   endgenerate
 
-  assign m_valid      = (fifo_count_reg != 0);
+  // Output valid is low from the first cycle of reset, before its first clock edge
+  assign m_valid      = rst_n && (fifo_count_reg != 0);
   assign m_data       = head[E_DATA+:`TJW_DATA_W];
   assign m_section    = head[E_SECTION+:BYTES*SEC_W];
   assign m_image      = head[E_IMAGE+:BYTES];
