@@ -141,8 +141,10 @@ module tjw_tokenizer #(
   end
 
   // Request ends and the ends inside the beat
-  wire    [                 31:0] count_wide = {{(32 - POS_W) {1'b0}}, count};
   reg                             boundary;
+  reg                             closing;
+  reg     [              BYTES:0] kept_above;
+  reg     [              BYTES:0] at_end;
   reg     [              BYTES:0] end_inner;
   reg     [              BYTES:0] listed_inner;
   reg     [MARKERS*(BYTES+1)-1:0] mark_upto;
@@ -167,14 +169,28 @@ module tjw_tokenizer #(
         mark_upto[m*(BYTES+1)+p] = (p <= in_mark[m*MK_W+:POS_W]);
       end
     end
-    boundary = mark_at[count] || (in_last && in_close);
+
+    // The beat's end lane and whether a lane lies before it, from the keep
+    // flags rather than the count, so that no end waits for a count-indexed
+    // select. Lane p is before the end when a byte at p or later is kept.
+    kept_above[BYTES] = 1'b0;
+    for (p = BYTES - 1; p >= 0; p = p - 1) begin
+      kept_above[p] = kept_above[p+1] || in_keep[p];
+    end
+    at_end[0] = !kept_above[0];
+    for (p = 1; p <= BYTES; p = p + 1) begin
+      at_end[p] = in_keep[p-1] && !kept_above[p];
+    end
+    closing = in_last && in_close;
+    boundary = closing || |(at_end & mark_at);
+
     end_inner = {(BYTES + 1) {1'b0}};
     listed_inner = {(BYTES + 1) {1'b0}};
     for (p = 1; p <= BYTES; p = p + 1) begin
-      if (p < count_wide) begin
+      if (at_end[p]) begin
+        end_inner[p] = token[p-1] && (mark_at[p] || closing);
+      end else if ((p < BYTES) && kept_above[p]) begin
         end_inner[p] = token[p-1] && !link[p];
-      end else if (p == count_wide) begin
-        end_inner[p] = token[p-1] && boundary;
       end
       case (in_section[(p-1)*SEC_W+:SEC_W])
         `TJW_SEC_LINE:  masked = cfg_section_mask[`TJW_MASK_LINE];
@@ -242,8 +258,7 @@ module tjw_tokenizer #(
   reg [MARKERS-1:0] t_mark_on_end_reg;
   reg [MARKERS*POS_W-1:0] t_mark_count_reg;
   reg t_below_two_reg;
-  reg t_seen_reg;
-  reg [CARRY_W-1:0] carry_in_reg;
+  wire [CARRY_W-1:0] carry_in;
   wire [CARRY_W-1:0] carry_out;
 
   // Split state and the open token
@@ -252,9 +267,6 @@ module tjw_tokenizer #(
   reg [BYTES:0] piece_now_reg;
   reg [BYTES:0] piece_before_reg;
   reg [2:0] marks_done_reg;
-  reg [CARRY_W-1:0] carry_reg;
-  reg store_valid_reg;
-  reg [FLOW_ID_WIDTH-1:0] store_flow_reg;
 
   // Handshakes between stages
   wire out_free = !m_tok_valid || m_tok_ready;
@@ -271,31 +283,41 @@ module tjw_tokenizer #(
 
   wire d_load = in_valid && in_ready;
 
-  // Context slice
-  wire [CARRY_W-1:0] ctx_data;
-
-  tjw_ctx_slice #(
+  // Open token of the flow, looked up as a segment's first beat enters stage D
+  tjw_ctx_stage #(
       .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
       .DATA_WIDTH   (CARRY_W)
-  ) u_slice (
+  ) u_context (
       .clk         (clk),
       .rst_n       (rst_n),
       .lookup_valid(in_valid && in_first && d_free),
       .lookup_flow (in_flow),
       .lookup_ready(lookup_ready),
-      .ctx_data    (ctx_data),
-      .store_valid (store_valid_reg),
-      .store_flow  (store_flow_reg),
-      .store_data  (carry_reg),
-      .wait_event  (ev_slice_wait)
+      .wait_event  (ev_slice_wait),
+      .load        (d_move),
+      .load_flow   (d_flow_reg),
+      .load_first  (d_first_reg),
+      .load_init   (d_init_reg),
+      .stage_flow  (t_flow_reg),
+      .advance     (t_done),
+      .advance_last(t_last_reg),
+      .state_next  (carry_out),
+      .state_in    (carry_in)
   );
 
-  // Stage D: classified beat
+  // Stage D: classified beat. The listed ends decide the split and so the
+  // handshake, so they leave reset known like the valid.
   always @(posedge clk) begin
     if (!rst_n) begin
-      d_valid_reg <= 1'b0;
-    end else if (d_free) begin
-      d_valid_reg <= d_load;
+      d_valid_reg  <= 1'b0;
+      d_listed_reg <= {(BYTES + 1) {1'b0}};
+    end else begin
+      if (d_free) begin
+        d_valid_reg <= d_load;
+      end
+      if (d_load) begin
+        d_listed_reg <= listed_inner;
+      end
     end
   end
 
@@ -307,7 +329,6 @@ module tjw_tokenizer #(
       d_link_reg       <= link;
       d_boundary_reg   <= boundary;
       d_end_reg        <= end_inner;
-      d_listed_reg     <= listed_inner;
       d_mark_upto_reg  <= mark_upto;
       d_mask_reg       <= cfg_section_mask;
       d_section_reg    <= in_section;
@@ -432,22 +453,12 @@ module tjw_tokenizer #(
   end
 
   // Stage T: counted beat and the open token it starts from. The slice result
-  // is registered here, so its forwarding path never feeds the end logic. When
-  // the segment just before belonged to the same flow, its write-back may not
-  // have reached the slice yet, and we take our own working state instead.
-  wire own_flow = t_seen_reg && (t_flow_reg == d_flow_reg);
-
+  // is registered here, so its forwarding path never feeds the end logic.
   always @(posedge clk) begin
     if (!rst_n) begin
       t_valid_reg <= 1'b0;
-      t_seen_reg  <= 1'b0;
-    end else begin
-      if (t_free) begin
-        t_valid_reg <= d_move;
-      end
-      if (d_move) begin
-        t_seen_reg <= 1'b1;
-      end
+    end else if (t_free) begin
+      t_valid_reg <= d_move;
     end
   end
 
@@ -485,17 +496,6 @@ module tjw_tokenizer #(
       t_init_reg           <= d_init_reg;
       t_close_reg          <= d_close_reg;
     end
-    if (d_move) begin
-      if (d_first_reg && d_init_reg) begin
-        carry_in_reg <= {CARRY_W{1'b0}};
-      end else if (d_first_reg && !own_flow) begin
-        carry_in_reg <= ctx_data;
-      end else if (t_done) begin
-        carry_in_reg <= carry_out;
-      end else begin
-        carry_in_reg <= carry_reg;
-      end
-    end
   end
 
   // Token ends
@@ -524,7 +524,7 @@ module tjw_tokenizer #(
       .in_no_dict      (t_no_dict_reg),
       .in_mark_valid   (t_mark_valid_reg),
       .in_mark         (t_mark_reg),
-      .carry_in        (carry_in_reg),
+      .carry_in        (carry_in),
       .cfg_section_mask(t_mask_reg),
       .in_listed       (t_listed_reg),
       .in_prefix       (t_prefix_reg),
@@ -564,37 +564,33 @@ module tjw_tokenizer #(
   // back needlessly, exactly 16 or 32 ends inside the beat with none at position
   // 0, costs a bubble but keeps the carried token out of the input ready.
   always @(posedge clk) begin
-    if (d_move) begin
+    if (!rst_n) begin
+      t_last_piece_reg <= 1'b1;
+    end else if (d_move) begin
       t_last_piece_reg <= below_one;
     end else if (t_fire && more) begin
       t_last_piece_reg <= !piece_reg[0] || t_below_two_reg;
     end
   end
 
-  // Split progress, open token and write-back
+  // Split progress
   always @(posedge clk) begin
     if (!rst_n) begin
-      skip_reg        <= {POS_W{1'b0}};
-      piece_reg       <= 3'b001;
-      marks_done_reg  <= 3'd0;
-      carry_reg       <= {CARRY_W{1'b0}};
-      store_valid_reg <= 1'b0;
-      store_flow_reg  <= {FLOW_ID_WIDTH{1'b0}};
-      ev_slow         <= 1'b0;
+      skip_reg       <= {POS_W{1'b0}};
+      piece_reg      <= 3'b001;
+      marks_done_reg <= 3'd0;
+      ev_slow        <= 1'b0;
     end else begin
       if (t_done) begin
         skip_reg       <= {POS_W{1'b0}};
         piece_reg      <= 3'b001;
         marks_done_reg <= 3'd0;
-        carry_reg      <= carry_out;
-        store_flow_reg <= t_flow_reg;
       end else if (t_fire) begin
         skip_reg       <= next_skip;
         piece_reg      <= {piece_reg[1:0], 1'b0};
         marks_done_reg <= next_marks_done;
       end
-      store_valid_reg <= t_done && t_last_reg;
-      ev_slow         <= t_fire && more;
+      ev_slow <= t_fire && more;
     end
   end
 
