@@ -6,6 +6,7 @@ tjw_framer_checker.sv
 tjw_hash_checker.sv
 tjw_ingress_checker.sv
 tjw_lane_sched_checker.sv
+tjw_stream_checker.sv
 tjw_normalizer_checker.sv
 tjw_score_checker.sv
 tjw_tokenizer_checker.sv
