@@ -61,6 +61,25 @@ each byte its section and request-end flags from the now known start state,
 and a last stage packs the markers, splitting a beat with more than four
 request ends.
 
+The normalizer finds the surviving bytes of a beat and the number of dead
+lanes before each of them ahead of its input skid buffer, and packs the
+survivors to the front in five shift steps, three before stage A and two
+after it. Stage H holds the beat together with the escape that the flow left
+unfinished, stage B decodes escapes and folds case behind those held bytes,
+and stage P packs the decoded bytes to the front again. The repacker then
+appends each chunk to a residual of fewer than 32 bytes and cuts up to two
+dense beats a cycle into a four-entry FIFO. It keeps the room that the
+residual leaves in each of the two beats in registers, so a marker's beat is
+found by a compare rather than an add and a compare. With room in the FIFO it
+writes both entries at the write pointer every cycle, and only the pointer
+waits for the cut decision, which settles late.
+
+The tokenizer classifies every byte against ``DELIM_CLASS`` and finds the
+token ends inside the beat in stage D, counts the listed ends and measures
+the token spans in stage T, and fills the end slots from the open token in
+its output register. A beat with more than 16 listed ends leaves in pieces,
+one per cycle.
+
 Streams
 -------
 
@@ -150,6 +169,11 @@ working state back after the segment's last beat. The framer, normalizer,
 tokenizer and hash engine register ``ctx_data`` before they use it, and take
 their own working registers instead when the segment just before was of the
 same flow, so the slice's forwarding path never feeds their logic directly.
+The normalizer and tokenizer share this handling in ``tjw_ctx_stage``, which
+holds the slice, the working state and its write-back, and picks a segment's
+starting state (zero on ``init``, the stage's own working state after a
+segment of the same flow, else ``ctx_data``) as its first beat enters the
+stage.
 
 ``tjw_ctx_slice`` (``FLOW_ID_WIDTH``, ``DATA_WIDTH``) ports:
 
