@@ -64,9 +64,12 @@ request ends.
 The normalizer finds the surviving bytes of a beat and the number of dead
 lanes before each of them ahead of its input skid buffer, and packs the
 survivors to the front in five shift steps, three before stage A and two
-after it. Stage H holds the beat together with the escape that the flow left
-unfinished, stage B decodes escapes and folds case behind those held bytes,
-and stage P packs the decoded bytes to the front again. The repacker then
+after it. The moves of the first two steps depend only on the survivor flags
+and the low distance bits, so they are also found ahead of the skid buffer,
+and only the third step waits for moves made in the same cycle. Stage H
+holds the beat together with the escape that the flow left unfinished, stage
+B decodes escapes and folds case behind those held bytes, and stage P packs
+the decoded bytes to the front again. The repacker then
 appends each chunk to a residual of fewer than 32 bytes and cuts up to two
 dense beats a cycle into a four-entry FIFO. It keeps the room that the
 residual leaves in each of the two beats in registers, so a marker's beat is
@@ -75,7 +78,8 @@ writes both entries at the write pointer every cycle, and only the pointer
 waits for the cut decision, which settles late.
 
 The tokenizer classifies every byte against ``DELIM_CLASS`` and finds the
-token ends inside the beat in stage D, counts the listed ends and measures
+token ends inside the beat in stage D, where the end of the beat is found
+from the keep flags so that no end waits for a select by the byte count, counts the listed ends and measures
 the token spans in stage T, and fills the end slots from the open token in
 its output register. A beat with more than 16 listed ends leaves in pieces,
 one per cycle.
