@@ -10,3 +10,12 @@ tjw_normalizer_checker.sv
 tjw_score_checker.sv
 tjw_tokenizer_checker.sv
 tjw_waf_checker.sv
+tjw_ctrl_cover.sv
+tjw_ctx_slice_cover.sv
+tjw_framer_cover.sv
+tjw_ingress_cover.sv
+tjw_lane_sched_cover.sv
+tjw_normalizer_cover.sv
+tjw_score_cover.sv
+tjw_tokenizer_cover.sv
+tjw_waf_cover.sv

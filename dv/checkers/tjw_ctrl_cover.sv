@@ -1,0 +1,197 @@
+// Cover points on commits, release sweeps and register traffic of the control unit
+
+module tjw_ctrl_cover #(
+    parameter FLOW_ID_WIDTH = 12
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_axil_awvalid,
+    input logic        s_axil_awready,
+    input logic [11:0] s_axil_awaddr,
+    input logic        s_axil_wvalid,
+    input logic        s_axil_wready,
+    input logic [31:0] s_axil_wdata,
+    input logic        s_axil_arvalid,
+    input logic        s_axil_arready,
+    input logic [11:0] s_axil_araddr,
+    input logic        s_axil_rvalid,
+    input logic        s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic        s_axi_dict_bvalid,
+    input logic        s_axi_dict_bready,
+    input logic [ 1:0] s_axi_dict_bresp,
+    input logic        dict_active_valid,
+    input logic        dict_active_image,
+    input logic [ 2:0] img_acquire,
+    input logic        img_acquire_image,
+    input logic        img_release,
+    input logic        img_release_image,
+    input logic        release_busy
+);
+
+  localparam FLOWS = 1 << FLOW_ID_WIDTH;
+  localparam ADDR_DICT_COMMIT = 12'h010;
+  localparam ADDR_DICT_RELEASE = 12'h018;
+  localparam ADDR_COUNTERS = 12'h800;
+
+  // Register writes and reads, each address paired with its data in order
+  logic [11:0] write_addresses[$];
+  logic [31:0] write_data[$];
+  logic [11:0] read_addresses[$];
+  logic [11:0] address;
+  logic [31:0] data;
+
+  logic commit_write_reg;
+  logic commit_image_reg;
+  logic release_write_reg;
+  logic high_word_read_reg;
+
+  always @(posedge clk) begin
+    commit_write_reg   = 1'b0;
+    release_write_reg  = 1'b0;
+    high_word_read_reg = 1'b0;
+    if (!rst_n) begin
+      write_addresses.delete();
+      write_data.delete();
+      read_addresses.delete();
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) write_addresses.push_back(s_axil_awaddr);
+      if (s_axil_wvalid && s_axil_wready) write_data.push_back(s_axil_wdata);
+      if (write_addresses.size() > 0 && write_data.size() > 0) begin
+        address = write_addresses.pop_front();
+        data = write_data.pop_front();
+        if (address[11:2] == ADDR_DICT_COMMIT[11:2]) begin
+          commit_write_reg = 1'b1;
+          commit_image_reg = data[0];
+        end
+        if (address[11:2] == ADDR_DICT_RELEASE[11:2] && data[0]) release_write_reg = 1'b1;
+      end
+      if (s_axil_arvalid && s_axil_arready) read_addresses.push_back(s_axil_araddr);
+      if (s_axil_rvalid && s_axil_rready && read_addresses.size() > 0) begin
+        address = read_addresses.pop_front();
+        if (address[11] && address[2] && s_axil_rdata != 0) high_word_read_reg = 1'b1;
+      end
+    end
+  end
+
+  // Commit in flight, from the write until its image is active
+  logic pending_reg;
+  logic pending_image_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_reg <= 1'b0;
+      pending_image_reg <= 1'b0;
+    end else if (pending_reg && dict_active_valid && dict_active_image == pending_image_reg) begin
+      pending_reg <= 1'b0;
+    end else if (!pending_reg && commit_write_reg) begin
+      pending_reg <= 1'b1;
+      pending_image_reg <= commit_image_reg;
+    end
+  end
+
+  // References per image, from the acquires and releases
+  int references_reg[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      references_reg[0] <= 0;
+      references_reg[1] <= 0;
+    end else begin
+      for (int image = 0; image < 2; image++) begin
+        references_reg[image] <= references_reg[image] +
+            (img_acquire_image == image ? int'(img_acquire) : 0) -
+            (img_release && img_release_image == image ? 1 : 0);
+      end
+    end
+  end
+
+  // Active image of the last cycle
+  logic active_valid_reg;
+  logic active_image_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_valid_reg <= 1'b0;
+      active_image_reg <= 1'b0;
+    end else begin
+      active_valid_reg <= dict_active_valid;
+      active_image_reg <= dict_active_image;
+    end
+  end
+
+  wire switched = active_valid_reg && dict_active_valid && dict_active_image != active_image_reg;
+  wire [31:0] old_references = references_reg[active_image_reg];
+
+  // Commits
+  c_commit_first_image :
+  cover property (@(posedge clk) disable iff (!rst_n) !active_valid_reg && dict_active_valid);
+
+  c_commit_switches_image :
+  cover property (@(posedge clk) disable iff (!rst_n) switched);
+
+  c_commit_with_open_requests :
+  cover property (@(posedge clk) disable iff (!rst_n) switched && old_references != 0);
+
+  c_commit_with_every_flow_open :
+  cover property (@(posedge clk) disable iff (!rst_n) switched && old_references >= FLOWS);
+
+  c_commit_while_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_write_reg && pending_reg);
+
+  c_commit_active_image :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit_write_reg && !pending_reg && dict_active_valid && commit_image_reg == dict_active_image);
+
+  // Release sweeps
+  c_release_sweep_done :
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && release_busy ##1 !release_busy);
+
+  c_release_during_sweep :
+  cover property (@(posedge clk) disable iff (!rst_n) release_write_reg && release_busy);
+
+  // Resets in the middle of an operation
+  c_reset_mid_sweep :
+  cover property (@(posedge clk) rst_n && release_busy ##1 !rst_n);
+
+  c_reset_mid_commit :
+  cover property (@(posedge clk) rst_n && pending_reg ##1 !rst_n);
+
+  // Registers and dictionary writes
+  c_counter_high_word :
+  cover property (@(posedge clk) disable iff (!rst_n) high_word_read_reg);
+
+  c_dict_burst_refused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axi_dict_bvalid && s_axi_dict_bready && s_axi_dict_bresp == 2'b10);
+
+endmodule
+
+bind tjw_ctrl tjw_ctrl_cover #(
+    .FLOW_ID_WIDTH(FLOW_ID_WIDTH)
+) u_ctrl_cover (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_axil_awvalid    (s_axil_awvalid),
+    .s_axil_awready    (s_axil_awready),
+    .s_axil_awaddr     (s_axil_awaddr),
+    .s_axil_wvalid     (s_axil_wvalid),
+    .s_axil_wready     (s_axil_wready),
+    .s_axil_wdata      (s_axil_wdata),
+    .s_axil_arvalid    (s_axil_arvalid),
+    .s_axil_arready    (s_axil_arready),
+    .s_axil_araddr     (s_axil_araddr),
+    .s_axil_rvalid     (s_axil_rvalid),
+    .s_axil_rready     (s_axil_rready),
+    .s_axil_rdata      (s_axil_rdata),
+    .s_axi_dict_bvalid (s_axi_dict_bvalid),
+    .s_axi_dict_bready (s_axi_dict_bready),
+    .s_axi_dict_bresp  (s_axi_dict_bresp),
+    .dict_active_valid (dict_active_valid),
+    .dict_active_image (dict_active_image),
+    .img_acquire       (img_acquire),
+    .img_acquire_image (img_acquire_image),
+    .img_release       (img_release),
+    .img_release_image (img_release_image),
+    .release_busy      (release_busy)
+);

@@ -1,0 +1,95 @@
+// Cover points on the ingress: repairs, opens and expire beats
+
+module tjw_ingress_cover #(
+    parameter FLOW_ID_WIDTH = 12
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     s_axis_seg_tvalid,
+    input logic                     s_axis_seg_tready,
+    input logic [FLOW_ID_WIDTH+4:0] s_axis_seg_tuser,
+    input logic                     m_seg_valid,
+    input logic                     m_seg_ready,
+    input logic                     m_seg_first,
+    input logic                     m_seg_last,
+    input logic                     m_seg_init,
+    input logic                     m_seg_close,
+    input logic                     m_seg_abort,
+    input logic                     m_seg_expire,
+    input logic                     release_busy,
+    input logic                     ev_implicit_open,
+    input logic                     ev_repair
+);
+
+  localparam FW = FLOW_ID_WIDTH;
+
+  wire in_fire = s_axis_seg_tvalid && s_axis_seg_tready;
+  wire out_fire = m_seg_valid && m_seg_ready;
+  wire in_first = s_axis_seg_tuser[FW];
+  wire in_last = s_axis_seg_tuser[FW+1];
+  wire in_open = s_axis_seg_tuser[FW+2];
+  wire in_close = s_axis_seg_tuser[FW+3];
+  wire in_abort = s_axis_seg_tuser[FW+4];
+
+  // Input segment open, to see a gap in tvalid inside it
+  logic segment_open_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) segment_open_reg <= 1'b0;
+    else if (in_fire) segment_open_reg <= !in_last;
+  end
+
+  c_expire_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) out_fire && m_seg_expire);
+
+  c_expire_under_load :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      out_fire && m_seg_expire && s_axis_seg_tvalid && !s_axis_seg_tready);
+
+  c_framing_repair :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_repair);
+
+  c_implicit_open :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_implicit_open);
+
+  c_reopen :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      out_fire && m_seg_first && m_seg_last && m_seg_close && !m_seg_expire ##[1:4]
+      out_fire && m_seg_init);
+
+  c_close_and_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) in_fire && in_last && in_close && in_abort);
+
+  c_abort_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) out_fire && m_seg_abort);
+
+  c_empty_close :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      in_fire && in_first && in_last && in_close && !in_open);
+
+  c_segment_gap_during_sweep :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      release_busy && segment_open_reg && !s_axis_seg_tvalid);
+
+endmodule
+
+bind tjw_ingress tjw_ingress_cover #(
+    .FLOW_ID_WIDTH(FLOW_ID_WIDTH)
+) u_ingress_cover (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_axis_seg_tvalid(s_axis_seg_tvalid),
+    .s_axis_seg_tready(s_axis_seg_tready),
+    .s_axis_seg_tuser (s_axis_seg_tuser),
+    .m_seg_valid      (m_seg_valid),
+    .m_seg_ready      (m_seg_ready),
+    .m_seg_first      (m_seg_first),
+    .m_seg_last       (m_seg_last),
+    .m_seg_init       (m_seg_init),
+    .m_seg_close      (m_seg_close),
+    .m_seg_abort      (m_seg_abort),
+    .m_seg_expire     (m_seg_expire),
+    .release_busy     (release_busy),
+    .ev_implicit_open (ev_implicit_open),
+    .ev_repair        (ev_repair)
+);

@@ -1,0 +1,74 @@
+// Cover points on the lane scheduler's groups and credits
+
+`include "tjw_defs.vh"
+
+module tjw_lane_sched_cover #(
+    parameter FLOW_ID_WIDTH = 12,
+    parameter LANES         = 8
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    s_rec_valid,
+    input logic                                    s_rec_ready,
+    input logic                                    m_grp_valid,
+    input logic [                       LANES-1:0] m_grp_lane_valid,
+    input logic [          `TJW_GROUP_MARKERS-1:0] m_grp_mark_valid,
+    input logic [`TJW_GROUP_MARKERS*`TJW_MK_W-1:0] m_grp_mark,
+    input logic                                    m_grp_switch,
+    input logic [             `TJW_LANE_POS_W-1:0] m_grp_switch_pos,
+    input logic                                    credit_return
+);
+
+  // Credits left, from the markers issued and the credits returned
+  logic [`TJW_CREDIT_W-1:0] credits_reg;
+  wire [1:0] spent = m_grp_valid ? 2'($countones(m_grp_mark_valid)) : 2'd0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credits_reg <= `TJW_CREDIT_W'(`TJW_CREDITS);
+    end else begin
+      credits_reg <= credits_reg - `TJW_CREDIT_W'(spent) + `TJW_CREDIT_W'(credit_return);
+    end
+  end
+
+  wire [`TJW_LANE_POS_W-1:0] lanes = `TJW_LANE_POS_W'($countones(m_grp_lane_valid));
+  wire marker_after_switch = m_grp_mark_valid[0] && m_grp_mark[`TJW_MK_AFTER_SWITCH] ||
+      m_grp_mark_valid[1] && m_grp_mark[`TJW_MK_W+`TJW_MK_AFTER_SWITCH];
+
+  c_switch_inside_group :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_grp_valid && m_grp_switch && m_grp_switch_pos != 0 && m_grp_switch_pos < lanes);
+
+  c_switch_with_markers_both_sides :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_grp_valid && m_grp_switch && m_grp_mark_valid[1] && !m_grp_mark[`TJW_MK_AFTER_SWITCH] &&
+      m_grp_mark[`TJW_MK_W+`TJW_MK_AFTER_SWITCH]);
+
+  c_marker_after_switch :
+  cover property (@(posedge clk) disable iff (!rst_n) m_grp_valid && marker_after_switch);
+
+  c_credits_exhausted :
+  cover property (@(posedge clk) disable iff (!rst_n) credits_reg == 0);
+
+  c_credits_exhausted_with_input :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      credits_reg < `TJW_GROUP_MARKERS && s_rec_valid && !s_rec_ready);
+
+endmodule
+
+bind tjw_lane_sched tjw_lane_sched_cover #(
+    .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
+    .LANES        (LANES)
+) u_lane_sched_cover (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_rec_valid     (s_rec_valid),
+    .s_rec_ready     (s_rec_ready),
+    .m_grp_valid     (m_grp_valid),
+    .m_grp_lane_valid(m_grp_lane_valid),
+    .m_grp_mark_valid(m_grp_mark_valid),
+    .m_grp_mark      (m_grp_mark),
+    .m_grp_switch    (m_grp_switch),
+    .m_grp_switch_pos(m_grp_switch_pos),
+    .credit_return   (credit_return)
+);

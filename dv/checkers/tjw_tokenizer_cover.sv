@@ -1,0 +1,104 @@
+// Cover points on the tokenizer's token beats
+
+`include "tjw_defs.vh"
+
+module tjw_tokenizer_cover #(
+    parameter FLOW_ID_WIDTH = 12
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 s_norm_valid,
+    input logic                                 s_norm_ready,
+    input logic                                 s_norm_last,
+    input logic                                 m_tok_valid,
+    input logic                                 m_tok_ready,
+    input logic [          `TJW_TOKEN_ENDS-1:0] m_tok_end_valid,
+    input logic [`TJW_TOKEN_ENDS*`TJW_TE_W-1:0] m_tok_end,
+    input logic                                 m_tok_last
+);
+
+  localparam SLOTS = `TJW_TOKEN_ENDS;
+  localparam TE_W = `TJW_TE_W;
+
+  // The split bin stands for a beat with more than sixteen token ends
+  localparam SPLIT = SLOTS + 1;
+
+  wire in_fire = s_norm_valid && s_norm_ready;
+  wire out_fire = m_tok_valid && m_tok_ready;
+
+  covergroup cg_token_ends with function sample (int ends);
+    cp_ends: coverpoint ends {
+      bins ends[] = {[0 : SLOTS]};
+      bins over_sixteen = {SPLIT};
+    }
+  endgroup
+
+  cg_token_ends token_ends = new();
+
+  // Beats in and out per segment, to spot a split beat
+  int in_beats_reg;
+  int out_beats_reg;
+  int segment_beats[$];
+  logic full_beat_seen_reg;
+  int ends;
+  logic [TE_W-1:0] token_end;
+
+  logic long_token_reg;
+
+  always @(posedge clk) begin
+    long_token_reg = 1'b0;
+    if (!rst_n) begin
+      in_beats_reg = 0;
+      out_beats_reg = 0;
+      full_beat_seen_reg = 1'b0;
+      segment_beats.delete();
+    end else begin
+      if (in_fire) begin
+        if (s_norm_last) begin
+          segment_beats.push_back(in_beats_reg + 1);
+          in_beats_reg = 0;
+        end else begin
+          in_beats_reg = in_beats_reg + 1;
+        end
+      end
+      if (out_fire) begin
+        ends = $countones(m_tok_end_valid);
+        token_ends.sample(ends);
+        if (ends == SLOTS) full_beat_seen_reg = 1'b1;
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          token_end = m_tok_end[slot*TE_W+:TE_W];
+          if (m_tok_end_valid[slot] && token_end[`TJW_TE_LEN] == 16'hFFFF) long_token_reg = 1'b1;
+        end
+        if (m_tok_last) begin
+          if (segment_beats.size() > 0 && out_beats_reg + 1 > segment_beats.pop_front() &&
+              full_beat_seen_reg) begin
+            token_ends.sample(SPLIT);
+          end
+          out_beats_reg = 0;
+          full_beat_seen_reg = 1'b0;
+        end else begin
+          out_beats_reg = out_beats_reg + 1;
+        end
+      end
+    end
+  end
+
+  c_token_length_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) long_token_reg);
+
+endmodule
+
+bind tjw_tokenizer tjw_tokenizer_cover #(
+    .FLOW_ID_WIDTH(FLOW_ID_WIDTH)
+) u_tokenizer_cover (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_norm_valid    (s_norm_valid),
+    .s_norm_ready    (s_norm_ready),
+    .s_norm_last     (s_norm_last),
+    .m_tok_valid     (m_tok_valid),
+    .m_tok_ready     (m_tok_ready),
+    .m_tok_end_valid (m_tok_end_valid),
+    .m_tok_end       (m_tok_end),
+    .m_tok_last      (m_tok_last)
+);

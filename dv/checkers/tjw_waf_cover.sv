@@ -1,0 +1,87 @@
+// Cover points on the verdict port and the payload port of the top
+
+`include "tjw_defs.vh"
+
+module tjw_waf_cover #(
+    parameter FLOW_ID_WIDTH = 12
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       s_axis_seg_tvalid,
+    input logic                       s_axis_seg_tready,
+    input logic                       m_axis_verdict_tvalid,
+    input logic                       m_axis_verdict_tready,
+    input logic [`TJW_VERDICT_W-1:0]  m_axis_verdict_tdata
+);
+
+  wire verdict_fire = m_axis_verdict_tvalid && m_axis_verdict_tready;
+  wire [`TJW_FLAG_W-1:0] flags = m_axis_verdict_tdata[`TJW_VD_FLAGS];
+  wire [2:0] class_won = m_axis_verdict_tdata[`TJW_VD_CLASS];
+  wire attack = m_axis_verdict_tdata[`TJW_VD_ATTACK];
+
+  covergroup cg_attack_class @(posedge clk);
+    cp_class: coverpoint class_won iff (rst_n && verdict_fire && attack) {
+      bins attack_class[] = {[1 : `TJW_CLASSES - 1]};
+    }
+  endgroup
+
+  cg_attack_class attack_class = new();
+
+  // Verdict flags
+  c_flag_truncated :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_fire && flags[`TJW_FLAG_TRUNCATED]);
+
+  c_flag_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_fire && flags[`TJW_FLAG_ABORTED]);
+
+  c_flag_expired :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_fire && flags[`TJW_FLAG_EXPIRED]);
+
+  c_flag_malformed_line :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      verdict_fire && flags[`TJW_FLAG_MALFORMED_LINE]);
+
+  c_flag_malformed_chunk :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      verdict_fire && flags[`TJW_FLAG_MALFORMED_CHUNK]);
+
+  c_flag_malformed_length :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      verdict_fire && flags[`TJW_FLAG_MALFORMED_LENGTH]);
+
+  c_flag_parity :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_fire && flags[`TJW_FLAG_PARITY]);
+
+  c_flag_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_fire && flags[`TJW_FLAG_SATURATED]);
+
+  c_flag_no_dict :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_fire && flags[`TJW_FLAG_NO_DICT]);
+
+  c_verdict_valid_class :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_fire && !attack && class_won == 0);
+
+  // Backpressure
+  c_verdict_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axis_verdict_tvalid && !m_axis_verdict_tready);
+
+  c_backpressure_reaches_input :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axis_verdict_tvalid && !m_axis_verdict_tready && s_axis_seg_tvalid && !s_axis_seg_tready);
+
+  c_beat_after_reset :
+  cover property (@(posedge clk) !rst_n ##1 rst_n && s_axis_seg_tvalid && s_axis_seg_tready);
+
+endmodule
+
+bind tjw_waf tjw_waf_cover #(
+    .FLOW_ID_WIDTH(FLOW_ID_WIDTH)
+) u_waf_cover (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .s_axis_seg_tvalid    (s_axis_seg_tvalid),
+    .s_axis_seg_tready    (s_axis_seg_tready),
+    .m_axis_verdict_tvalid(m_axis_verdict_tvalid),
+    .m_axis_verdict_tready(m_axis_verdict_tready),
+    .m_axis_verdict_tdata (m_axis_verdict_tdata)
+);
