@@ -19,8 +19,10 @@ def read_points(path):
         key, count = text[3:].rsplit("' ", 1)
         fields = dict(part.split("\x02", 1) for part in key.split("\x01") if part)
         name = relative(fields["f"])
-        ident = (name, int(fields["l"]), int(fields["n"]), fields["t"], fields.get("o", ""))
-        point = points.setdefault(ident, {"count": 0, "lines": set(), "label": fields.get("o", "")})
+        # A covergroup bin is named by its hierarchy, group.coverpoint.bin, the same in every instance
+        label = fields.get("h", "") if fields["t"] == "covergroup" else fields.get("o", "")
+        ident = (name, int(fields["l"]), int(fields["n"]), fields["t"], label)
+        point = points.setdefault(ident, {"count": 0, "lines": set(), "label": label})
         point["count"] += int(count)
         point["lines"] |= expand(fields.get("S", ""))
     return points
@@ -106,7 +108,7 @@ def main():
     covers = []
     for (name, line, column, kind, arm), point in sorted(points.items()):
         ranges = exclusions.get(name, [])
-        if kind == "user":
+        if kind in ("user", "covergroup"):
             if not excluded(ranges, line, used[name]):
                 covers.append((name, line, point["label"], point["count"]))
             continue
@@ -123,15 +125,17 @@ def main():
             seen = line_counts[name].get(number, 0)
             line_counts[name][number] = max(seen, point["count"])
 
-    # Stale entries are reported, because line numbers move when the RTL changes
-    notes = []
+    # An entry that matches nothing fails the run. Line numbers move when the RTL changes, and a
+    # stale entry could otherwise hide the line that now sits in its range.
     for name, ranges in sorted(exclusions.items()):
         if not (ROOT / name).exists():
             errors.append(f"exclusion names {name}, which does not exist")
             continue
         for first, last, reason in ranges:
             if (first, last, reason) not in used[name]:
-                notes.append(f"{name}:{first}-{last} matches no coverage point in this build")
+                span = f"{first}-{last}" if last != first else f"{first}"
+                errors.append(f"stale exclusion {name}:{span} ({reason}) matches no coverage point "
+                              f"in this build; fix its range or remove it from {args.exclusions}")
 
     # Per file and per unit
     units = unit_of_files()
@@ -187,8 +191,6 @@ def main():
                     out.write(f"  branch {line:5} {arm:10} "
                               f"{source[line - 1].strip() if line <= len(source) else ''}\n")
 
-    for note in notes:
-        print(f"note: {note}")
     status = 0
     for error in errors:
         print(f"error: {error}")
@@ -198,6 +200,8 @@ def main():
               f"{percent(branches_hit, branches_all):.1f}%, minimum {args.minimum:.0f}%")
         status = 1
     if missed:
+        for name, line, label in sorted(missed):
+            print(f"missed: {name}:{line} {label}")
         print(f"FAIL: {len(missed)} cover points never hit")
         status = 1
     if status == 0:
