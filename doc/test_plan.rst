@@ -1,0 +1,593 @@
+Tejat-WAF test plan
+===================
+
+We check the block against the Python reference model (``dv/model``). The
+cocotb tests in ``dv/tests`` drive the top level, compare every verdict and
+register read with the model, and run on the simulator (``make test``) and
+on Verilator for coverage (``make coverage``). The framer, hash engine and
+lane scheduler also have unit testbenches in ``dv/unit``. Bound checkers in
+``dv/checkers`` hold the assertions on the streams between units and the
+cover points of this plan. Three properties are proved with SymbiYosys
+(``make formal``), and planted faults (``make mutants``) show that the tests
+notice a broken line.
+
+Each row below names a feature or case, the test written for it and the
+cover point that shows it happened in a run. A test is ``module.test`` of
+``dv/tests``, a unit test is marked with its folder (unit/framer), and a
+proof is named as such. A cover point is ``checker.name``, the checker being
+a file of ``dv/checkers`` without ``.sv``, and a covergroup bin is
+``checker.group.bin``. The tests were matched to the rows by their names and
+descriptions. Whether a test really reaches its case is shown by the cover
+point in ``make coverage``, which fails when any cover point or bin was never
+hit.
+
+Cover points
+------------
+
+The cover checkers (``tjw_<unit>_cover.sv``) read only the ports of the unit
+they are bound to, so they hold whatever the unit's insides become. Most
+points are cover properties. Where a value range matters, a covergroup gives
+one bin per value. Verilator counts plain bins and crosses but ignores
+``binsof`` and returns 0 from ``get_coverage()``, so ``summary.py`` reads the
+bins from the coverage data and fails on any bin left at zero.
+
+A split beat cannot be seen in one output beat, because a beat leaves with
+at most four markers (framer) or sixteen token ends (tokenizer). The cover
+checker counts the beats of each segment on the way in and out, and a
+segment that leaves in more beats than it came in, with a full beat among
+them, samples the ``over_four`` or ``over_sixteen`` bin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Point
+     - Hit when
+   * - ``tjw_framer_cover.cg_request_ends.ends[0]`` to ``ends[4]``
+     - A byte beat leaves the framer with 0 to 4 request-end markers
+   * - ``tjw_framer_cover.cg_request_ends.over_four``
+     - A segment leaves the framer in more beats than it came in, with a beat of four markers (a beat split because it held more than four ends)
+   * - ``tjw_framer_cover.cg_section_change.*``
+     - Neighbouring kept bytes of one request change section, one bin for each of the 14 changes listed below, within a beat or across beat and segment ends
+   * - ``tjw_framer_cover.c_two_and_a_half_requests``
+     - One byte beat holds the end of a request, a whole second one and the start of a third
+   * - ``tjw_framer_cover.c_chunk_size_line_split``
+     - A flow's segment ends on a hex digit in DROP and its next segment goes on in DROP
+   * - ``tjw_framer_cover.c_token_on_beat_end``
+     - A segment ends with a letter or digit in lane 31, and the flow's next segment opens with a delimiter of the same request
+   * - ``tjw_framer_cover.c_close_mid_token``
+     - A close cuts a request whose last byte is a letter or digit
+   * - ``tjw_framer_cover.c_abort_mid_token``
+     - An abort does the same
+   * - ``tjw_normalizer_cover.cg_escape_cut.beat_after_percent``
+     - An escape completes after a beat end cut it after the ``%``
+   * - ``tjw_normalizer_cover.cg_escape_cut.beat_after_digit``
+     - The same, cut after the first hex digit
+   * - ``tjw_normalizer_cover.cg_escape_cut.segment_after_percent``
+     - An escape completes after a segment end cut it after the ``%``
+   * - ``tjw_normalizer_cover.cg_escape_cut.segment_after_digit``
+     - The same, cut after the first hex digit
+   * - ``tjw_normalizer_cover.c_escape_in_one_beat``
+     - An escape lies wholly in one beat
+   * - ``tjw_normalizer_cover.c_escape_across_other_flows``
+     - An escape cut by a segment end completes after segments of other flows
+   * - ``tjw_normalizer_cover.c_escape_across_drop``
+     - DROP bytes lie inside an escape
+   * - ``tjw_tokenizer_cover.cg_token_ends.ends[0]`` to ``ends[16]``
+     - A token beat leaves with 0 to 16 token ends
+   * - ``tjw_tokenizer_cover.cg_token_ends.over_sixteen``
+     - A segment leaves the tokenizer in more beats than it came in, with a beat of 16 ends (a beat with more than 16 ends)
+   * - ``tjw_tokenizer_cover.c_token_length_saturated``
+     - A token end carries the saturated length 65,535
+   * - ``tjw_lane_sched_cover.c_switch_inside_group``
+     - A lane group switches segment with lanes on both sides of the switch
+   * - ``tjw_lane_sched_cover.c_switch_with_markers_both_sides``
+     - A group holds a marker before its switch and one after it
+   * - ``tjw_lane_sched_cover.c_marker_after_switch``
+     - A group marker belongs to the switched-to segment
+   * - ``tjw_lane_sched_cover.c_credits_exhausted``
+     - The credits, counted from the markers issued and the credits returned, reach zero
+   * - ``tjw_lane_sched_cover.c_credits_exhausted_with_input``
+     - Fewer than two credits are left while the scheduler holds its input off
+   * - ``tjw_score_cover.c_two_score_records``
+     - Two score records leave in one cycle
+   * - ``tjw_score_cover.c_two_records_two_flows``
+     - The same, for two flows
+   * - ``tjw_score_cover.c_record_saturated``
+     - A score record carries SATURATED
+   * - ``tjw_score_cover.c_segment_start_spacing``
+     - Segment starts reach scoring exactly two cycles apart
+   * - ``tjw_ctx_slice_cover.c_write_buffer_full``
+     - A context slice holds a lookup off because its write buffer is full (any stage)
+   * - ``tjw_ctx_slice_cover.c_store_forwarded``
+     - A stage stores the flow it looked up in the cycle before (back-to-back segments of one flow)
+   * - ``tjw_ctx_slice_cover.c_same_bank_reads``
+     - Lookups on one bank in two cycles running, with a store waiting
+   * - ``tjw_waf_cover.c_flag_truncated``, ``c_flag_aborted``, ``c_flag_expired``, ``c_flag_malformed_line``, ``c_flag_malformed_chunk``, ``c_flag_malformed_length``, ``c_flag_parity``, ``c_flag_saturated``, ``c_flag_no_dict``
+     - A verdict leaves on ``m_axis_verdict`` with that flag
+   * - ``tjw_waf_cover.cg_attack_class.attack_class[1]`` to ``attack_class[7]``
+     - A verdict with ATTACK leaves, one bin for each class 1 to 7
+   * - ``tjw_waf_cover.c_verdict_valid_class``
+     - A verdict of class 0 without ATTACK leaves
+   * - ``tjw_waf_cover.c_verdict_backpressure``
+     - ``m_axis_verdict_tvalid`` is high and its ready low
+   * - ``tjw_waf_cover.c_backpressure_reaches_input``
+     - The verdict port and the payload port stall in the same cycle
+   * - ``tjw_waf_cover.c_beat_after_reset``
+     - A payload beat is taken in the first cycle after reset
+   * - ``tjw_ingress_cover.c_expire_beat``
+     - The ingress sends an expire beat
+   * - ``tjw_ingress_cover.c_expire_under_load``
+     - The same while a payload beat waits
+   * - ``tjw_ingress_cover.c_framing_repair``
+     - A segment framing error is repaired
+   * - ``tjw_ingress_cover.c_implicit_open``
+     - A segment opens a flow without ``open``
+   * - ``tjw_ingress_cover.c_reopen``
+     - An empty close beat is followed within four cycles by a segment with ``init``
+   * - ``tjw_ingress_cover.c_close_and_abort``
+     - A last beat carries both ``close`` and ``abort``
+   * - ``tjw_ingress_cover.c_abort_beat``
+     - An abort leaves the ingress
+   * - ``tjw_ingress_cover.c_empty_close``
+     - A one-beat segment with ``close`` and without ``open`` arrives
+   * - ``tjw_ingress_cover.c_segment_gap_during_sweep``
+     - ``tvalid`` drops inside a segment while a release sweep runs
+   * - ``tjw_ctrl_cover.c_commit_first_image``
+     - A commit makes an image active when none was
+   * - ``tjw_ctrl_cover.c_commit_switches_image``
+     - A commit moves the active image to the other one
+   * - ``tjw_ctrl_cover.c_commit_with_open_requests``
+     - The same while requests hold the old image
+   * - ``tjw_ctrl_cover.c_commit_with_every_flow_open``
+     - The same while at least one request per flow (4,096 at full size) holds the old image
+   * - ``tjw_ctrl_cover.c_commit_while_pending``
+     - A ``DICT_COMMIT`` write arrives while a commit is pending
+   * - ``tjw_ctrl_cover.c_commit_active_image``
+     - A commit names the image that is already active
+   * - ``tjw_ctrl_cover.c_release_sweep_done``
+     - A release sweep finishes
+   * - ``tjw_ctrl_cover.c_release_during_sweep``
+     - A ``DICT_RELEASE`` write arrives during a sweep
+   * - ``tjw_ctrl_cover.c_reset_mid_sweep``
+     - Reset is asserted while a sweep runs
+   * - ``tjw_ctrl_cover.c_reset_mid_commit``
+     - Reset is asserted while a commit is pending
+   * - ``tjw_ctrl_cover.c_counter_high_word``
+     - A counter's high word reads non-zero
+   * - ``tjw_ctrl_cover.c_dict_burst_refused``
+     - A dictionary burst is answered with SLVERR
+
+The 14 section changes are LINE to SEP and back, SEP to URI and back, SEP to
+QUERY and back, SEP to HDR and back, SEP to BODY, SEP to DROP (a chunk-size
+line after the blank line), DROP to BODY, BODY to DROP, DROP to HDR (a
+trailer) and DROP to SEP (the blank line after the last chunk). No other
+change can happen between two bytes of one request.
+
+Letters and digits stand for token bytes in the framer's points, and SEP and
+the reset ``DELIM_CLASS`` delimiters for delimiters, because the framer's
+ports carry no delimiter table. A test that changes ``DELIM_CLASS`` can
+therefore hit or miss these points by accident.
+
+The older checkers keep cover properties of their own: the decision FIFO
+full and the verdict port stalled (``tjw_decision_checker``), a lookup
+against a full write buffer (``tjw_ctx_slice_checker``), a hit with bad
+parity (``tjw_dict_lookup_checker``), two records in a cycle and a saturated
+score (``tjw_score_checker``), a segment end followed at once by the next
+segment (``tjw_normalizer_checker``) and two beats of one segment back to
+back (``tjw_tokenizer_checker``).
+
+Features
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 38 32
+
+   * - Feature
+     - Test
+     - Cover point
+   * - Reset values, readies and valids low in reset (Clock and reset)
+     - ``test_tjw_control.test_first_cycle_after_reset``, ``test_tjw_control.test_reset_mid_traffic``
+     - ``tjw_waf_cover.c_beat_after_reset``
+   * - Segments of interleaved flows
+     - ``test_tjw_flows.test_interleaved_flows``, ``test_tjw_flows.test_all_flows``
+     - ``tjw_ctx_slice_cover.c_same_bank_reads``
+   * - Bytes with a clear ``tkeep`` bit, empty beats, empty closes
+     - ``test_tjw_flows.test_random_mix``
+     - ``tjw_ingress_cover.c_empty_close``
+   * - Explicit and implicit opens, reopen of an open flow
+     - ``test_tjw_flows.test_random_mix``, ``test_tjw_control.test_counters_and_interrupts``
+     - ``tjw_ingress_cover.c_implicit_open``, ``tjw_ingress_cover.c_reopen``
+   * - Close and abort, both set on one beat
+     - ``test_tjw_flows.test_random_mix``
+     - ``tjw_ingress_cover.c_close_and_abort``, ``tjw_ingress_cover.c_abort_beat``
+   * - Segment framing repairs, ``FRAMING_REPAIRS``, ``IRQ_FRAMING``
+     - ``test_tjw_flows.test_random_mix``
+     - ``tjw_ingress_cover.c_framing_repair``
+   * - Request line: method, URI, QUERY, version, SEP
+     - ``test_tjw_smoke.test_get``, unit/framer ``test_directed``
+     - ``tjw_framer_cover.cg_section_change`` (LINE, URI, QUERY bins)
+   * - Header lines, Content-Length body
+     - ``test_tjw_smoke.test_post_length``, ``test_tjw_coverage.test_length_and_type_values``
+     - ``tjw_framer_cover.cg_section_change.sep_to_body``
+   * - Transfer-Encoding, the last coding decides
+     - ``test_tjw_review.test_transfer_encoding_lines``
+     - ``tjw_waf_cover.c_flag_malformed_length``
+   * - Content-Type and form bodies
+     - ``test_tjw_coverage.test_length_and_type_values``
+     - none
+   * - Chunked body and trailers
+     - ``test_tjw_smoke.test_post_chunked``, ``test_tjw_review.test_chunk_then_trailer``
+     - ``tjw_framer_cover.cg_section_change.drop_to_body``, ``drop_to_hdr``, ``drop_to_sep``
+   * - Bare LF endings, CR as SEP anywhere on a line
+     - ``test_tjw_coverage.test_length_and_type_values``, unit/framer ``test_errors``
+     - ``tjw_framer_cover.cg_section_change`` (to and from SEP)
+   * - Pipelined requests, several ends in one beat
+     - ``test_tjw_smoke.test_pipelined``, ``test_tjw_coverage.test_many_ends_in_one_beat``, unit/framer ``test_pipelined_small``
+     - ``tjw_framer_cover.cg_request_ends``
+   * - Request numbers modulo 2^16
+     - no test
+     - none
+   * - Image valid bits, NO_DICT
+     - ``test_tjw_control.test_first_cycle_after_reset``, unit/framer ``test_no_dict``
+     - ``tjw_waf_cover.c_flag_no_dict``
+   * - Dictionary address map, a word written with its high half, codebook
+     - ``test_tjw_smoke.test_trained_dictionary``
+     - none
+   * - Burst rules, strobes, acceptance, SLVERR, ``DICT_REFUSED``
+     - ``test_tjw_control.test_refused_dictionary_writes``
+     - ``tjw_ctrl_cover.c_dict_burst_refused``
+   * - Bursts queued ahead of their data
+     - ``test_tjw_coverage.test_queued_dictionary_bursts``
+     - none
+   * - Commit, image switch, ``IRQ_COMMIT_DONE``
+     - ``test_tjw_flows.test_load_with_traffic``, ``test_tjw_control.test_first_cycle_after_reset``
+     - ``tjw_ctrl_cover.c_commit_first_image``, ``tjw_ctrl_cover.c_commit_switches_image``
+   * - A second commit ignored while one is pending
+     - no test
+     - ``tjw_ctrl_cover.c_commit_while_pending``
+   * - Commit of the image already active
+     - no test
+     - ``tjw_ctrl_cover.c_commit_active_image``
+   * - Release sweep, ``RELEASE_BUSY``, ``IRQ_RELEASE_DONE``, ``SLOW_INGRESS``
+     - ``test_tjw_targets.test_release_under_load``, ``test_tjw_flows.test_commit_with_open_requests``
+     - ``tjw_ctrl_cover.c_release_sweep_done``, ``tjw_ingress_cover.c_expire_under_load``
+   * - A release write during a sweep ignored
+     - no test
+     - ``tjw_ctrl_cover.c_release_during_sweep``
+   * - Plus to space in QUERY and form BODY
+     - ``test_tjw_flows.test_random_mix``
+     - none
+   * - Bytewise percent-decoding
+     - ``test_tjw_dense.test_dense_escapes``, ``test_tjw_review.test_non_utf8_escapes``
+     - ``tjw_normalizer_cover.c_escape_in_one_beat``
+   * - Escapes across beats and segments
+     - ``test_tjw_flows.test_split_escape``, ``test_tjw_coverage.test_held_escape_fills_two_beats``
+     - ``tjw_normalizer_cover.cg_escape_cut``
+   * - Case folding
+     - ``test_tjw_smoke.test_get``
+     - none
+   * - Delimiter classes, section mask, minimum length
+     - ``test_tjw_control.test_register_changes_between_requests``
+     - none
+   * - Token ends per beat, split token beats
+     - ``test_tjw_dense.test_token_dense_beats``, ``test_tjw_dense.test_ends_on_beat_boundaries``
+     - ``tjw_tokenizer_cover.cg_token_ends``
+   * - Token length saturated at 65,535
+     - ``test_tjw_review.test_huge_tokens``, unit/hash ``test_saturated_lengths``
+     - ``tjw_tokenizer_cover.c_token_length_saturated``
+   * - CRC-32, CRC-32C and partition indices
+     - unit/hash ``test_random_tokens``, ``test_tjw_smoke.test_trained_dictionary``
+     - none
+   * - Parity on write, ``PARITY_INJECT``, PARITY
+     - ``test_tjw_control.test_parity_injection``
+     - ``tjw_waf_cover.c_flag_parity``
+   * - Bloom-filter AND, levels, codebook products
+     - ``test_tjw_smoke.test_trained_dictionary``, ``test_tjw_targets.test_accuracy``
+     - ``tjw_waf_cover.cg_attack_class``
+   * - Score and token count saturation, SATURATED
+     - ``test_tjw_control.test_saturation``
+     - ``tjw_waf_cover.c_flag_saturated``, ``tjw_score_cover.c_record_saturated``
+   * - Thresholds, the lowest class wins a tie
+     - ``test_tjw_control.test_thresholds_and_ties``
+     - ``tjw_waf_cover.cg_attack_class``, ``tjw_waf_cover.c_verdict_valid_class``
+   * - Verdict order and the 48-cycle latency
+     - ``test_tjw_targets.test_accept_rate_and_latency``, decision proof
+     - ``tjw_score_cover.c_two_score_records``
+   * - Register map, unmapped addresses, ``REG_ERRORS``
+     - ``test_tjw_control.test_register_map``
+     - none
+   * - Counters, ``COUNTER_CLEAR``, interrupts
+     - ``test_tjw_control.test_counters_and_interrupts``
+     - ``tjw_ctrl_cover.c_counter_high_word``
+   * - Throughput targets
+     - ``test_tjw_targets.test_accept_rate_and_latency``, ``test_tjw_targets.test_one_character_tokens``
+     - ``tjw_score_cover.c_segment_start_spacing``, ``tjw_lane_sched_cover.c_switch_inside_group``
+
+Error table
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 38 32
+
+   * - Case
+     - Test
+     - Cover point
+   * - A line over 8,192 bytes: MALFORMED_LINE
+     - ``test_tjw_review.test_long_cookie_then_injection``, unit/framer ``test_long_lines``
+     - ``tjw_waf_cover.c_flag_malformed_line``
+   * - A bad chunk-size line: MALFORMED_CHUNK
+     - ``test_tjw_coverage.test_bad_chunk_sizes``
+     - ``tjw_waf_cover.c_flag_malformed_chunk``
+   * - A bad byte after chunk data: MALFORMED_CHUNK
+     - unit/framer ``test_errors`` (no top-level test)
+     - ``tjw_waf_cover.c_flag_malformed_chunk``
+   * - A bad length: MALFORMED_LENGTH
+     - ``test_tjw_coverage.test_length_and_type_values``, ``test_tjw_review.test_transfer_encoding_lines``
+     - ``tjw_waf_cover.c_flag_malformed_length``
+   * - Close in mid-request: TRUNCATED
+     - ``test_tjw_flows.test_close_mid_token``
+     - ``tjw_waf_cover.c_flag_truncated``, ``tjw_framer_cover.c_close_mid_token``
+   * - Abort in mid-request: TRUNCATED and ABORTED
+     - ``test_tjw_flows.test_random_mix``, unit/framer ``test_close_abort``
+     - ``tjw_waf_cover.c_flag_aborted``, ``tjw_framer_cover.c_abort_mid_token``
+   * - Release sweep on a request holding the inactive image: TRUNCATED and EXPIRED
+     - ``test_tjw_flows.test_commit_with_open_requests``, unit/framer ``test_expire``
+     - ``tjw_waf_cover.c_flag_expired``
+
+Where operations meet
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 38 32
+
+   * - Case
+     - Test
+     - Cover point
+   * - Commit while requests are open
+     - ``test_tjw_flows.test_commit_with_open_requests``
+     - ``tjw_ctrl_cover.c_commit_with_open_requests``
+   * - Release sweep and a new segment of the same flow
+     - ``test_tjw_review.test_release_during_tvalid_gap``
+     - ``tjw_ingress_cover.c_segment_gap_during_sweep``
+   * - Dictionary write to an image in use
+     - ``test_tjw_control.test_refused_dictionary_writes``
+     - ``tjw_ctrl_cover.c_dict_burst_refused``
+   * - Dictionary write and commit
+     - ``test_tjw_flows.test_load_with_traffic``
+     - ``tjw_ctrl_cover.c_commit_switches_image``
+   * - Configuration write and traffic
+     - ``test_tjw_control.test_register_changes_between_requests``
+     - none
+   * - Two commits
+     - no test
+     - ``tjw_ctrl_cover.c_commit_while_pending``
+   * - Counter read and increment in one cycle
+     - no test
+     - none
+   * - Several requests ending in one beat
+     - ``test_tjw_coverage.test_many_ends_in_one_beat``
+     - ``tjw_framer_cover.cg_request_ends``
+   * - Verdict port stalled
+     - ``test_tjw_review.test_verdict_port_stalls``
+     - ``tjw_waf_cover.c_verdict_backpressure``, ``tjw_waf_cover.c_backpressure_reaches_input``
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 38 32
+
+   * - Case
+     - Test
+     - Cover point
+   * - An escape split across two segments of one flow, with other flows in between
+     - ``test_tjw_flows.test_split_escape``
+     - ``tjw_normalizer_cover.c_escape_across_other_flows``, ``tjw_normalizer_cover.cg_escape_cut.segment_after_percent``, ``segment_after_digit``
+   * - A token ending on a beat's last byte, its delimiter opening the flow's next segment
+     - ``test_tjw_flows.test_token_on_beat_end``
+     - ``tjw_framer_cover.c_token_on_beat_end``
+   * - Two pipelined requests and the start of a third in one beat
+     - ``test_tjw_flows.test_two_and_a_half_requests``, unit/framer ``test_corner_cases``
+     - ``tjw_framer_cover.c_two_and_a_half_requests``
+   * - A chunk-size line split across segments, and a flow closed mid-token
+     - ``test_tjw_flows.test_chunk_size_line_split``, ``test_tjw_flows.test_close_mid_token``
+     - ``tjw_framer_cover.c_chunk_size_line_split``, ``tjw_framer_cover.c_close_mid_token``
+   * - A dictionary commit while 4,096 flows hold open requests
+     - ``test_tjw_flows.test_commit_with_open_requests``
+     - ``tjw_ctrl_cover.c_commit_with_every_flow_open``
+
+Design review
+-------------
+
+Every row of the design review names its test there. This table adds the
+cover point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 38 32
+
+   * - Case
+     - Test
+     - Cover point
+   * - A body ending in a token with no further traffic
+     - ``test_tjw_review.test_body_ends_in_token``
+     - ``tjw_normalizer_checker.c_two_segments_back_to_back``
+   * - Credits per lane group overflow the decision FIFO
+     - ``test_tjw_review.test_verdict_port_stalls``
+     - ``tjw_lane_sched_cover.c_credits_exhausted``, ``tjw_decision_checker.c_full``
+   * - One-group segments of one bank back to back
+     - ``test_tjw_review.test_same_bank_burst``, context-slice proof
+     - ``tjw_ctx_slice_cover.c_write_buffer_full``, ``tjw_score_cover.c_segment_start_spacing``
+   * - Traffic in the first cycle after reset, reset in mid-load
+     - ``test_tjw_control.test_first_cycle_after_reset``, ``test_tjw_control.test_reset_mid_load``
+     - ``tjw_waf_cover.c_beat_after_reset``, ``tjw_waf_cover.c_flag_no_dict``
+   * - A slow client holds the old image after a commit
+     - ``test_tjw_flows.test_commit_with_open_requests``
+     - ``tjw_waf_cover.c_flag_expired``, ``tjw_ctrl_cover.c_commit_with_open_requests``
+   * - One-character tokens fill groups only to the segment end
+     - ``test_tjw_targets.test_one_character_tokens``
+     - ``tjw_lane_sched_cover.c_switch_inside_group``
+   * - An escape cut by chunk framing
+     - ``test_tjw_review.test_escape_split_by_chunk_framing``
+     - ``tjw_normalizer_cover.c_escape_across_drop``
+   * - Escapes that are not UTF-8
+     - ``test_tjw_review.test_non_utf8_escapes``
+     - ``tjw_normalizer_cover.c_escape_in_one_beat``
+   * - A 9,000-byte Cookie line, then an injection
+     - ``test_tjw_review.test_long_cookie_then_injection``
+     - ``tjw_waf_cover.c_flag_malformed_line``
+   * - A chunked body ending in a token, then a trailer
+     - ``test_tjw_review.test_chunk_then_trailer``
+     - ``tjw_framer_cover.cg_section_change.drop_to_hdr``
+   * - An expire beat inside a segment with a gap in ``tvalid``
+     - ``test_tjw_review.test_release_during_tvalid_gap``, ``test_tjw_targets.test_release_under_load``
+     - ``tjw_ingress_cover.c_segment_gap_during_sweep``, ``tjw_ingress_cover.c_expire_under_load``
+   * - Transfer-Encoding and Content-Length lines judged line by line
+     - ``test_tjw_review.test_transfer_encoding_lines``
+     - ``tjw_waf_cover.c_flag_malformed_length``
+   * - Tokens longer than 65,535 bytes
+     - ``test_tjw_review.test_huge_tokens``, unit/hash ``test_saturated_lengths``
+     - ``tjw_tokenizer_cover.c_token_length_saturated``
+   * - A commit between image sampling and its reference
+     - ``tjw_ctrl_checker`` assertions ``a_acquire_of_recent_active``, ``a_word_write_free_image``
+     - ``tjw_ctrl_cover.c_commit_switches_image``
+
+Tests still to come
+-------------------
+
+``test_tjw_edges`` will hold a request end at position 32 of a beat, a beat
+with exactly 32 token ends, many escapes and a dictionary image with
+neighbouring hits. ``test_tjw_load`` will hold a commit and a release sweep
+under full load, counter carries, and resets in mid-sweep and mid-commit. The
+points below were not hit by the tests of the last coverage run, and are
+left failing ``make coverage`` until a test reaches them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cover point
+     - Test expected to reach it
+   * - ``tjw_ctrl_cover.c_reset_mid_sweep``
+     - ``test_tjw_load`` (reset in mid-sweep)
+   * - ``tjw_ctrl_cover.c_reset_mid_commit``
+     - ``test_tjw_load`` (reset in mid-commit)
+   * - ``tjw_ctrl_cover.c_counter_high_word``
+     - ``test_tjw_load`` (counter carries)
+   * - ``tjw_ctrl_cover.c_release_during_sweep``
+     - ``test_tjw_load`` (a release write during a sweep under full load)
+   * - ``tjw_ctrl_cover.c_commit_while_pending``
+     - A test of two commits, not yet planned
+   * - ``tjw_tokenizer_cover.cg_token_ends.over_sixteen``
+     - ``test_tjw_edges`` (a beat with exactly 32 token ends)
+
+Bound checkers
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Checker
+     - Checks
+   * - ``tjw_ingress_checker``
+     - Reset values, held handshakes, segment framing of the output, abort closes the flow, expire beats alone and between segments, sweep start
+   * - ``tjw_framer_checker``
+     - Held output, one first and one last per segment, markers dense, sorted and within the beat, sections of kept bytes, the state step against the byte walk
+   * - ``tjw_normalizer_checker``
+     - Held output, thermometer keep, markers dense and placed, segment framing, no invented segment, marker order
+   * - ``tjw_tokenizer_checker``
+     - Held output, token beat format, ends and markers in order, one flow per segment, markers passed unchanged
+   * - ``tjw_hash_checker``
+     - Held output, keep and starts, ends dense, buffer bounds, slice lookup and store order
+   * - ``tjw_lane_sched_checker``
+     - Group shape, segment spacing, credits, items conserved, queue bounds, progress
+   * - ``tjw_ctx_slice_checker``
+     - Write buffer order and retirement, ``lookup_ready`` and ``wait_event``, the newest stored value is read
+   * - ``tjw_dict_lookup_checker``
+     - No read and write of one memory in a cycle, group delay, idle lanes zero
+   * - ``tjw_score_checker``
+     - Segment start spacing, group shape, score records dense, delayed and known
+   * - ``tjw_decision_checker``
+     - FIFO room, one credit per pop, held verdicts, reserved bits zero, events, verdict order against the records
+   * - ``tjw_ctrl_checker``
+     - AXI rules on both slaves, reference counts, no write to a referenced or active image
+   * - ``tjw_waf_checker``
+     - Ports quiet in reset, known handshakes, held verdicts and responses, verdict fields, responses only for taken transfers
+   * - ``tjw_*_cover``
+     - The cover points of this plan, no assertions
+
+Formal proofs
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Proof
+     - Property
+     - Engine and size
+   * - ``formal/ctx_slice``
+     - The slice returns the newest value stored for the flow, through the bypass and with a full write buffer, and spaced lookups never wait
+     - abc pdr, unbounded, four flows
+   * - ``formal/lane_sched``
+     - Nothing created or lost, credits never negative, segment starts two cycles apart, waiting items leave, a group without a start keeps its flow; items leave in order with their payload
+     - abc pdr, unbounded (counts); bounded model check of 7 cycles (order); four flows, two lanes
+   * - ``formal/decision``
+     - Verdicts leave in record order through the FIFO and the output path
+     - abc pdr, unbounded, four flows, four-record FIFO
+
+Planted faults
+--------------
+
+``dv/mutants/mutants.tsv`` holds 30 planted faults, each a change of one
+RTL line, with the test that should catch it. ``make mutants`` applies each
+one to a copy of ``rtl/`` and runs that test. ``dv/mutants/survivors.txt``
+lists the faults that no test catches yet (m01, m08, m09, m10, m11, m19 and
+m22), and ``dv/mutants/waived.txt`` the two shown equivalent (m27, m28).
+Three survivors are the cases ``test_tjw_edges`` is written for: m10 (a
+request end at position 32 of a beat), m11 (exactly 32 token ends) and m19
+(a level past the eighth, which neighbouring hits should show).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Unit
+     - Faults
+     - Test that should catch them
+   * - ingress
+     - m01 to m03
+     - ``test_tjw_flows``
+   * - framer
+     - m04 to m06, m29, m30
+     - unit/framer
+   * - normalizer
+     - m07 to m09
+     - ``test_tjw_flows``
+   * - tokenizer
+     - m10 to m12
+     - ``test_tjw_flows``, ``test_tjw_targets``
+   * - hash engine
+     - m13 to m15
+     - unit/hash
+   * - lane scheduler
+     - m16 to m18
+     - unit/lane_sched
+   * - dictionary lookup
+     - m19
+     - ``test_tjw_control``
+   * - scoring
+     - m20 to m22
+     - ``test_tjw_control``, ``test_tjw_smoke``
+   * - decision
+     - m23 to m25
+     - ``test_tjw_control``
+   * - control
+     - m26 to m28
+     - ``test_tjw_control``
