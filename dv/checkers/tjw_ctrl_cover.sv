@@ -41,14 +41,24 @@ module tjw_ctrl_cover #(
   logic [11:0] address;
   logic [31:0] data;
 
-  logic commit_write_reg;
-  logic commit_image_reg;
-  logic release_write_reg;
+  logic commit_write;
+  logic commit_image;
+  logic release_write;
+
+  // Commit in flight, from the write until its image is active
+  logic pending_reg;
+  logic pending_image_reg;
+
+  // Events of this cycle, taken against the state before it
+  logic commit_while_pending_reg;
+  logic commit_active_image_reg;
+  logic release_during_sweep_reg;
   logic high_word_read_reg;
 
   always @(posedge clk) begin
-    commit_write_reg   = 1'b0;
-    release_write_reg  = 1'b0;
+    commit_write = 1'b0;
+    commit_image = 1'b0;
+    release_write = 1'b0;
     high_word_read_reg = 1'b0;
     if (!rst_n) begin
       write_addresses.delete();
@@ -61,10 +71,10 @@ module tjw_ctrl_cover #(
         address = write_addresses.pop_front();
         data = write_data.pop_front();
         if (address[11:2] == ADDR_DICT_COMMIT[11:2]) begin
-          commit_write_reg = 1'b1;
-          commit_image_reg = data[0];
+          commit_write = 1'b1;
+          commit_image = data[0];
         end
-        if (address[11:2] == ADDR_DICT_RELEASE[11:2] && data[0]) release_write_reg = 1'b1;
+        if (address[11:2] == ADDR_DICT_RELEASE[11:2] && data[0]) release_write = 1'b1;
       end
       if (s_axil_arvalid && s_axil_arready) read_addresses.push_back(s_axil_araddr);
       if (s_axil_rvalid && s_axil_rready && read_addresses.size() > 0) begin
@@ -72,21 +82,20 @@ module tjw_ctrl_cover #(
         if (address[11] && address[2] && s_axil_rdata != 0) high_word_read_reg = 1'b1;
       end
     end
-  end
 
-  // Commit in flight, from the write until its image is active
-  logic pending_reg;
-  logic pending_image_reg;
+    commit_while_pending_reg = rst_n && commit_write && pending_reg;
+    commit_active_image_reg = rst_n && commit_write && !pending_reg && dict_active_valid &&
+        commit_image == dict_active_image;
+    release_during_sweep_reg = rst_n && release_write && release_busy;
 
-  always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending_reg <= 1'b0;
-      pending_image_reg <= 1'b0;
+      pending_reg = 1'b0;
+      pending_image_reg = 1'b0;
     end else if (pending_reg && dict_active_valid && dict_active_image == pending_image_reg) begin
-      pending_reg <= 1'b0;
-    end else if (!pending_reg && commit_write_reg) begin
-      pending_reg <= 1'b1;
-      pending_image_reg <= commit_image_reg;
+      pending_reg = 1'b0;
+    end else if (!pending_reg && commit_write) begin
+      pending_reg = 1'b1;
+      pending_image_reg = commit_image;
     end
   end
 
@@ -137,18 +146,17 @@ module tjw_ctrl_cover #(
   cover property (@(posedge clk) disable iff (!rst_n) switched && old_references >= FLOWS);
 
   c_commit_while_pending :
-  cover property (@(posedge clk) disable iff (!rst_n) commit_write_reg && pending_reg);
+  cover property (@(posedge clk) disable iff (!rst_n) commit_while_pending_reg);
 
   c_commit_active_image :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      commit_write_reg && !pending_reg && dict_active_valid && commit_image_reg == dict_active_image);
+  cover property (@(posedge clk) disable iff (!rst_n) commit_active_image_reg);
 
   // Release sweeps
   c_release_sweep_done :
   cover property (@(posedge clk) disable iff (!rst_n) rst_n && release_busy ##1 !release_busy);
 
   c_release_during_sweep :
-  cover property (@(posedge clk) disable iff (!rst_n) release_write_reg && release_busy);
+  cover property (@(posedge clk) disable iff (!rst_n) release_during_sweep_reg);
 
   // Resets in the middle of an operation
   c_reset_mid_sweep :

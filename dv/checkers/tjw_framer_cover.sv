@@ -213,6 +213,21 @@ module tjw_framer_cover #(
     end
   end
 
+  // A request end right after a kept byte in lane 31
+  logic end_at_beat_end;
+
+  always_comb begin
+    end_at_beat_end = 1'b0;
+    for (int slot = 0; slot < MARKERS; slot++) begin
+      if (m_byte_mark_valid[slot] && m_byte_mark[slot*MK_W+:`TJW_POS_W] == BYTES) begin
+        end_at_beat_end = m_byte_keep[BYTES-1];
+      end
+    end
+  end
+
+  c_request_end_at_beat_end :
+  cover property (@(posedge clk) disable iff (!rst_n) out_fire && end_at_beat_end);
+
   c_two_and_a_half_requests :
   cover property (@(posedge clk) disable iff (!rst_n) two_and_a_half_reg);
 

@@ -10,10 +10,6 @@ module tjw_ingress_cover #(
     input logic [FLOW_ID_WIDTH+4:0] s_axis_seg_tuser,
     input logic                     m_seg_valid,
     input logic                     m_seg_ready,
-    input logic                     m_seg_first,
-    input logic                     m_seg_last,
-    input logic                     m_seg_init,
-    input logic                     m_seg_close,
     input logic                     m_seg_abort,
     input logic                     m_seg_expire,
     input logic                     release_busy,
@@ -25,6 +21,7 @@ module tjw_ingress_cover #(
 
   wire in_fire = s_axis_seg_tvalid && s_axis_seg_tready;
   wire out_fire = m_seg_valid && m_seg_ready;
+  wire [FW-1:0] in_flow = s_axis_seg_tuser[FW-1:0];
   wire in_first = s_axis_seg_tuser[FW];
   wire in_last = s_axis_seg_tuser[FW+1];
   wire in_open = s_axis_seg_tuser[FW+2];
@@ -37,6 +34,20 @@ module tjw_ingress_cover #(
   always_ff @(posedge clk) begin
     if (!rst_n) segment_open_reg <= 1'b0;
     else if (in_fire) segment_open_reg <= !in_last;
+  end
+
+  // Open flows as the input sets them
+  logic flow_open[1<<FW];
+  logic reopen_reg;
+
+  always @(posedge clk) begin
+    reopen_reg = 1'b0;
+    if (!rst_n) begin
+      for (int flow = 0; flow < (1 << FW); flow++) flow_open[flow] = 1'b0;
+    end else if (in_fire) begin
+      reopen_reg = in_first && in_open && flow_open[in_flow];
+      flow_open[in_flow] = !(in_last && (in_close || in_abort));
+    end
   end
 
   c_expire_beat :
@@ -53,9 +64,7 @@ module tjw_ingress_cover #(
   cover property (@(posedge clk) disable iff (!rst_n) ev_implicit_open);
 
   c_reopen :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      out_fire && m_seg_first && m_seg_last && m_seg_close && !m_seg_expire ##[1:4]
-      out_fire && m_seg_init);
+  cover property (@(posedge clk) disable iff (!rst_n) reopen_reg);
 
   c_close_and_abort :
   cover property (@(posedge clk) disable iff (!rst_n) in_fire && in_last && in_close && in_abort);
@@ -83,10 +92,6 @@ bind tjw_ingress tjw_ingress_cover #(
     .s_axis_seg_tuser (s_axis_seg_tuser),
     .m_seg_valid      (m_seg_valid),
     .m_seg_ready      (m_seg_ready),
-    .m_seg_first      (m_seg_first),
-    .m_seg_last       (m_seg_last),
-    .m_seg_init       (m_seg_init),
-    .m_seg_close      (m_seg_close),
     .m_seg_abort      (m_seg_abort),
     .m_seg_expire     (m_seg_expire),
     .release_busy     (release_busy),

@@ -10,6 +10,8 @@ module tjw_tokenizer_cover #(
     input logic                                 s_norm_valid,
     input logic                                 s_norm_ready,
     input logic                                 s_norm_last,
+    input logic [             `TJW_MARKERS-1:0] s_norm_mark_valid,
+    input logic [   `TJW_MARKERS*`TJW_MK_W-1:0] s_norm_mark,
     input logic                                 m_tok_valid,
     input logic                                 m_tok_ready,
     input logic [          `TJW_TOKEN_ENDS-1:0] m_tok_end_valid,
@@ -19,6 +21,8 @@ module tjw_tokenizer_cover #(
 
   localparam SLOTS = `TJW_TOKEN_ENDS;
   localparam TE_W = `TJW_TE_W;
+  localparam MARKERS = `TJW_MARKERS;
+  localparam MK_W = `TJW_MK_W;
 
   // The split bin stands for a beat with more than sixteen token ends
   localparam SPLIT = SLOTS + 1;
@@ -83,6 +87,21 @@ module tjw_tokenizer_cover #(
     end
   end
 
+  // A request end after the last byte of a full normalized beat
+  logic end_at_beat_end;
+
+  always_comb begin
+    end_at_beat_end = 1'b0;
+    for (int slot = 0; slot < MARKERS; slot++) begin
+      if (s_norm_mark_valid[slot] && s_norm_mark[slot*MK_W+:`TJW_POS_W] == `TJW_BEAT_BYTES) begin
+        end_at_beat_end = 1'b1;
+      end
+    end
+  end
+
+  c_request_end_at_beat_end :
+  cover property (@(posedge clk) disable iff (!rst_n) in_fire && end_at_beat_end);
+
   c_token_length_saturated :
   cover property (@(posedge clk) disable iff (!rst_n) long_token_reg);
 
@@ -96,6 +115,8 @@ bind tjw_tokenizer tjw_tokenizer_cover #(
     .s_norm_valid    (s_norm_valid),
     .s_norm_ready    (s_norm_ready),
     .s_norm_last     (s_norm_last),
+    .s_norm_mark_valid(s_norm_mark_valid),
+    .s_norm_mark     (s_norm_mark),
     .m_tok_valid     (m_tok_valid),
     .m_tok_ready     (m_tok_ready),
     .m_tok_end_valid (m_tok_end_valid),

@@ -21,7 +21,13 @@ module tjw_waf_cover #(
 
   covergroup cg_attack_class @(posedge clk);
     cp_class: coverpoint class_won iff (rst_n && verdict_fire && attack) {
-      bins attack_class[] = {[1 : `TJW_CLASSES - 1]};
+      bins xss = {1};
+      bins sql_injection = {2};
+      bins ldap_injection = {3};
+      bins xpath_injection = {4};
+      bins path_traversal = {5};
+      bins command_execution = {6};
+      bins ssi = {7};
     }
   endgroup
 
