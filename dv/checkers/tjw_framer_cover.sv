@@ -228,6 +228,21 @@ module tjw_framer_cover #(
   c_request_end_at_beat_end :
   cover property (@(posedge clk) disable iff (!rst_n) out_fire && end_at_beat_end);
 
+  // Request numbers wrap at 2^16
+  logic last_number;
+
+  always_comb begin
+    last_number = 1'b0;
+    for (int slot = 0; slot < MARKERS; slot++) begin
+      if (m_byte_mark_valid[slot] && m_byte_mark[slot*MK_W+6+:`TJW_REQNUM_W] == 16'hFFFF) begin
+        last_number = 1'b1;
+      end
+    end
+  end
+
+  c_request_number_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) out_fire && last_number);
+
   c_two_and_a_half_requests :
   cover property (@(posedge clk) disable iff (!rst_n) two_and_a_half_reg);
 

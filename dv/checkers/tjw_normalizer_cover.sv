@@ -12,6 +12,7 @@ module tjw_normalizer_cover #(
     input logic [               `TJW_DATA_W-1:0] s_byte_data,
     input logic [           `TJW_BEAT_BYTES-1:0] s_byte_keep,
     input logic [`TJW_BEAT_BYTES*`TJW_SEC_W-1:0] s_byte_section,
+    input logic [           `TJW_BEAT_BYTES-1:0] s_byte_plus,
     input logic [              `TJW_MARKERS-1:0] s_byte_mark_valid,
     input logic [    `TJW_MARKERS*`TJW_MK_W-1:0] s_byte_mark,
     input logic [             FLOW_ID_WIDTH-1:0] s_byte_flow,
@@ -35,6 +36,10 @@ module tjw_normalizer_cover #(
 
   wire in_fire = s_byte_valid && s_byte_ready;
 
+  function automatic logic [3:0] hex_value(input logic [7:0] value);
+    hex_value = value <= "9" ? value[3:0] : value[3:0] + 4'd9;
+  endfunction
+
   function automatic logic hex_digit(input logic [7:0] value);
     hex_digit = value >= "0" && value <= "9" || value >= "a" && value <= "f" ||
         value >= "A" && value <= "F";
@@ -54,6 +59,7 @@ module tjw_normalizer_cover #(
   // Escape in progress per flow: digits seen (0 none, 1 after the %, 2 after one digit)
   typedef struct packed {
     logic [1:0]       digits;
+    logic [3:0]       high;
     logic [SEC_W-1:0] section;
     logic [3:0]       cuts;
     logic             other_flows;
@@ -70,11 +76,21 @@ module tjw_normalizer_cover #(
   logic whole_reg;
   logic other_flows_reg;
   logic dropped_reg;
+  logic upper_case_reg;
+  logic cut_by_request_end_reg;
+  logic cut_by_section_reg;
+  logic plus_in_query_reg;
+  logic plus_in_body_reg;
 
   always @(posedge clk) begin
     whole_reg = 1'b0;
     other_flows_reg = 1'b0;
     dropped_reg = 1'b0;
+    upper_case_reg = 1'b0;
+    cut_by_request_end_reg = 1'b0;
+    cut_by_section_reg = 1'b0;
+    plus_in_query_reg = 1'b0;
+    plus_in_body_reg = 1'b0;
     if (!rst_n) begin
       last_segment_flow_reg = '0;
     end else if (in_fire) begin
@@ -85,7 +101,10 @@ module tjw_normalizer_cover #(
       for (int position = 0; position <= BYTES; position++) begin
         for (int slot = 0; slot < MARKERS; slot++) begin
           mark = s_byte_mark[slot*MK_W+:MK_W];
-          if (s_byte_mark_valid[slot] && mark[`TJW_MK_POS] == position) current = '0;
+          if (s_byte_mark_valid[slot] && mark[`TJW_MK_POS] == position) begin
+            if (current.digits != 0) cut_by_request_end_reg = 1'b1;
+            current = '0;
+          end
         end
         if (position < BYTES && s_byte_keep[position]) begin
           section = s_byte_section[position*SEC_W+:SEC_W];
@@ -94,10 +113,17 @@ module tjw_normalizer_cover #(
             if (current.digits != 0) current.dropped = 1'b1;
             continue;
           end
+          if (s_byte_plus[position] && value == "+") begin
+            if (section == `TJW_SEC_QUERY) plus_in_query_reg = 1'b1;
+            if (section == `TJW_SEC_BODY) plus_in_body_reg = 1'b1;
+          end
           if (current.digits != 0) begin
             if (section == current.section && hex_digit(value)) begin
+              if (current.digits == 1) current.high = hex_value(value);
+              else if ({current.high, hex_value(value)} inside {[8'h41 : 8'h5A]}) upper_case_reg = 1'b1;
               current.digits = current.digits + 1'b1;
             end else begin
+              if (section != current.section) cut_by_section_reg = 1'b1;
               current = '0;
             end
           end
@@ -132,6 +158,21 @@ module tjw_normalizer_cover #(
   c_escape_across_drop :
   cover property (@(posedge clk) disable iff (!rst_n) dropped_reg);
 
+  c_escape_gives_upper_case :
+  cover property (@(posedge clk) disable iff (!rst_n) upper_case_reg);
+
+  c_escape_cut_by_request_end :
+  cover property (@(posedge clk) disable iff (!rst_n) cut_by_request_end_reg);
+
+  c_escape_cut_by_section :
+  cover property (@(posedge clk) disable iff (!rst_n) cut_by_section_reg);
+
+  c_plus_in_query :
+  cover property (@(posedge clk) disable iff (!rst_n) plus_in_query_reg);
+
+  c_plus_in_form_body :
+  cover property (@(posedge clk) disable iff (!rst_n) plus_in_body_reg);
+
 endmodule
 
 bind tjw_normalizer tjw_normalizer_cover #(
@@ -144,6 +185,7 @@ bind tjw_normalizer tjw_normalizer_cover #(
     .s_byte_data      (s_byte_data),
     .s_byte_keep      (s_byte_keep),
     .s_byte_section   (s_byte_section),
+    .s_byte_plus      (s_byte_plus),
     .s_byte_mark_valid(s_byte_mark_valid),
     .s_byte_mark      (s_byte_mark),
     .s_byte_flow      (s_byte_flow),
