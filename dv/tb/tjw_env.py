@@ -1,5 +1,6 @@
 """Top-level testbench environment for tjw_waf."""
 
+import copy
 import logging
 import os
 import random
@@ -36,6 +37,76 @@ def pause_pattern(rng, probability=0.0, long_chance=0.0, long_cycles=(200, 2000)
         yield probability > 0 and rng.random() < probability
 
 
+class CommitWindow:
+    """Requests that start between open and close may hold the old or the new image.
+
+    The env's model takes the commit when the window opens, so it gives each such request
+    the new image. A copy taken at that moment keeps the old image until the window closes,
+    and is fed the same beats until every request that started inside has ended, so it gives
+    the old-image verdict of each."""
+
+    def __init__(self, model, image):
+        self.image = image
+        self.shadow = copy.deepcopy(model)
+        model.reg_write(regs.DICT_COMMIT, image)
+        self.open = True
+        self.starts = 0
+        self.inside = {}
+        self.waiting = {}
+        self.entries = []
+
+    def close(self):
+        self.shadow.reg_write(regs.DICT_COMMIT, self.image)
+        self.open = False
+
+    def before_beat(self, model, flow):
+        state = model.flows.get(flow)
+        return state.framer.starts if state else 0
+
+    def after_beat(self, model, flow, starts, beat, verdicts):
+        """Feed the copy, tag requests that started in this beat, pair up verdicts."""
+        feed = self.open or flow in self.waiting or self.shadow.segment_flow == flow
+        others = {}
+        if feed:
+            for verdict in self.shadow.beat(flow, *beat[:3], **beat[3]):
+                others[(verdict.flow, verdict.request)] = verdict
+        if self.open:
+            framer = model.flows[flow].framer
+            count = framer.starts - starts
+            for index in range(count):
+                request = (framer.next_reqnum - count + index) & 0xFFFF
+                self.inside[(flow, request)] = self.starts
+                self.starts += 1
+                self.waiting[flow] = self.waiting.get(flow, 0) + 1
+        alternates = {}
+        tagged = []
+        for verdict in verdicts:
+            key = (verdict.flow, verdict.request)
+            if key not in self.inside:
+                continue
+            order = self.inside.pop(key)
+            self.waiting[flow] -= 1
+            if not self.waiting[flow]:
+                del self.waiting[flow]
+            alternates[key] = others.get(key)
+            tagged.append((key, order))
+        return alternates, tagged
+
+    @property
+    def done(self):
+        return not self.open and not self.inside
+
+    def choices(self):
+        """(start order, image taken or None when both images give one verdict) per request."""
+        result = []
+        for order, entry in sorted(self.entries, key=lambda item: item[0]):
+            if entry.alternate is None or entry.taken is None or entry.alternate.pack() == entry.packed:
+                result.append((order, None if entry.taken is not None else "missing"))
+            else:
+                result.append((order, entry.taken.image))
+        return result
+
+
 class TjwEnv:
     def __init__(self, dut, seed=1):
         self.dut = dut
@@ -57,6 +128,7 @@ class TjwEnv:
         self.stall_cycles = 0
         self.scoreboard.keep_received = True
         self.drivers_up = False
+        self.window = None
 
     def new_model(self):
         return Model(flow_id_width=self.flow_id_width, dict_addr_width=self.dict_addr_width)
@@ -102,16 +174,39 @@ class TjwEnv:
         self.dut.rst_n.value = 1
         await RisingEdge(self.dut.clk)
 
-    async def reset(self, cycles=10):
-        """Reset in the middle of whatever runs. In-flight requests and verdicts are dropped."""
+    async def reset(self, cycles=10, first_beat=None):
+        """Reset in the middle of whatever runs. In-flight requests and verdicts are dropped.
+        A first_beat is offered in the first cycle after reset; returns the cycle it was taken in."""
         self.dut.rst_n.value = 0
         await RisingEdge(self.dut.clk)
         self.scoreboard.clear()
         self.model.reset()
+        self.window = None
         self.stall_cycles = 0
         await ClockCycles(self.dut.clk, cycles)
         self.dut.rst_n.value = 1
-        await RisingEdge(self.dut.clk)
+        if first_beat is None:
+            await RisingEdge(self.dut.clk)
+            return None
+        return await self.drive_beat(first_beat)
+
+    async def drive_beat(self, beat, limit=100):
+        """One beat driven straight onto s_axis_seg, with the source idle, until it is taken."""
+        dut = self.dut
+        assert len(beat.data) <= traffic.BEAT_BYTES, f"{len(beat.data)} bytes in one beat"
+        tdata, tkeep = beat.lanes()
+        dut.s_axis_seg_tdata.value = int.from_bytes(tdata, "little")
+        dut.s_axis_seg_tkeep.value = sum(bit << lane for lane, bit in enumerate(tkeep))
+        dut.s_axis_seg_tuser.value = beat.tuser(self.flow_id_width)
+        dut.s_axis_seg_tvalid.value = 1
+        for cycle in range(1, limit + 1):
+            await RisingEdge(dut.clk)
+            if dut.s_axis_seg_tready.value:
+                dut.s_axis_seg_tvalid.value = 0
+                return cycle
+        self.scoreboard.error(f"cycle {self.cycle}: a beat offered after reset was not taken in {limit} cycles")
+        dut.s_axis_seg_tvalid.value = 0
+        return None
 
     # Monitor of both streams, with the watchdog
     async def monitor(self):
@@ -161,9 +256,26 @@ class TjwEnv:
         flow = tuser & flow_mask
         self.accepted_beats += 1
         self.accepted_bytes += len(kept)
-        verdicts = self.model.beat(flow, bytes(kept), bool((tuser >> fw) & 1), bool((tuser >> (fw + 1)) & 1),
-                                   open=bool((tuser >> (fw + 2)) & 1), close=bool((tuser >> (fw + 3)) & 1),
-                                   abort=bool((tuser >> (fw + 4)) & 1))
+        beat = (bytes(kept), bool((tuser >> fw) & 1), bool((tuser >> (fw + 1)) & 1),
+                dict(open=bool((tuser >> (fw + 2)) & 1), close=bool((tuser >> (fw + 3)) & 1),
+                     abort=bool((tuser >> (fw + 4)) & 1)))
+        window = self.window
+        if window is not None and not window.done:
+            starts = window.before_beat(self.model, flow)
+            verdicts = self.model.beat(flow, *beat[:3], **beat[3])
+            alternates, tagged = window.after_beat(self.model, flow, starts, beat, verdicts)
+            for key, verdict in alternates.items():
+                if verdict is None:
+                    self.scoreboard.error(f"cycle {self.cycle}: no old-image verdict for flow {key[0]:#x} "
+                                          f"request {key[1]}")
+            entries = self.scoreboard.expect(verdicts, self.cycle, alternates=alternates)
+            tags = dict(tagged)
+            for entry in entries:
+                order = tags.get((entry.verdict.flow, entry.verdict.request))
+                if order is not None:
+                    window.entries.append((order, entry))
+            return
+        verdicts = self.model.beat(flow, *beat[:3], **beat[3])
         if verdicts:
             self.scoreboard.expect(verdicts, self.cycle)
 
@@ -275,6 +387,17 @@ class TjwEnv:
                 self.scoreboard.error(f"counter {index}: {value} expected {expected}")
         return value
 
+    def counter_handles(self, index):
+        slot = self.dut.u_ctrl.u_counters.g_counter[index]
+        return slot.low_reg, slot.high_reg
+
+    def deposit_counter(self, index, low):
+        """Set a counter's low word in the simulator, and in the model. Only at a quiet point."""
+        low_reg, _ = self.counter_handles(index)
+        low_reg.value = low & 0xFFFFFFFF
+        value = self.model.counters[index]
+        self.model.counters[index] = (value & ~0xFFFFFFFF) | (low & 0xFFFFFFFF)
+
     async def check_counters(self, indices=regs.MODEL_COUNTERS):
         """Counters against the model, and INPUT_STALLS against the monitor's own count."""
         for index in indices:
@@ -317,6 +440,14 @@ class TjwEnv:
         await self.reg_write(regs.DICT_COMMIT, image)
         await self.poll(regs.DICT_ACTIVE, 0xFFFFFFFF, image, limit)
         await self.poll(regs.STATUS, regs.STATUS_COMMIT_PENDING, 0, limit)
+
+    def open_window(self, image):
+        """From now on requests may hold either image, until close_window()."""
+        self.window = CommitWindow(self.model, image)
+        return self.window
+
+    def close_window(self):
+        self.window.close()
 
     async def load_and_commit(self, image, data):
         await self.load_image(image, data)

@@ -2,19 +2,23 @@
 
 from collections import deque
 
+NO_DICT = 1 << 8
 VERDICT_FIELDS = ("flow", "request", "cls", "attack", "image", "tokens", "flags", "scores")
 
 
 class Expected:
-    __slots__ = ("verdict", "packed", "cycle", "free", "done", "tag")
+    __slots__ = ("verdict", "packed", "cycle", "free", "done", "tag", "alternate", "taken")
 
-    def __init__(self, verdict, cycle, free, tag=None):
+    def __init__(self, verdict, cycle, free, tag=None, alternate=None):
         self.verdict = verdict
         self.packed = verdict.pack()
         self.cycle = cycle
         self.free = free
         self.done = False
         self.tag = tag
+        # A second verdict that is just as right, for requests that may hold either image
+        self.alternate = alternate
+        self.taken = None
 
 
 class Scoreboard:
@@ -35,9 +39,13 @@ class Scoreboard:
         self.parked = {}
 
     # Expected side
-    def expect(self, verdicts, cycle, free=False):
+    def expect(self, verdicts, cycle, free=False, alternates=None):
+        entries = []
         for verdict in verdicts:
-            entry = Expected(verdict, cycle, free, self.tags.get((verdict.flow, verdict.request)))
+            key = (verdict.flow, verdict.request)
+            alternate = alternates.get(key) if alternates else None
+            entry = Expected(verdict, cycle, free, self.tags.get(key), alternate)
+            entries.append(entry)
             self.pending.setdefault(verdict.flow, deque()).append(entry)
             if not free:
                 self.order.append(entry)
@@ -47,6 +55,7 @@ class Scoreboard:
                 if not parked:
                     del self.parked[verdict.flow]
                 self.observe(packed, seen)
+        return entries
 
     def outstanding(self):
         return sum(len(queue) for queue in self.pending.values())
@@ -71,9 +80,16 @@ class Scoreboard:
         entry = queue.popleft()
         if not queue:
             del self.pending[verdict.flow]
+        taken = entry.verdict
         if entry.packed != packed:
-            self.error(f"cycle {cycle}: flow {verdict.flow:#x} request {entry.verdict.request}: "
-                       + self.difference(entry.verdict, verdict))
+            if entry.alternate is not None and entry.alternate.pack() == packed:
+                taken = entry.alternate
+            else:
+                text = self.difference(entry.verdict, verdict)
+                if entry.alternate is not None:
+                    text += "; against the other image: " + self.difference(entry.alternate, verdict)
+                self.error(f"cycle {cycle}: flow {verdict.flow:#x} request {entry.verdict.request}: " + text)
+        entry.taken = taken
         if not entry.free:
             while self.order and self.order[0].done:
                 self.order.popleft()
@@ -86,7 +102,11 @@ class Scoreboard:
                 self.order.popleft()
             self.latencies.append(cycle - entry.cycle)
         if self.model is not None:
-            self.model.verdict_delivered(entry.verdict)
+            self.model.verdict_delivered(taken)
+            # The model counted the reference on the primary verdict's image
+            if taken is not entry.verdict and not (taken.flags | entry.verdict.flags) & NO_DICT:
+                self.model.refcount[taken.image] += 1
+                self.model.refcount[entry.verdict.image] -= 1
         self.matched += 1
         return entry
 
