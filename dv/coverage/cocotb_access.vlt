@@ -3,3 +3,6 @@
 // The testbench drives the top ports and reads the port checker's failure count
 public_flat_rw -module "tjw_waf" -var "*"
 public_flat_rw -module "tjw_waf_checker" -var "failure_count"
+// and deposits values into the counters
+public_flat_rw -module "tjw_ctrl_counters" -var "low_reg"
+public_flat_rw -module "tjw_ctrl_counters" -var "high_reg"
