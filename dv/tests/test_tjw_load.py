@@ -98,67 +98,6 @@ def switch_order(choices, new_image):
 
 
 @cocotb.test()
-async def test_commit_under_load(dut):
-    """Load the inactive image and commit it while every cycle offers a beat of 4,096 flows."""
-    env = TjwEnv(dut, seed=81)
-    await env.setup()
-    feeder = Feeder(env, range(env.flows))
-    feeder.start()
-    await feeder.warm_up()
-
-    span = Span(env)
-    await env.load_image(1, traffic.random_image(12, env.dict_addr_width))
-    load_cycles = env.cycle - span.cycle
-    commit_start = env.cycle
-    window = env.open_window(1)
-    await env.wait_cycles(WINDOW_MARGIN)
-    await env.reg_write(regs.DICT_COMMIT, 1, expect_resp=regs.OKAY, model=False)
-    write_cycle = env.cycle
-    for _ in range(200):
-        active, _ = await env.reg_read(regs.DICT_ACTIVE, check=False)
-        if active == 1:
-            break
-    env.close_window()
-    cycles, beats, offered = span.figures()
-    window_cycles = env.cycle - commit_start
-    await env.poll(regs.STATUS, regs.STATUS_COMMIT_PENDING, 0)
-    busy_latencies = list(env.scoreboard.latencies)
-
-    # Finish the flows whose requests started in the window
-    await feeder.stop()
-    for flow in sorted(window.waiting):
-        env.send(feeder.streams.finish(flow))
-    await env.drain(limit=100000)
-
-    choices = window.choices()
-    old = sum(1 for _, image in choices if image == 0)
-    new = sum(1 for _, image in choices if image == 1)
-    same = sum(1 for _, image in choices if image is None)
-    missing = sum(1 for _, image in choices if image == "missing")
-    late = switch_order(choices, 1)
-    rate = beats / cycles
-    dut._log.info("image load %d cycles, commit write %d cycles after the window opened, window %d cycles",
-                  load_cycles, write_cycle - commit_start, window_cycles)
-    dut._log.info("beats accepted on %.4f of %d cycles of load and commit (offered on %d), target %.2f",
-                  rate, cycles, offered, ACCEPT_TARGET)
-    dut._log.info("%d requests started in the window: %d old image, %d new image, %d the same on both, "
-                  "%d never left, %d old after new", len(choices), old, new, same, missing, late)
-    dut._log.info("worst verdict latency during load and commit %s cycles",
-                  max(busy_latencies) if busy_latencies else None)
-    await env.reg_read(regs.DICT_ACTIVE)
-    await env.reg_read(regs.DICT_VALID)
-    await env.reg_read(regs.DICT_REFCOUNT0)
-    await env.reg_read(regs.DICT_REFCOUNT1)
-    await env.check_counters()
-    env.check()
-    assert offered == cycles, f"the source offered beats on {offered} of {cycles} cycles"
-    assert rate >= ACCEPT_TARGET, f"beats accepted on {rate:.4f} of cycles during load and commit"
-    assert choices, "no request started in the window"
-    assert not missing, f"{missing} requests of the window never left"
-    assert not late, f"{late} requests held the old image after one held the new image"
-
-
-@cocotb.test()
 async def test_release_sweep_under_load(dut):
     """A sweep that expires requests on the inactive image while other flows run at full load."""
     env = TjwEnv(dut, seed=82)
@@ -451,3 +390,64 @@ async def test_reset_mid_commit(dut):
     assert len(after) >= 2 and after[0].flags == regs.NO_DICT, f"flow {flow:#x} after reset: {after}"
     assert all(verdict.image == 1 and not verdict.flags & regs.NO_DICT for verdict in after[1:]), \
         f"flow {flow:#x} after reset: {after}"
+
+
+@cocotb.test()
+async def test_commit_under_load(dut):
+    """Load the inactive image and commit it while every cycle offers a beat of 4,096 flows."""
+    env = TjwEnv(dut, seed=81)
+    await env.setup()
+    feeder = Feeder(env, range(env.flows))
+    feeder.start()
+    await feeder.warm_up()
+
+    span = Span(env)
+    await env.load_image(1, traffic.random_image(12, env.dict_addr_width))
+    load_cycles = env.cycle - span.cycle
+    commit_start = env.cycle
+    window = env.open_window(1)
+    await env.wait_cycles(WINDOW_MARGIN)
+    await env.reg_write(regs.DICT_COMMIT, 1, expect_resp=regs.OKAY, model=False)
+    write_cycle = env.cycle
+    for _ in range(200):
+        active, _ = await env.reg_read(regs.DICT_ACTIVE, check=False)
+        if active == 1:
+            break
+    env.close_window()
+    cycles, beats, offered = span.figures()
+    window_cycles = env.cycle - commit_start
+    await env.poll(regs.STATUS, regs.STATUS_COMMIT_PENDING, 0)
+    busy_latencies = list(env.scoreboard.latencies)
+
+    # Finish the flows whose requests started in the window
+    await feeder.stop()
+    for flow in sorted(window.waiting):
+        env.send(feeder.streams.finish(flow))
+    await env.drain(limit=100000)
+
+    choices = window.choices()
+    old = sum(1 for _, image in choices if image == 0)
+    new = sum(1 for _, image in choices if image == 1)
+    same = sum(1 for _, image in choices if image is None)
+    missing = sum(1 for _, image in choices if image == "missing")
+    late = switch_order(choices, 1)
+    rate = beats / cycles
+    dut._log.info("image load %d cycles, commit write %d cycles after the window opened, window %d cycles",
+                  load_cycles, write_cycle - commit_start, window_cycles)
+    dut._log.info("beats accepted on %.4f of %d cycles of load and commit (offered on %d), target %.2f",
+                  rate, cycles, offered, ACCEPT_TARGET)
+    dut._log.info("%d requests started in the window: %d old image, %d new image, %d the same on both, "
+                  "%d never left, %d old after new", len(choices), old, new, same, missing, late)
+    dut._log.info("worst verdict latency during load and commit %s cycles",
+                  max(busy_latencies) if busy_latencies else None)
+    await env.reg_read(regs.DICT_ACTIVE)
+    await env.reg_read(regs.DICT_VALID)
+    await env.reg_read(regs.DICT_REFCOUNT0)
+    await env.reg_read(regs.DICT_REFCOUNT1)
+    await env.check_counters()
+    env.check()
+    assert offered == cycles, f"the source offered beats on {offered} of {cycles} cycles"
+    assert rate >= ACCEPT_TARGET, f"beats accepted on {rate:.4f} of cycles during load and commit"
+    assert choices, "no request started in the window"
+    assert not missing, f"{missing} requests of the window never left"
+    assert not late, f"{late} requests held the old image after one held the new image"
