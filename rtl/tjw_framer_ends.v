@@ -128,6 +128,7 @@ module tjw_framer_ends #(
   reg [W-1:0] discard;
   reg [W-1:0] body;
   reg [W-1:0] data;
+  reg [W-1:0] x_idle;
   reg [W-1:0] x_record;
   reg [5:0] target;
   integer rank, kind;
@@ -157,11 +158,12 @@ module tjw_framer_ends #(
         data[`TJW_FR_R_PHASE] = `TJW_FR_DATA;
         data[`TJW_FR_R_REGION] = rank[4:0];
         target = size_target[6*rank+:6];
+        x_idle = x_target[5] ? idle[32] : idle[{1'b0, x_target[4:0]}];
         case (x_decision)
           X_END:   x_record = ended(next[T_IDLE]);
           X_BAD:   x_record = ended(discard);
           X_CHUNK: x_record = next[T_SIZE];
-          default: x_record = x_beyond ? body : ended(idle[x_target]);
+          default: x_record = x_beyond ? body : ended(x_idle);
         endcase
 
         here[T_IDLE] = cr[rank] || lf[rank] ? next[T_IDLE] :
@@ -181,8 +183,9 @@ module tjw_framer_ends #(
         here[T_TRAIL_BLANK] = lf[rank] ? ended(next[T_IDLE]) :
             cr[rank] ? next[T_TRAIL_BLANK] : next[T_TRAIL_TEXT];
         here[T_TRAIL_TEXT] = lf[rank] ? next[T_TRAIL_BLANK] : next[T_TRAIL_TEXT];
-        here[T_SIZE] = !lf[rank] ? next[T_SIZE] : size_bad[rank] ? ended(discard) :
-            size_zero[rank] ? next[T_TRAIL_BLANK] : size_beyond[rank] ? data : chunk_end[target];
+        here[T_SIZE] = !lf[rank] ? next[T_SIZE] :
+            size_bad[rank] ? ended(discard) : size_zero[rank] ? next[T_TRAIL_BLANK] :
+            size_beyond[rank] ? data : target[5] ? chunk_end[32] : chunk_end[{1'b0, target[4:0]}];
         here[T_CHUNK_END] = lf[rank] ? next[T_SIZE] :
             cr[rank] ? next[T_CHUNK_END_CR] : ended(discard);
         here[T_CHUNK_END_CR] = lf[rank] ? next[T_SIZE] : ended(discard);

@@ -132,6 +132,7 @@ module tjw_framer_lines (
 
   // Interpreted header names at each line start
   reg [1:0] kind_at       [0:32];
+  reg [1:0] kind_after    [0:31];
   reg       same_length;
   reg       same_encoding;
   reg       same_type;
@@ -158,11 +159,14 @@ module tjw_framer_lines (
     end
 
     // Lines that start after a line feed of this beat
+    for (i = 0; i < 32; i = i + 1) begin
+      kind_after[i] = kind_at[i+1];
+    end
     blank_line = 32'd0;
     type_line = 32'd0;
     x_line = 32'd0;
     for (i = 0; i < 32; i = i + 1) begin
-      kind_line = kind_at[prev_lf[i]+6'd1];
+      kind_line = kind_after[prev_lf[i][4:0]];
       if (lf[i] && prev_valid[i]) begin
         blank_line[i] = !text_valid[i] || prev_text[i] < prev_lf[i];
         type_line[i] = kind_line == `TJW_FR_KIND_TYPE;
@@ -173,7 +177,7 @@ module tjw_framer_lines (
     // At most one such Content-Length or Transfer-Encoding line fits in a beat
     has_x = x_line != 32'd0;
     x_end = first_one(x_line, 6'd0);
-    x_encoding = kind_at[prev_lf[x_end]+6'd1] == `TJW_FR_KIND_ENCODING;
+    x_encoding = kind_after[prev_lf[x_end][4:0]] == `TJW_FR_KIND_ENCODING;
     x_value = prev_lf[x_end] + (x_encoding ? 6'd19 : 6'd16);
   end
 

@@ -72,6 +72,7 @@ module tjw_framer_scan #(
   localparam [8*17-1:0] NAME_ENCODING = "transfer-encoding";
   localparam [8*12-1:0] NAME_TYPE = "content-type";
   localparam [8*7-1:0] VALUE_CHUNKED = "chunked";
+  localparam [8*8-1:0] CHUNKED_PADDED = {VALUE_CHUNKED, 8'h00};
   localparam [8*33-1:0] VALUE_FORM = "application/x-www-form-urlencoded";
 
   // Byte classes
@@ -164,7 +165,7 @@ module tjw_framer_scan #(
     name_end = has_colon ? colon : length;
     name_empty = name_end == 6'd0;
     name_cr = (cr & below(name_end)) != 32'd0;
-    name_count = plain_below[6*name_end+:6];
+    name_count = name_end[5] ? plain_below[6*32+:6] : plain_below[6*name_end[4:0]+:6];
     all_cr = (valid & ~cr) == 32'd0;
     any_cr = cr != 32'd0;
     name_length = 15'd0;
@@ -248,6 +249,7 @@ module tjw_framer_scan #(
   reg [31:0] after_comma;
   reg [5:0] comma_rank;
   reg [5:0] segment_rank;
+  reg [2:0] chunked_byte;
   reg [5:0] first_letter;
   reg [31:0] after_first;
   reg same_te;
@@ -275,8 +277,9 @@ module tjw_framer_scan #(
         last_one(letter & after_comma) && (letter & after_comma) != 32'd0;
     for (i = 0; i < 32; i = i + 1) begin
       segment_rank = letter_below[6*i+:6] - comma_rank;
+      chunked_byte = 3'd7 - segment_rank[2:0];
       if (letter[i] && after_comma[i] &&
-          (segment_rank > 6'd6 || lower[i] != VALUE_CHUNKED[8*(6-segment_rank[2:0])+:8])) begin
+          (segment_rank > 6'd6 || lower[i] != CHUNKED_PADDED[8*chunked_byte+:8])) begin
         comma_mismatch = 1'b1;
       end
     end
@@ -312,7 +315,7 @@ module tjw_framer_scan #(
     semi = first_one(semi_at, 6'd0);
     type_end = has_semi ? semi : length;
     in_type = below(type_end);
-    ct_letters = letter_below[6*type_end+:6];
+    ct_letters = type_end[5] ? letter_below[6*32+:6] : letter_below[6*type_end[4:0]+:6];
     type_first = first_one(letter & in_type, type_end);
     type_after = ~below(type_first + 6'd1) & in_type;
     ct_cr_before = (cr & below(type_first)) != 32'd0;

@@ -158,7 +158,7 @@ module tjw_framer_step (
     input [33*W-1:0] records;
     input [5:0] rank;
     begin
-      pick = records[W*rank+:W];
+      pick = rank[5] ? records[32*W+:W] : records[W*rank[4:0]+:W];
     end
   endfunction
 

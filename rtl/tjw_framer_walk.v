@@ -151,7 +151,7 @@ module tjw_framer_walk #(
   // Kinds and last body ranks in front of each rank
   reg [4:0] kind_at[0:31];
   reg [5:0] last_at[0:31];
-  reg [4:0] table_kind[0:19];
+  reg [4:0] table_kind[0:31];
   reg [1:0] size_dec;
   reg [5:0] enter;
   integer r, k;
@@ -168,7 +168,7 @@ module tjw_framer_walk #(
       last_at[r] = last_rank;
       if (r < count) begin
         size_dec = size_bad[r] ? D_BAD : size_zero[r] ? D_END : D_BODY;
-        for (k = 0; k < 20; k = k + 1) begin
+        for (k = 0; k < 32; k = k + 1) begin
           table_kind[k] = next_kind(
             k[4:0],
             lf[r],
