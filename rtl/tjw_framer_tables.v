@@ -121,15 +121,42 @@ module tjw_framer_tables (
       .size_value (size_value)
   );
 
+  // Bytes behind the first colon of the first and the last line, shifted
+  // here so that the value scans of the next stage start from a register
+  reg [31:0] first_colons;
+  reg [31:0] last_colons;
+  reg [ 5:0] first_colon_at;
+  reg [ 5:0] last_colon_at;
+
+  always @* begin
+    for (i = 0; i < 32; i = i + 1) begin
+      first_colons[i] = i < first_length1_reg && bytes1_reg[8*i+:8] == 8'h3a;
+      last_colons[i]  = i < last_length1_reg && last_bytes1_reg[8*i+:8] == 8'h3a;
+    end
+    first_colon_at = 6'd0;
+    last_colon_at  = 6'd0;
+    for (i = 31; i >= 0; i = i - 1) begin
+      if (first_colons[i]) begin
+        first_colon_at = i[5:0];
+      end
+      if (last_colons[i]) begin
+        last_colon_at = i[5:0];
+      end
+    end
+  end
+
   reg [`TJW_DATA_W-1:0] bytes2_reg;
   reg [5:0] count2_reg;
   reg [31:0] lf2_reg, cr2_reg, space2_reg, question2_reg;
   reg has_first2_reg, first_blank2_reg, has_last2_reg, has_x2_reg, x_encoding2_reg;
-  reg [5:0] first2_reg, last2_reg, x_end2_reg, x_value2_reg, last_length2_reg;
+  reg [5:0] first2_reg, last2_reg, x_end2_reg, x_value2_reg;
   reg [31:0] blank2_reg, type2_reg, x_line2_reg, size_bad2_reg, size_zero2_reg;
   reg [1023:0] size_value2_reg;
   reg [SW-1:0] first_tables2_reg, last_tables2_reg;
-  reg [`TJW_DATA_W-1:0] last_bytes2_reg;
+  reg [`TJW_DATA_W-1:0] first_value2_reg;
+  reg [`TJW_DATA_W-1:0] last_value2_reg;
+  reg [5:0] first_value_length2_reg;
+  reg [5:0] last_value_length2_reg;
 
   always @(posedge clk) begin
     if (load2) begin
@@ -155,19 +182,17 @@ module tjw_framer_tables (
       size_zero2_reg <= size_zero;
       size_value2_reg <= size_value;
       first_tables2_reg <= first_tables;
-      last_bytes2_reg <= last_bytes1_reg;
-      last_length2_reg <= last_length1_reg;
       last_tables2_reg <= last_tables;
+      first_value2_reg <= bytes1_reg >> (8 * (first_colon_at + 6'd1));
+      last_value2_reg <= last_bytes1_reg >> (8 * (last_colon_at + 6'd1));
+      first_value_length2_reg <=
+          first_colons != 32'd0 ? first_length1_reg - first_colon_at - 6'd1 : 6'd0;
+      last_value_length2_reg <=
+          last_colons != 32'd0 ? last_length1_reg - last_colon_at - 6'd1 : 6'd0;
     end
   end
 
   // Stage 3: values behind a colon, the last line, the one interpreted line
-  wire first_colon = first_tables2_reg[SW-1];
-  wire [5:0] first_colon_at = first_tables2_reg[SW-2-:6];
-  wire last_colon = last_tables2_reg[SW-1];
-  wire [5:0] last_colon_at = last_tables2_reg[SW-2-:6];
-  wire [5:0] first_length = has_first2_reg ? first2_reg : count2_reg;
-
   wire [SW-1:0] first_value_tables;
   wire [SW-1:0] last_value_tables;
   wire [SW-1:0] x_tables;
@@ -178,16 +203,16 @@ module tjw_framer_tables (
   tjw_framer_scan #(
       .OFFSETS(0)
   ) u_first_value (
-      .bytes (bytes2_reg >> (8 * (first_colon_at + 6'd1))),
-      .length(first_colon ? first_length - first_colon_at - 6'd1 : 6'd0),
+      .bytes (first_value2_reg),
+      .length(first_value_length2_reg),
       .tables(first_value_tables)
   );
 
   tjw_framer_scan #(
       .OFFSETS(0)
   ) u_last_value (
-      .bytes (last_bytes2_reg >> (8 * (last_colon_at + 6'd1))),
-      .length(last_colon ? last_length2_reg - last_colon_at - 6'd1 : 6'd0),
+      .bytes (last_value2_reg),
+      .length(last_value_length2_reg),
       .tables(last_value_tables)
   );
 
