@@ -55,11 +55,13 @@ never waits behind beats whose bytes were all removed.
 The framer works in three parts. Four table stages pack the kept bytes and
 judge every line of the beat ahead of time (blank line, header kind,
 Content-Length digits in BCD, chunk size, the end of each counted region).
-A one-cycle state step then only selects among these precomputed outcomes
-for the state carried from the previous beat. Four walk stages after it give
-each byte its section and request-end flags from the now known start state,
-and a last stage packs the markers, splitting a beat with more than four
-request ends.
+The bytes behind the colon of the first and the last line are shifted into
+place in the second stage, so the value scans of the third stage start from
+a register. A one-cycle state step then only selects among these precomputed
+outcomes for the state carried from the previous beat. Four walk stages
+after it give each byte its section and request-end flags from the now known
+start state, eight bytes per stage, and a last stage packs the markers,
+splitting a beat with more than four request ends.
 
 Streams
 -------
