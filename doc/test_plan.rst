@@ -16,8 +16,9 @@ cover point that shows it happened in a run. A test is ``module.test`` of
 ``dv/tests``, a unit test is marked with its folder (unit/framer), and a
 proof is named as such. A cover point is ``checker.name``, the checker being
 a file of ``dv/checkers`` without ``.sv``, and a covergroup bin is
-``checker.group.bin``. The tests were matched to the rows by their names and
-descriptions. Whether a test really reaches its case is shown by the cover
+``checker.group.coverpoint.bin``. The tests were matched to the rows by their names and
+descriptions, and checked against the test modules that hit each cover point
+in the last coverage run (coverage is counted per module, not per test). Whether a test really reaches its case is shown by the cover
 point in ``make coverage``, which fails when any cover point or bin was never
 hit.
 
@@ -25,7 +26,7 @@ Cover points
 ------------
 
 The cover checkers (``tjw_<unit>_cover.sv``) read only the ports of the unit
-they are bound to, so they hold whatever the unit's insides become. Most
+they are bound to, so they stay valid however the unit's insides change. Most
 points are cover properties. Where a value range matters, a covergroup gives
 one bin per value. Verilator counts plain bins and crosses but ignores
 ``binsof`` and returns 0 from ``get_coverage()``, so ``summary.py`` reads the
@@ -43,12 +44,16 @@ them, samples the ``over_four`` or ``over_sixteen`` bin.
 
    * - Point
      - Hit when
-   * - ``tjw_framer_cover.cg_request_ends.ends[0]`` to ``ends[4]``
+   * - ``tjw_framer_cover.cg_request_ends.cp_ends.ends[0]`` to ``ends[4]``
      - A byte beat leaves the framer with 0 to 4 request-end markers
-   * - ``tjw_framer_cover.cg_request_ends.over_four``
+   * - ``tjw_framer_cover.cg_request_ends.cp_ends.over_four``
      - A segment leaves the framer in more beats than it came in, with a beat of four markers (a beat split because it held more than four ends)
-   * - ``tjw_framer_cover.cg_section_change.*``
+   * - ``tjw_framer_cover.cg_section_change.cp_change.*``
      - Neighbouring kept bytes of one request change section, one bin for each of the 14 changes listed below, within a beat or across beat and segment ends
+   * - ``tjw_framer_cover.c_request_end_at_beat_end``
+     - A request ends right after a kept byte in lane 31 (marker position 32)
+   * - ``tjw_framer_cover.c_request_number_wrap``
+     - A request numbered 65,535 ends, so the next one of its flow is numbered 0
    * - ``tjw_framer_cover.c_two_and_a_half_requests``
      - One byte beat holds the end of a request, a whole second one and the start of a third
    * - ``tjw_framer_cover.c_chunk_size_line_split``
@@ -59,13 +64,13 @@ them, samples the ``over_four`` or ``over_sixteen`` bin.
      - A close cuts a request whose last byte is a letter or digit
    * - ``tjw_framer_cover.c_abort_mid_token``
      - An abort does the same
-   * - ``tjw_normalizer_cover.cg_escape_cut.beat_after_percent``
+   * - ``tjw_normalizer_cover.cg_escape_cut.cp_cut.beat_after_percent``
      - An escape completes after a beat end cut it after the ``%``
-   * - ``tjw_normalizer_cover.cg_escape_cut.beat_after_digit``
+   * - ``tjw_normalizer_cover.cg_escape_cut.cp_cut.beat_after_digit``
      - The same, cut after the first hex digit
-   * - ``tjw_normalizer_cover.cg_escape_cut.segment_after_percent``
+   * - ``tjw_normalizer_cover.cg_escape_cut.cp_cut.segment_after_percent``
      - An escape completes after a segment end cut it after the ``%``
-   * - ``tjw_normalizer_cover.cg_escape_cut.segment_after_digit``
+   * - ``tjw_normalizer_cover.cg_escape_cut.cp_cut.segment_after_digit``
      - The same, cut after the first hex digit
    * - ``tjw_normalizer_cover.c_escape_in_one_beat``
      - An escape lies wholly in one beat
@@ -73,10 +78,20 @@ them, samples the ``over_four`` or ``over_sixteen`` bin.
      - An escape cut by a segment end completes after segments of other flows
    * - ``tjw_normalizer_cover.c_escape_across_drop``
      - DROP bytes lie inside an escape
-   * - ``tjw_tokenizer_cover.cg_token_ends.ends[0]`` to ``ends[16]``
+   * - ``tjw_normalizer_cover.c_escape_gives_upper_case``
+     - An escape decodes to an upper-case letter, which must then be folded
+   * - ``tjw_normalizer_cover.c_escape_cut_by_request_end``
+     - A request ends inside an escape
+   * - ``tjw_normalizer_cover.c_escape_cut_by_section``
+     - A change of section cuts an escape, which stays literal
+   * - ``tjw_normalizer_cover.c_plus_in_query``, ``c_plus_in_form_body``
+     - A ``+`` marked for plus-to-space enters in QUERY or in BODY
+   * - ``tjw_tokenizer_cover.cg_token_ends.cp_ends.ends[0]`` to ``ends[16]``
      - A token beat leaves with 0 to 16 token ends
-   * - ``tjw_tokenizer_cover.cg_token_ends.over_sixteen``
+   * - ``tjw_tokenizer_cover.cg_token_ends.cp_ends.over_sixteen``
      - A segment leaves the tokenizer in more beats than it came in, with a beat of 16 ends (a beat with more than 16 ends)
+   * - ``tjw_tokenizer_cover.c_request_end_at_beat_end``
+     - A normalized beat enters with a request end at position 32
    * - ``tjw_tokenizer_cover.c_token_length_saturated``
      - A token end carries the saturated length 65,535
    * - ``tjw_lane_sched_cover.c_switch_inside_group``
@@ -105,7 +120,7 @@ them, samples the ``over_four`` or ``over_sixteen`` bin.
      - Lookups on one bank in two cycles running, with a store waiting
    * - ``tjw_waf_cover.c_flag_truncated``, ``c_flag_aborted``, ``c_flag_expired``, ``c_flag_malformed_line``, ``c_flag_malformed_chunk``, ``c_flag_malformed_length``, ``c_flag_parity``, ``c_flag_saturated``, ``c_flag_no_dict``
      - A verdict leaves on ``m_axis_verdict`` with that flag
-   * - ``tjw_waf_cover.cg_attack_class.attack_class[1]`` to ``attack_class[7]``
+   * - ``tjw_waf_cover.cg_attack_class.cp_class.xss``, ``sql_injection``, ``ldap_injection``, ``xpath_injection``, ``path_traversal``, ``command_execution``, ``ssi``
      - A verdict with ATTACK leaves, one bin for each class 1 to 7
    * - ``tjw_waf_cover.c_verdict_valid_class``
      - A verdict of class 0 without ATTACK leaves
@@ -124,7 +139,7 @@ them, samples the ``over_four`` or ``over_sixteen`` bin.
    * - ``tjw_ingress_cover.c_implicit_open``
      - A segment opens a flow without ``open``
    * - ``tjw_ingress_cover.c_reopen``
-     - An empty close beat is followed within four cycles by a segment with ``init``
+     - A segment with ``open`` arrives for a flow that is already open
    * - ``tjw_ingress_cover.c_close_and_abort``
      - A last beat carries both ``close`` and ``abort``
    * - ``tjw_ingress_cover.c_abort_beat``
@@ -199,9 +214,12 @@ Features
    * - Explicit and implicit opens, reopen of an open flow
      - ``test_tjw_flows.test_random_mix``, ``test_tjw_control.test_counters_and_interrupts``
      - ``tjw_ingress_cover.c_implicit_open``, ``tjw_ingress_cover.c_reopen``
-   * - Close and abort, both set on one beat
+   * - Close and abort
      - ``test_tjw_flows.test_random_mix``
-     - ``tjw_ingress_cover.c_close_and_abort``, ``tjw_ingress_cover.c_abort_beat``
+     - ``tjw_ingress_cover.c_empty_close``, ``tjw_ingress_cover.c_abort_beat``
+   * - Close and abort both set on one beat
+     - no test
+     - ``tjw_ingress_cover.c_close_and_abort``
    * - Segment framing repairs, ``FRAMING_REPAIRS``, ``IRQ_FRAMING``
      - ``test_tjw_flows.test_random_mix``
      - ``tjw_ingress_cover.c_framing_repair``
@@ -210,16 +228,16 @@ Features
      - ``tjw_framer_cover.cg_section_change`` (LINE, URI, QUERY bins)
    * - Header lines, Content-Length body
      - ``test_tjw_smoke.test_post_length``, ``test_tjw_coverage.test_length_and_type_values``
-     - ``tjw_framer_cover.cg_section_change.sep_to_body``
+     - ``tjw_framer_cover.cg_section_change.cp_change.sep_to_body``
    * - Transfer-Encoding, the last coding decides
      - ``test_tjw_review.test_transfer_encoding_lines``
      - ``tjw_waf_cover.c_flag_malformed_length``
    * - Content-Type and form bodies
      - ``test_tjw_coverage.test_length_and_type_values``
-     - none
+     - ``tjw_normalizer_cover.c_plus_in_form_body``
    * - Chunked body and trailers
      - ``test_tjw_smoke.test_post_chunked``, ``test_tjw_review.test_chunk_then_trailer``
-     - ``tjw_framer_cover.cg_section_change.drop_to_body``, ``drop_to_hdr``, ``drop_to_sep``
+     - ``tjw_framer_cover.cg_section_change.cp_change.drop_to_body``, ``drop_to_hdr``, ``drop_to_sep``
    * - Bare LF endings, CR as SEP anywhere on a line
      - ``test_tjw_coverage.test_length_and_type_values``, unit/framer ``test_errors``
      - ``tjw_framer_cover.cg_section_change`` (to and from SEP)
@@ -228,7 +246,7 @@ Features
      - ``tjw_framer_cover.cg_request_ends``
    * - Request numbers modulo 2^16
      - no test
-     - none
+     - ``tjw_framer_cover.c_request_number_wrap``
    * - Image valid bits, NO_DICT
      - ``test_tjw_control.test_first_cycle_after_reset``, unit/framer ``test_no_dict``
      - ``tjw_waf_cover.c_flag_no_dict``
@@ -258,16 +276,19 @@ Features
      - ``tjw_ctrl_cover.c_release_during_sweep``
    * - Plus to space in QUERY and form BODY
      - ``test_tjw_flows.test_random_mix``
-     - none
+     - ``tjw_normalizer_cover.c_plus_in_query``, ``c_plus_in_form_body``
    * - Bytewise percent-decoding
      - ``test_tjw_dense.test_dense_escapes``, ``test_tjw_review.test_non_utf8_escapes``
      - ``tjw_normalizer_cover.c_escape_in_one_beat``
    * - Escapes across beats and segments
      - ``test_tjw_flows.test_split_escape``, ``test_tjw_coverage.test_held_escape_fills_two_beats``
      - ``tjw_normalizer_cover.cg_escape_cut``
-   * - Case folding
-     - ``test_tjw_smoke.test_get``
-     - none
+   * - An escape cut by a run end stays literal
+     - ``test_tjw_flows.test_random_mix``
+     - ``tjw_normalizer_cover.c_escape_cut_by_section``, ``c_escape_cut_by_request_end``
+   * - Case folding, also of decoded bytes
+     - ``test_tjw_smoke.test_get``, ``test_tjw_dense.test_dense_escapes``
+     - ``tjw_normalizer_cover.c_escape_gives_upper_case``
    * - Delimiter classes, section mask, minimum length
      - ``test_tjw_control.test_register_changes_between_requests``
      - none
@@ -322,7 +343,7 @@ Error table
      - ``test_tjw_coverage.test_bad_chunk_sizes``
      - ``tjw_waf_cover.c_flag_malformed_chunk``
    * - A bad byte after chunk data: MALFORMED_CHUNK
-     - unit/framer ``test_errors`` (no top-level test)
+     - unit/framer ``test_errors`` (no top-level test is named for it)
      - ``tjw_waf_cover.c_flag_malformed_chunk``
    * - A bad length: MALFORMED_LENGTH
      - ``test_tjw_coverage.test_length_and_type_values``, ``test_tjw_review.test_transfer_encoding_lines``
@@ -387,7 +408,7 @@ Corner cases
      - Cover point
    * - An escape split across two segments of one flow, with other flows in between
      - ``test_tjw_flows.test_split_escape``
-     - ``tjw_normalizer_cover.c_escape_across_other_flows``, ``tjw_normalizer_cover.cg_escape_cut.segment_after_percent``, ``segment_after_digit``
+     - ``tjw_normalizer_cover.c_escape_across_other_flows``, ``tjw_normalizer_cover.cg_escape_cut.cp_cut.segment_after_percent``, ``segment_after_digit``
    * - A token ending on a beat's last byte, its delimiter opening the flow's next segment
      - ``test_tjw_flows.test_token_on_beat_end``
      - ``tjw_framer_cover.c_token_on_beat_end``
@@ -443,7 +464,7 @@ cover point.
      - ``tjw_waf_cover.c_flag_malformed_line``
    * - A chunked body ending in a token, then a trailer
      - ``test_tjw_review.test_chunk_then_trailer``
-     - ``tjw_framer_cover.cg_section_change.drop_to_hdr``
+     - ``tjw_framer_cover.cg_section_change.cp_change.drop_to_hdr``
    * - An expire beat inside a segment with a gap in ``tvalid``
      - ``test_tjw_review.test_release_during_tvalid_gap``, ``test_tjw_targets.test_release_under_load``
      - ``tjw_ingress_cover.c_segment_gap_during_sweep``, ``tjw_ingress_cover.c_expire_under_load``
@@ -464,8 +485,9 @@ Tests still to come
 with exactly 32 token ends, many escapes and a dictionary image with
 neighbouring hits. ``test_tjw_load`` will hold a commit and a release sweep
 under full load, counter carries, and resets in mid-sweep and mid-commit. The
-points below were not hit by the tests of the last coverage run, and are
-left failing ``make coverage`` until a test reaches them.
+points below were hit by no test in the last coverage run (seed 1, the seven
+modules of ``dv/tests`` then present), so ``make coverage`` fails on them
+until a test reaches them.
 
 .. list-table::
    :header-rows: 1
@@ -473,18 +495,24 @@ left failing ``make coverage`` until a test reaches them.
 
    * - Cover point
      - Test expected to reach it
+   * - ``tjw_ctrl_cover.c_commit_while_pending``
+     - A new case in ``test_tjw_control`` with two commits, the second written while the first waits for a burst
+   * - ``tjw_ctrl_cover.c_commit_active_image``
+     - The same new case, committing the image that is already active
+   * - ``tjw_ctrl_cover.c_release_during_sweep``
+     - ``test_tjw_load`` (a release sweep under full load, with a second release write)
    * - ``tjw_ctrl_cover.c_reset_mid_sweep``
      - ``test_tjw_load`` (reset in mid-sweep)
    * - ``tjw_ctrl_cover.c_reset_mid_commit``
      - ``test_tjw_load`` (reset in mid-commit)
    * - ``tjw_ctrl_cover.c_counter_high_word``
      - ``test_tjw_load`` (counter carries)
-   * - ``tjw_ctrl_cover.c_release_during_sweep``
-     - ``test_tjw_load`` (a release write during a sweep under full load)
-   * - ``tjw_ctrl_cover.c_commit_while_pending``
-     - A test of two commits, not yet planned
-   * - ``tjw_tokenizer_cover.cg_token_ends.over_sixteen``
-     - ``test_tjw_edges`` (a beat with exactly 32 token ends)
+   * - ``tjw_framer_cover.c_request_number_wrap``
+     - No test planned. 65,536 short requests on one flow would reach it, for example in ``test_tjw_edges``
+   * - ``tjw_ingress_cover.c_close_and_abort``
+     - No test planned. A close and an abort on one last beat fit ``test_tjw_edges`` or ``test_tjw_flows.test_random_mix``
+   * - ``tjw_normalizer_cover.c_escape_cut_by_request_end``
+     - No test planned. A close or a request end after ``%`` or ``%4`` fits the many escapes of ``test_tjw_edges``
 
 Bound checkers
 --------------
