@@ -19,11 +19,15 @@ module tjw_ctx_slice_cover #(
 
   c_store_forwarded :
   cover property (@(posedge clk) disable iff (!rst_n)
-      lookup_fire ##1 store_valid && store_flow == $past(lookup_flow));
+      lookup_fire ##1 store_valid && store_flow == $past(
+      lookup_flow
+  ));
 
   c_same_bank_reads :
   cover property (@(posedge clk) disable iff (!rst_n)
-      lookup_fire ##1 lookup_fire && lookup_flow[0] == $past(lookup_flow[0]) && store_valid);
+      lookup_fire ##1 lookup_fire && lookup_flow[0] == $past(
+      lookup_flow[0]
+  ) && store_valid);
 
 endmodule
 

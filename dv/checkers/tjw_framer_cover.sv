@@ -61,15 +61,14 @@ module tjw_framer_cover #(
   endfunction
 
   covergroup cg_request_ends with function sample (int ends);
-    cp_ends: coverpoint ends {
-      bins ends[] = {[0 : MARKERS]};
-      bins over_four = {SPLIT};
-    }
+    cp_ends: coverpoint ends {bins ends[] = {[0 : MARKERS]}; bins over_four = {SPLIT};}
   endgroup
 
   // Section changes between neighbouring bytes of one request
   covergroup cg_section_change with function sample (logic [SEC_W-1:0] from, logic [SEC_W-1:0] to);
-    cp_change: coverpoint {from, to} {
+    cp_change: coverpoint {
+      from, to
+    } {
       bins line_to_sep = {{`TJW_SEC_LINE, `TJW_SEC_SEP}};
       bins sep_to_line = {{`TJW_SEC_SEP, `TJW_SEC_LINE}};
       bins sep_to_uri = {{`TJW_SEC_SEP, `TJW_SEC_URI}};
@@ -87,7 +86,7 @@ module tjw_framer_cover #(
     }
   endgroup
 
-  cg_request_ends   request_ends = new();
+  cg_request_ends request_ends = new();
   cg_section_change section_change = new();
 
   // Beats in and out per segment, to spot a split beat
@@ -132,11 +131,11 @@ module tjw_framer_cover #(
 
   // Last kept byte of each flow's open request
   typedef struct packed {
-    logic                 valid;
-    logic [SEC_W-1:0]     section;
-    logic [7:0]           value;
-    logic                 beat_end;
-    logic                 segment_end;
+    logic             valid;
+    logic [SEC_W-1:0] section;
+    logic [7:0]       value;
+    logic             beat_end;
+    logic             segment_end;
   } last_byte_t;
 
   last_byte_t last_byte[FLOWS];
@@ -164,11 +163,13 @@ module tjw_framer_cover #(
       for (int position = 0; position <= BYTES; position++) begin
         // Request ends before this position
         for (int slot = 0; slot < MARKERS; slot++) begin
-          mark = m_byte_mark[slot*MK_W+:MK_W];
+          mark  = m_byte_mark[slot*MK_W+:MK_W];
           flags = mark[`TJW_MK_FLAGS];
           if (m_byte_mark_valid[slot] && mark[`TJW_MK_POS] == position) begin
             if (flags[`TJW_FLAG_TRUNCATED] && !flags[`TJW_FLAG_EXPIRED] && previous.valid &&
-                token_byte(previous.value, previous.section)) begin
+                token_byte(
+                    previous.value, previous.section
+                )) begin
               if (flags[`TJW_FLAG_ABORTED]) abort_mid_token_reg = 1'b1;
               else close_mid_token_reg = 1'b1;
             end
@@ -177,15 +178,19 @@ module tjw_framer_cover #(
         end
         if (position < BYTES && m_byte_keep[position]) begin
           section = m_byte_section[position*SEC_W+:SEC_W];
-          value = m_byte_data[position*8+:8];
+          value   = m_byte_data[position*8+:8];
           if (previous.valid) begin
             if (previous.section != section) section_change.sample(previous.section, section);
-            if (previous.segment_end && previous.section == `TJW_SEC_DROP &&
-                hex_digit(previous.value) && section == `TJW_SEC_DROP) begin
+            if (previous.segment_end && previous.section == `TJW_SEC_DROP && hex_digit(
+                    previous.value
+                ) && section == `TJW_SEC_DROP) begin
               chunk_line_split_reg = 1'b1;
             end
-            if (previous.segment_end && previous.beat_end &&
-                token_byte(previous.value, previous.section) && delimiter_byte(value, section)) begin
+            if (previous.segment_end && previous.beat_end && token_byte(
+                    previous.value, previous.section
+                ) && delimiter_byte(
+                    value, section
+                )) begin
               token_on_beat_end_reg = 1'b1;
             end
           end

@@ -37,13 +37,13 @@ module tjw_ingress_cover #(
   end
 
   // Open flows as the input sets them
-  logic flow_open[1<<FW];
+  logic flow_open  [1<<FW];
   logic reopen_reg;
 
   always @(posedge clk) begin
     reopen_reg = 1'b0;
     if (!rst_n) begin
-      for (int flow = 0; flow < (1 << FW); flow++) flow_open[flow] = 1'b0;
+      for (int flow = 0; flow < (1 << FW); flow ++) flow_open[flow] = 1'b0;
     end else if (in_fire) begin
       reopen_reg = in_first && in_open && flow_open[in_flow];
       flow_open[in_flow] = !(in_last && (in_close || in_abort));

@@ -108,7 +108,7 @@ module tjw_normalizer_cover #(
         end
         if (position < BYTES && s_byte_keep[position]) begin
           section = s_byte_section[position*SEC_W+:SEC_W];
-          value = s_byte_data[position*8+:8];
+          value   = s_byte_data[position*8+:8];
           if (section == `TJW_SEC_DROP) begin
             if (current.digits != 0) current.dropped = 1'b1;
             continue;
@@ -120,7 +120,8 @@ module tjw_normalizer_cover #(
           if (current.digits != 0) begin
             if (section == current.section && hex_digit(value)) begin
               if (current.digits == 1) current.high = hex_value(value);
-              else if ({current.high, hex_value(value)} inside {[8'h41 : 8'h5A]}) upper_case_reg = 1'b1;
+              else if ({current.high, hex_value(value)} inside {[8'h41 : 8'h5A]})
+                upper_case_reg = 1'b1;
               current.digits = current.digits + 1'b1;
             end else begin
               if (section != current.section) cut_by_section_reg = 1'b1;
@@ -136,13 +137,15 @@ module tjw_normalizer_cover #(
             if (current.dropped) dropped_reg = 1'b1;
             current = '0;
           end else if (current.digits == 0 && value == "%" && section >= `TJW_SEC_LINE) begin
-            current.digits = 1;
+            current.digits  = 1;
             current.section = section;
           end
         end
       end
-      if (current.digits == 1) current.cuts[s_byte_last ? SEGMENT_AFTER_PERCENT : BEAT_AFTER_PERCENT] = 1'b1;
-      if (current.digits == 2) current.cuts[s_byte_last ? SEGMENT_AFTER_DIGIT : BEAT_AFTER_DIGIT] = 1'b1;
+      if (current.digits == 1)
+        current.cuts[s_byte_last?SEGMENT_AFTER_PERCENT : BEAT_AFTER_PERCENT] = 1'b1;
+      if (current.digits == 2)
+        current.cuts[s_byte_last?SEGMENT_AFTER_DIGIT : BEAT_AFTER_DIGIT] = 1'b1;
       if (s_byte_last && s_byte_close) current = '0;
       escape[s_byte_flow] = current;
       if (s_byte_last) last_segment_flow_reg = s_byte_flow;

@@ -22,9 +22,11 @@ module tjw_score_cover #(
   cover property (@(posedge clk) disable iff (!rst_n) m_sr_valid == 2'b11);
 
   c_two_records_two_flows :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      m_sr_valid == 2'b11 &&
-      m_sr0[`TJW_SR_FLOW(FLOW_ID_WIDTH)] != m_sr1[`TJW_SR_FLOW(FLOW_ID_WIDTH)]);
+  cover property (@(posedge clk) disable iff (!rst_n) m_sr_valid == 2'b11 && m_sr0[
+  `TJW_SR_FLOW(FLOW_ID_WIDTH)
+  ] != m_sr1[
+  `TJW_SR_FLOW(FLOW_ID_WIDTH)
+  ]);
 
   c_record_saturated :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -31,10 +31,7 @@ module tjw_tokenizer_cover #(
   wire out_fire = m_tok_valid && m_tok_ready;
 
   covergroup cg_token_ends with function sample (int ends);
-    cp_ends: coverpoint ends {
-      bins ends[] = {[0 : SLOTS]};
-      bins over_sixteen = {SPLIT};
-    }
+    cp_ends: coverpoint ends {bins ends[] = {[0 : SLOTS]}; bins over_sixteen = {SPLIT};}
   endgroup
 
   cg_token_ends token_ends = new();
@@ -110,16 +107,16 @@ endmodule
 bind tjw_tokenizer tjw_tokenizer_cover #(
     .FLOW_ID_WIDTH(FLOW_ID_WIDTH)
 ) u_tokenizer_cover (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .s_norm_valid    (s_norm_valid),
-    .s_norm_ready    (s_norm_ready),
-    .s_norm_last     (s_norm_last),
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_norm_valid     (s_norm_valid),
+    .s_norm_ready     (s_norm_ready),
+    .s_norm_last      (s_norm_last),
     .s_norm_mark_valid(s_norm_mark_valid),
-    .s_norm_mark     (s_norm_mark),
-    .m_tok_valid     (m_tok_valid),
-    .m_tok_ready     (m_tok_ready),
-    .m_tok_end_valid (m_tok_end_valid),
-    .m_tok_end       (m_tok_end),
-    .m_tok_last      (m_tok_last)
+    .s_norm_mark      (s_norm_mark),
+    .m_tok_valid      (m_tok_valid),
+    .m_tok_ready      (m_tok_ready),
+    .m_tok_end_valid  (m_tok_end_valid),
+    .m_tok_end        (m_tok_end),
+    .m_tok_last       (m_tok_last)
 );

@@ -5,13 +5,13 @@
 module tjw_waf_cover #(
     parameter FLOW_ID_WIDTH = 12
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       s_axis_seg_tvalid,
-    input logic                       s_axis_seg_tready,
-    input logic                       m_axis_verdict_tvalid,
-    input logic                       m_axis_verdict_tready,
-    input logic [`TJW_VERDICT_W-1:0]  m_axis_verdict_tdata
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      s_axis_seg_tvalid,
+    input logic                      s_axis_seg_tready,
+    input logic                      m_axis_verdict_tvalid,
+    input logic                      m_axis_verdict_tready,
+    input logic [`TJW_VERDICT_W-1:0] m_axis_verdict_tdata
 );
 
   wire verdict_fire = m_axis_verdict_tvalid && m_axis_verdict_tready;
