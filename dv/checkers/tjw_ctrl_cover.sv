@@ -79,7 +79,7 @@ module tjw_ctrl_cover #(
       if (s_axil_arvalid && s_axil_arready) read_addresses.push_back(s_axil_araddr);
       if (s_axil_rvalid && s_axil_rready && read_addresses.size() > 0) begin
         address = read_addresses.pop_front();
-        if (address[11] && address[2] && s_axil_rdata != 0) high_word_read_reg = 1'b1;
+        if (address >= ADDR_COUNTERS && address[2] && s_axil_rdata != 0) high_word_read_reg = 1'b1;
       end
     end
 
