@@ -79,7 +79,7 @@ module tjw_ctrl_cover #(
       if (s_axil_arvalid && s_axil_arready) read_addresses.push_back(s_axil_araddr);
       if (s_axil_rvalid && s_axil_rready && read_addresses.size() > 0) begin
         address = read_addresses.pop_front();
-        if (address[11] && address[2] && s_axil_rdata != 0) high_word_read_reg = 1'b1;
+        if (address >= ADDR_COUNTERS && address[2] && s_axil_rdata != 0) high_word_read_reg = 1'b1;
       end
     end
 
@@ -178,28 +178,28 @@ endmodule
 bind tjw_ctrl tjw_ctrl_cover #(
     .FLOW_ID_WIDTH(FLOW_ID_WIDTH)
 ) u_ctrl_cover (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .s_axil_awvalid    (s_axil_awvalid),
-    .s_axil_awready    (s_axil_awready),
-    .s_axil_awaddr     (s_axil_awaddr),
-    .s_axil_wvalid     (s_axil_wvalid),
-    .s_axil_wready     (s_axil_wready),
-    .s_axil_wdata      (s_axil_wdata),
-    .s_axil_arvalid    (s_axil_arvalid),
-    .s_axil_arready    (s_axil_arready),
-    .s_axil_araddr     (s_axil_araddr),
-    .s_axil_rvalid     (s_axil_rvalid),
-    .s_axil_rready     (s_axil_rready),
-    .s_axil_rdata      (s_axil_rdata),
-    .s_axi_dict_bvalid (s_axi_dict_bvalid),
-    .s_axi_dict_bready (s_axi_dict_bready),
-    .s_axi_dict_bresp  (s_axi_dict_bresp),
-    .dict_active_valid (dict_active_valid),
-    .dict_active_image (dict_active_image),
-    .img_acquire       (img_acquire),
-    .img_acquire_image (img_acquire_image),
-    .img_release       (img_release),
-    .img_release_image (img_release_image),
-    .release_busy      (release_busy)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_axil_awvalid   (s_axil_awvalid),
+    .s_axil_awready   (s_axil_awready),
+    .s_axil_awaddr    (s_axil_awaddr),
+    .s_axil_wvalid    (s_axil_wvalid),
+    .s_axil_wready    (s_axil_wready),
+    .s_axil_wdata     (s_axil_wdata),
+    .s_axil_arvalid   (s_axil_arvalid),
+    .s_axil_arready   (s_axil_arready),
+    .s_axil_araddr    (s_axil_araddr),
+    .s_axil_rvalid    (s_axil_rvalid),
+    .s_axil_rready    (s_axil_rready),
+    .s_axil_rdata     (s_axil_rdata),
+    .s_axi_dict_bvalid(s_axi_dict_bvalid),
+    .s_axi_dict_bready(s_axi_dict_bready),
+    .s_axi_dict_bresp (s_axi_dict_bresp),
+    .dict_active_valid(dict_active_valid),
+    .dict_active_image(dict_active_image),
+    .img_acquire      (img_acquire),
+    .img_acquire_image(img_acquire_image),
+    .img_release      (img_release),
+    .img_release_image(img_release_image),
+    .release_busy     (release_busy)
 );
