@@ -151,9 +151,13 @@ module tjw_framer_walk #(
   // Kinds and last body ranks in front of each rank
   reg [4:0] kind_at[0:31];
   reg [5:0] last_at[0:31];
-  reg [4:0] table_kind[0:31];
+  reg [4:0] table_kind[0:19];
   reg [1:0] size_dec;
   reg [5:0] enter;
+
+  // Kinds 20 to 31 never occur. They read the rows of 16 to 19, which keeps
+  // the lookup as small as a 20-entry one and inside the table.
+  reg [4:0] kind_row;
   integer r, k;
 
   always @* begin
@@ -168,7 +172,7 @@ module tjw_framer_walk #(
       last_at[r] = last_rank;
       if (r < count) begin
         size_dec = size_bad[r] ? D_BAD : size_zero[r] ? D_END : D_BODY;
-        for (k = 0; k < 32; k = k + 1) begin
+        for (k = 0; k < 20; k = k + 1) begin
           table_kind[k] = next_kind(
             k[4:0],
             lf[r],
@@ -182,6 +186,7 @@ module tjw_framer_walk #(
             c_decision
           );
         end
+        kind_row = kind[4] ? {3'b100, kind[1:0]} : {1'b0, kind[3:0]};
         case (kind)
           T_X_BLANK: enter = x_beyond ? 6'd63 : x_target - 6'd1;
           T_OLD_BLANK: enter = a_beyond ? 6'd63 : a_target - 6'd1;
@@ -193,10 +198,10 @@ module tjw_framer_walk #(
             kind = kind == T_BODY ? T_IDLE : T_CHUNK_END;
           end
         end else begin
-          if (table_kind[kind] == T_BODY || table_kind[kind] == T_DATA) begin
+          if (table_kind[kind_row] == T_BODY || table_kind[kind_row] == T_DATA) begin
             last_rank = enter;
           end
-          kind = table_kind[kind];
+          kind = table_kind[kind_row];
         end
       end
     end
