@@ -1,9 +1,9 @@
 # Lane scheduler at four flows and two lanes. The counts task proves by
 # induction that nothing is created or lost, credits never go negative,
 # segment starts are two cycles apart, waiting items leave within three cycles
-# and a group without a start keeps the flow. The order task checks, to a
-# depth of 7 cycles from reset, that a watched item leaves at its own place
-# with its kind and payload, and a segment with its flow.
+# and a group without a start keeps the flow. The order task proves by
+# induction that a watched item leaves at its own place with its kind and
+# payload, and a segment with its flow.
 # The file paths are relative, so run sby from this folder.
 
 [tasks]
@@ -14,19 +14,19 @@ cover
 [options]
 counts: mode prove
 counts: depth 4
-order: mode bmc
-order: depth 7
+order: mode prove
+order: depth 2
 cover: mode cover
 cover: depth 12
 
 [engines]
 counts: smtbmc yices
-order: abc bmc3
+order: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
 counts: read_slang -D INDUCTION -I. tjw_lane_sched.v tjw_lane_sched_formal.sv --top tjw_lane_sched_formal
-order: read_slang -D ORDER -I. tjw_lane_sched.v tjw_lane_sched_formal.sv --top tjw_lane_sched_formal
+order: read_slang -D ORDER -D INDUCTION -I. tjw_lane_sched.v tjw_lane_sched_formal.sv --top tjw_lane_sched_formal
 cover: read_slang -D ORDER -D COVER -I. tjw_lane_sched.v tjw_lane_sched_formal.sv --top tjw_lane_sched_formal
 prep -top tjw_lane_sched_formal
 memory_map

@@ -1,7 +1,7 @@
 // Proof harness for the lane scheduler at two lanes and four flows. One item,
 // picked freely by the solver as it enters, must leave at its own place in
-// the stream with its kind and payload, and a segment with its flow. Item
-// counts, credits, spacing and flow continuity hold by induction.
+// the stream with its kind and payload, and a segment with its flow. This
+// order, item counts, credits, spacing and flow continuity hold by induction.
 
 `include "tjw_defs.vh"
 
@@ -331,6 +331,37 @@ module tjw_lane_sched_formal #(
     end
   end
 
+`ifdef INDUCTION
+`ifdef ORDER
+  // Where the watched item waits: in the queue, whose head is the window,
+  // or in the input register
+  localparam ITEM_W = ((TR_W > MK_W) ? TR_W : MK_W) + 2;
+  localparam ITEM_TOKEN = 2'd0;
+  localparam ITEM_MARK = 2'd1;
+
+  // Item bits that reach the group: kind, and payload up to the marker tag
+  localparam [ITEM_W-1:0] ITEM_SEEN = {2'b11, {(ITEM_W - 16) {1'b0}}, 14'h3fff};
+
+  wire [6:0] watch_behind = ahead_reg - {2'd0, out_items};
+  wire watch_waiting = watch_state_reg == WATCH_INSIDE && !watched_out;
+  wire watch_queued = watch_behind < {1'b0, dut.count_reg};
+  wire [6:0] watch_arrival = watch_behind - {1'b0, dut.count_reg};
+  wire [ITEM_W-1:0] watch_queue_item = dut.queue_reg[dut.read_ptr_reg+watch_behind[QUEUE_LOG2-1:0]];
+  wire [ITEM_W-1:0] watch_in_item = dut.in_item_reg[watch_arrival[4:0]];
+
+  function automatic watched_in(input [ITEM_W-1:0] item);
+    case (watched_kind_reg)
+      KIND_TOKEN:
+      watched_in = item[ITEM_W-1-:2] == ITEM_TOKEN && item[TR_W-1:0] == watched_payload_reg[TR_W-1:0];
+      KIND_MARK: watched_in = item[ITEM_W-1-:2] == ITEM_MARK && item[13:6] == watched_payload_reg;
+      default:
+      watched_in = item[ITEM_W-1] && item[FLOW_ID_WIDTH] == watched_payload_reg[0] &&
+          item[FLOW_ID_WIDTH-1:0] == watched_flow_reg;
+    endcase
+  endfunction
+`endif
+`endif
+
   // Properties
   always @(posedge clk) begin
     if (rst_n && !start_reg) begin
@@ -354,8 +385,12 @@ module tjw_lane_sched_formal #(
       assert (!(segment_reg && group_segment));
       // Credits never go negative
       assert (outstanding_reg <= `TJW_CREDITS);
-      // Waiting items leave within three cycles while two credits are free
+      // Waiting items leave within three cycles while two credits are free.
+      // The order task leaves this to the counts task, which needs a deeper
+      // induction for it.
+`ifndef ORDER
       assert (idle_reg <= 3);
+`endif
 
 `ifdef INDUCTION
       // Strengthening invariants for the induction
@@ -367,7 +402,9 @@ module tjw_lane_sched_formal #(
       assert ({1'b0, dut.count_reg} + {1'b0, dut.in_count_reg} <= DEPTH);
       assert (dut.in_count_reg <= BEAT_ITEMS);
       assert (dut.ready_reg == (dut.count_reg + dut.in_count_reg <= DEPTH - BEAT_ITEMS));
+`ifndef ORDER
       assert (idle_reg <= 2);
+`endif
       for (position = 0; position < DEPTH; position = position + 1) begin
         assert (dut.write_hot_reg[position] ==
                 (position[QUEUE_LOG2-1:0] == dut.read_ptr_reg + dut.count_reg[QUEUE_LOG2-1:0]));
@@ -388,6 +425,39 @@ module tjw_lane_sched_formal #(
       for (position = 0; position < BEAT_ITEMS; position = position + 1) begin
         assert (dut.in_valid_reg[position] == (position < dut.in_count_reg));
       end
+`ifdef ORDER
+      // The window holds the head of the queue, with its kinds decoded
+      for (position = 0; position < WINDOW; position = position + 1) begin
+        if (position < dut.count_reg) begin
+          assert ((dut.window_reg[position] & ITEM_SEEN) ==
+                  (dut.queue_reg[dut.read_ptr_reg+position[QUEUE_LOG2-1:0]] & ITEM_SEEN));
+          assert (dut.window_token_reg[position] ==
+                  (dut.window_reg[position][ITEM_W-1-:2] == ITEM_TOKEN));
+          assert (dut.window_mark_reg[position] ==
+                  (dut.window_reg[position][ITEM_W-1-:2] == ITEM_MARK));
+          assert (dut.window_segment_reg[position] == dut.window_reg[position][ITEM_W-1]);
+        end
+      end
+      // The watched item waits at its place with what it entered
+      if (watch_state_reg == WATCH_INSIDE) begin
+        assert (ahead_reg < pending_reg);
+        assert (watched_kind_reg != 2'd3);
+        if (watched_kind_reg == KIND_TOKEN) begin
+          assert (watched_payload_reg[PAYLOAD_W-1:TR_W] == 0);
+        end
+        if (watched_kind_reg == KIND_SEGMENT) begin
+          assert (watched_payload_reg[PAYLOAD_W-1:1] == 0);
+        end
+      end
+      if (watch_waiting) begin
+        if (watch_queued) begin
+          assert (watched_in(watch_queue_item));
+        end else begin
+          assert (watch_arrival < {1'b0, dut.in_count_reg});
+          assert (watched_in(watch_in_item));
+        end
+      end
+`endif
 `endif
     end
   end
