@@ -68,7 +68,7 @@ mutant-test:
 	$(SIM_COCOTB) -t $(if $(filter unit/%,$(MUTANT_TEST)),tjw_$(notdir $(MUTANT_TEST)),tjw_waf) \
 	  -m test_$(patsubst test_%,%,$(notdir $(MUTANT_TEST))) \
 	  -p $(if $(filter unit/%,$(MUTANT_TEST)),dv/unit/$(notdir $(MUTANT_TEST)):dv/tb:dv/model,$(PY_PATH)) \
-	  -b $(MUTANT_BUILD) -s $(SEED) -f $(MUTANT_RTL)/tjw_waf.f -f $(CHECKERS_F)
+	  -b $(MUTANT_BUILD) -s $(SEED) -R $(SEED) -f $(MUTANT_RTL)/tjw_waf.f -f $(CHECKERS_F)
 
 formal:
 	@set -e; mkdir -p $(BUILD)/formal; for d in formal/*/; do \

@@ -5,7 +5,12 @@ The faults in mutants.tsv are deliberate test bugs. Each one is applied to a
 copy of rtl/ under the build folder, never to the product.
 
   mutate.py draw --count N --seed S   add N rows (lines drawn with shuf)
-  mutate.py run [--jobs J]             run the rows of units whose tests pass
+  mutate.py run [--jobs J] [--only ID...]  run the rows of units whose tests pass
+
+A row listed in proved.txt is not simulated. Its proofs, every .eqy, .sby and .ys (Yosys
+equivalence script) file in proofs/<id>/, are run on the row's copy instead, with @GOLD@ and
+@GATE@ standing for the original and the mutated rtl/ folders, and the row counts as proved only
+when all of them pass.
 """
 import argparse
 import concurrent.futures
@@ -20,6 +25,8 @@ TABLE = ROOT / "dv/mutants/mutants.tsv"
 UNITS_FILE = ROOT / "dv/mutants/units.txt"
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\n"
 WALL_LIMIT = 1500
+PROOF_LIMIT = 900
+PROOFS = ROOT / "dv/mutants/proofs"
 
 # Fault operators, tried in this order on a drawn line; the first that applies is used
 OPERATORS = [
@@ -127,8 +134,8 @@ def listed(name):
     return rows
 
 
-def run_one(row, build):
-    work = build / row["id"]
+def apply_row(row, work):
+    """Copy rtl/ into work and apply the row's fault; False when the row's line is gone."""
     if work.exists():
         shutil.rmtree(work)
     shutil.copytree(ROOT / "rtl", work / "rtl")
@@ -136,9 +143,50 @@ def run_one(row, build):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row["id"], "line gone"
+        return False
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
+    return True
+
+
+def prove_one(row, build):
+    """Run the row's proofs on its copy. Only a pass of every proof counts."""
+    work = build / row["id"]
+    if not apply_row(row, work):
+        return row["id"], "line gone"
+    scripts = sorted(path for path in (PROOFS / row["id"]).glob("*") if path.suffix in (".eqy", ".sby", ".ys"))
+    if not scripts:
+        return row["id"], "no proof"
+    log = []
+    for script in scripts:
+        text = script.read_text().replace("@GOLD@", str(ROOT / "rtl")).replace("@GATE@", str(work / "rtl"))
+        config = work / script.name
+        config.write_text(text)
+        if script.suffix == ".ys":
+            command = ["yosys", "-q", "-l", str(work / f"{script.stem}.log"), str(config)]
+            passed = ("are proven and 0 are unproven", "no model found: SUCCESS")
+        else:
+            command = ["eqy" if script.suffix == ".eqy" else "sby", "-f", "-d", str(work / script.stem), str(config)]
+            passed = ("DONE (PASS",)
+        try:
+            result = subprocess.run(command, capture_output=True, text=True, timeout=PROOF_LIMIT, cwd=work)
+        except subprocess.TimeoutExpired:
+            return row["id"], f"proof {script.name} timed out"
+        output = result.stdout + result.stderr
+        if script.suffix == ".ys" and (work / f"{script.stem}.log").exists():
+            output += (work / f"{script.stem}.log").read_text()
+        log.append(output)
+        if result.returncode != 0 or not any(text in output for text in passed):
+            (work / "log.txt").write_text("\n".join(log))
+            return row["id"], f"proof {script.name} failed or undecided"
+    (work / "log.txt").write_text("\n".join(log))
+    return row["id"], "proved"
+
+
+def run_one(row, build):
+    work = build / row["id"]
+    if not apply_row(row, work):
+        return row["id"], "line gone"
     try:
         result = subprocess.run(["make", "-s", "-C", str(ROOT), "mutant-test", f"MUTANT_RTL={work / 'rtl'}",
                                  f"MUTANT_TEST={row['test']}", f"MUTANT_BUILD={work / 'sim'}"],
@@ -159,26 +207,30 @@ def run(args):
         parts = line.split()
         if len(parts) >= 3 and parts[2] == "enabled":
             enabled.add(parts[0])
-    rows = [r for r in read_table() if r["unit"] in enabled]
+    rows = [r for r in read_table() if r["unit"] in enabled and (not args.only or r["id"] in args.only)]
     build = ROOT / "build/mutants"
     build.mkdir(parents=True, exist_ok=True)
     waived = listed("waived.txt")
     known = listed("survivors.txt")
+    proved = listed("proved.txt")
     if len(waived) > 2:
         print(f"mutants: {len(waived)} waived, at most two may be")
         return 1
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(lambda r: run_one(r, build), rows))
+        results = list(pool.map(lambda r: prove_one(r, build) if r["id"] in proved else run_one(r, build), rows))
     bad = 0
     for mutant, state in results:
-        if state == "SURVIVED" and mutant in waived:
+        if state == "proved":
+            pass
+        elif state == "SURVIVED" and mutant in waived:
             state = "survived, waived as equivalent"
         elif state == "SURVIVED" and mutant in known:
             state = "survived, listed as a known issue"
         elif state != "killed":
             bad += 1
         print(f"  {mutant}: {state}")
-    print(f"mutants: {sum(1 for _, s in results if s == 'killed')} killed of {len(results)} run")
+    print(f"mutants: {sum(1 for _, s in results if s == 'killed')} killed and "
+          f"{sum(1 for _, s in results if s == 'proved')} proved equivalent of {len(results)} run")
     return 1 if bad or not rows else 0
 
 
@@ -190,5 +242,6 @@ if __name__ == "__main__":
     d.add_argument("--seed", type=int, default=20261220)
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=4)
+    r.add_argument("--only", nargs="*", help="run only these rows")
     args = parser.parse_args()
     sys.exit(draw(args) if args.command == "draw" else run(args))
