@@ -9,8 +9,8 @@ copy of rtl/ under the build folder, never to the product.
 
 A row listed in proved.txt is not simulated. Its proofs, every .eqy, .sby and .ys (Yosys
 equivalence script) file in proofs/<id>/, are run on the row's copy instead, with @GOLD@ and
-@GATE@ standing for the original and the mutated rtl/ folders, and the row counts as proved only
-when all of them pass.
+@GATE@ standing for the original and the mutated rtl/ folders and @PROOF@ for the proof's own
+folder, and the row counts as proved only when all of them pass.
 """
 import argparse
 import concurrent.futures
@@ -160,6 +160,7 @@ def prove_one(row, build):
     log = []
     for script in scripts:
         text = script.read_text().replace("@GOLD@", str(ROOT / "rtl")).replace("@GATE@", str(work / "rtl"))
+        text = text.replace("@PROOF@", str(script.parent))
         config = work / script.name
         config.write_text(text)
         if script.suffix == ".ys":

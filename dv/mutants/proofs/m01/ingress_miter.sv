@@ -1,0 +1,99 @@
+module ingress_miter #(
+    parameter FLOW_ID_WIDTH = 2
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire s_axis_seg_tvalid,
+    input wire [255:0] s_axis_seg_tdata,
+    input wire [31:0] s_axis_seg_tkeep,
+    input wire [FLOW_ID_WIDTH+4:0] s_axis_seg_tuser,
+    input wire m_seg_ready,
+    input wire release_start
+);
+
+  localparam OUT_W = 256 + 32 + FLOW_ID_WIDTH + 6;
+
+  wire [1:0] tready;
+  wire [1:0] valid;
+  wire [OUT_W-1:0] beat[0:1];
+  wire [1:0] busy;
+  wire [5:0] bytes[0:1];
+  wire [3:0] events[0:1];
+
+  gold_ingress #(
+      .FLOW_ID_WIDTH(FLOW_ID_WIDTH)
+  ) u_gold (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axis_seg_tvalid(s_axis_seg_tvalid),
+      .s_axis_seg_tready(tready[0]),
+      .s_axis_seg_tdata (s_axis_seg_tdata),
+      .s_axis_seg_tkeep (s_axis_seg_tkeep),
+      .s_axis_seg_tuser (s_axis_seg_tuser),
+      .m_seg_valid      (valid[0]),
+      .m_seg_ready      (m_seg_ready),
+      .m_seg_data       (beat[0][OUT_W-1-:256]),
+      .m_seg_keep       (beat[0][OUT_W-257-:32]),
+      .m_seg_flow       (beat[0][FLOW_ID_WIDTH+5:6]),
+      .m_seg_first      (beat[0][5]),
+      .m_seg_last       (beat[0][4]),
+      .m_seg_init       (beat[0][3]),
+      .m_seg_close      (beat[0][2]),
+      .m_seg_abort      (beat[0][1]),
+      .m_seg_expire     (beat[0][0]),
+      .release_start    (release_start),
+      .release_busy     (busy[0]),
+      .ev_bytes         (bytes[0]),
+      .ev_implicit_open (events[0][0]),
+      .ev_repair        (events[0][1]),
+      .ev_input_stall   (events[0][2]),
+      .ev_slow          (events[0][3])
+  );
+
+  gate_ingress #(
+      .FLOW_ID_WIDTH(FLOW_ID_WIDTH)
+  ) u_gate (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axis_seg_tvalid(s_axis_seg_tvalid),
+      .s_axis_seg_tready(tready[1]),
+      .s_axis_seg_tdata (s_axis_seg_tdata),
+      .s_axis_seg_tkeep (s_axis_seg_tkeep),
+      .s_axis_seg_tuser (s_axis_seg_tuser),
+      .m_seg_valid      (valid[1]),
+      .m_seg_ready      (m_seg_ready),
+      .m_seg_data       (beat[1][OUT_W-1-:256]),
+      .m_seg_keep       (beat[1][OUT_W-257-:32]),
+      .m_seg_flow       (beat[1][FLOW_ID_WIDTH+5:6]),
+      .m_seg_first      (beat[1][5]),
+      .m_seg_last       (beat[1][4]),
+      .m_seg_init       (beat[1][3]),
+      .m_seg_close      (beat[1][2]),
+      .m_seg_abort      (beat[1][1]),
+      .m_seg_expire     (beat[1][0]),
+      .release_start    (release_start),
+      .release_busy     (busy[1]),
+      .ev_bytes         (bytes[1]),
+      .ev_implicit_open (events[1][0]),
+      .ev_repair        (events[1][1]),
+      .ev_input_stall   (events[1][2]),
+      .ev_slow          (events[1][3])
+  );
+
+  // Reset in the first cycle, then anything
+  reg started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  always @(*) if (!started) assume (!rst_n);
+
+  always @(*) begin
+    if (started) begin
+      assert (tready[0] == tready[1]);
+      assert (valid[0] == valid[1]);
+      assert (busy[0] == busy[1]);
+      assert (bytes[0] == bytes[1]);
+      assert (events[0] == events[1]);
+      if (valid[0]) assert (beat[0] == beat[1]);
+    end
+  end
+
+endmodule

@@ -1,0 +1,123 @@
+`include "tjw_defs.vh"
+
+module score_miter #(
+    parameter FLOW_ID_WIDTH = 2,
+    parameter LANES = 8
+) (
+    input wire                                    clk,
+    input wire                                    rst_n,
+    input wire                                    s_hit_valid,
+    input wire [                       LANES-1:0] s_hit_lane_valid,
+    input wire [            LANES*`TJW_HIT_W-1:0] s_hit_lane,
+    input wire [          `TJW_GROUP_MARKERS-1:0] s_hit_mark_valid,
+    input wire [`TJW_GROUP_MARKERS*`TJW_MK_W-1:0] s_hit_mark,
+    input wire                                    s_hit_start,
+    input wire [               FLOW_ID_WIDTH-1:0] s_hit_flow,
+    input wire                                    s_hit_init,
+    input wire                                    s_hit_switch,
+    input wire [             `TJW_LANE_POS_W-1:0] s_hit_switch_pos,
+    input wire [               FLOW_ID_WIDTH-1:0] s_hit_switch_flow,
+    input wire                                    s_hit_switch_init,
+    input wire                                    cb_wr_valid,
+    input wire                                    cb_wr_image,
+    input wire [                             3:0] cb_wr_vector,
+    input wire [                   `TJW_CB_W-1:0] cb_wr_data
+);
+
+  localparam SR_W = `TJW_SR_W(FLOW_ID_WIDTH);
+
+  wire [1:0] sr_valid[0:1];
+  wire [SR_W-1:0] sr0[0:1];
+  wire [SR_W-1:0] sr1[0:1];
+
+  gold_score #(
+      .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
+      .LANES        (LANES)
+  ) u_gold (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_hit_valid      (s_hit_valid),
+      .s_hit_lane_valid (s_hit_lane_valid),
+      .s_hit_lane       (s_hit_lane),
+      .s_hit_mark_valid (s_hit_mark_valid),
+      .s_hit_mark       (s_hit_mark),
+      .s_hit_start      (s_hit_start),
+      .s_hit_flow       (s_hit_flow),
+      .s_hit_init       (s_hit_init),
+      .s_hit_switch     (s_hit_switch),
+      .s_hit_switch_pos (s_hit_switch_pos),
+      .s_hit_switch_flow(s_hit_switch_flow),
+      .s_hit_switch_init(s_hit_switch_init),
+      .cb_wr_valid      (cb_wr_valid),
+      .cb_wr_image      (cb_wr_image),
+      .cb_wr_vector     (cb_wr_vector),
+      .cb_wr_data       (cb_wr_data),
+      .m_sr_valid       (sr_valid[0]),
+      .m_sr0            (sr0[0]),
+      .m_sr1            (sr1[0])
+  );
+
+  gate_score #(
+      .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
+      .LANES        (LANES)
+  ) u_gate (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_hit_valid      (s_hit_valid),
+      .s_hit_lane_valid (s_hit_lane_valid),
+      .s_hit_lane       (s_hit_lane),
+      .s_hit_mark_valid (s_hit_mark_valid),
+      .s_hit_mark       (s_hit_mark),
+      .s_hit_start      (s_hit_start),
+      .s_hit_flow       (s_hit_flow),
+      .s_hit_init       (s_hit_init),
+      .s_hit_switch     (s_hit_switch),
+      .s_hit_switch_pos (s_hit_switch_pos),
+      .s_hit_switch_flow(s_hit_switch_flow),
+      .s_hit_switch_init(s_hit_switch_init),
+      .cb_wr_valid      (cb_wr_valid),
+      .cb_wr_image      (cb_wr_image),
+      .cb_wr_vector     (cb_wr_vector),
+      .cb_wr_data       (cb_wr_data),
+      .m_sr_valid       (sr_valid[1]),
+      .m_sr0            (sr0[1]),
+      .m_sr1            (sr1[1])
+  );
+
+  // Reset in the first cycle
+  reg started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  always @(*) if (!started) assume (!rst_n);
+
+  // Lane group rules
+  wire group_start = s_hit_valid && s_hit_start;
+  wire group_switch = s_hit_valid && s_hit_switch;
+  reg  start_before;
+  reg  [(1 << FLOW_ID_WIDTH)-1:0] opened;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_before <= 1'b0;
+      opened       <= 0;
+    end else begin
+      start_before <= group_start || group_switch;
+      if (group_start) opened[s_hit_flow] <= 1'b1;
+      if (group_switch) opened[s_hit_switch_flow] <= 1'b1;
+    end
+  end
+  always @(*) begin
+    assume (!(group_start && group_switch));
+    assume (!(start_before && (group_start || group_switch)));
+    if (group_start) assume (s_hit_init || opened[s_hit_flow]);
+    if (group_switch) assume (s_hit_switch_init || opened[s_hit_switch_flow]);
+    if (!rst_n) assume (!s_hit_valid);
+  end
+
+  always @(*) begin
+    if (started) begin
+      assert (sr_valid[0] == sr_valid[1]);
+      if (sr_valid[0][0]) assert (sr0[0] == sr0[1]);
+      if (sr_valid[0][1]) assert (sr1[0] == sr1[1]);
+    end
+  end
+
+endmodule
