@@ -136,10 +136,13 @@ async def test_request_end_on_last_lane(dut):
         lambda pad: body_request(pad, b"a=%41%42%43"),
         lambda pad: http.chunked(b"/" + b"c" * pad, [b"x=1", b"23", b"yz"]),
         lambda pad: http.get(b"/" + b"g" * pad + b"?a=b"),
-        # One-character tokens, so that the last beat holds 16 ends and one carried in
+        # One-character tokens, so that the last beat holds 15 to 17 ends, the last one on lane 32
         lambda pad: body_request(pad, b"&a" * 40),
         lambda pad: body_request(pad, b"&a" * 17),
     ]
+    for before in (b"&", b"a"):
+        for last_beat in (b"a&" * 15 + b"aa", b"&a" * 16, b"aa" + b"&a" * 15, b"a&" * 14 + b"aaaa"):
+            builders.append(lambda pad, body=b"a&" * 20 + before + last_beat: body_request(pad, body))
     flow = 0xD00
     for build in builders:
         for beats in (1, 2, 3):
