@@ -92,14 +92,17 @@ module score_miter #(
   // Lane group rules
   wire group_start = s_hit_valid && s_hit_start;
   wire group_switch = s_hit_valid && s_hit_switch;
-  reg  start_before;
-  reg  [(1 << FLOW_ID_WIDTH)-1:0] opened;
+  reg start_before;
+  reg in_segment;
+  reg [(1 << FLOW_ID_WIDTH)-1:0] opened;
   always @(posedge clk) begin
     if (!rst_n) begin
       start_before <= 1'b0;
+      in_segment   <= 1'b0;
       opened       <= 0;
     end else begin
       start_before <= group_start || group_switch;
+      if (group_start || group_switch) in_segment <= 1'b1;
       if (group_start) opened[s_hit_flow] <= 1'b1;
       if (group_switch) opened[s_hit_switch_flow] <= 1'b1;
     end
@@ -110,6 +113,7 @@ module score_miter #(
     if (group_start) assume (s_hit_init || opened[s_hit_flow]);
     if (group_switch) assume (s_hit_switch_init || opened[s_hit_switch_flow]);
     if (!rst_n) assume (!s_hit_valid);
+    if (s_hit_valid && !in_segment) assume (s_hit_start);
   end
 
   always @(*) begin
