@@ -33,7 +33,7 @@ proc list_sources {list_file} {
 }
 read_rtl -top tjw_waf -include rtl -define TJW_ASAP7_MACROS=1 {*}[list_sources rtl/tjw_waf.f]
 read_sdc syn/tjw_waf.sdc
-synthesize
+synthesize -effort high
 report_results
 report_cell_usage > $out/cells.txt
 report_checks -path_count 100000 -group_count 100000 -format end > $out/endpoints.txt
