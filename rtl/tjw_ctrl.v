@@ -70,7 +70,7 @@ module tjw_ctrl #(
     // Images
     output wire                       dict_active_valid,
     output wire                       dict_active_image,
-    input  wire [                2:0] img_acquire,
+    input  wire [                5:0] img_acquire,
     input  wire                       img_acquire_image,
     input  wire                       img_release,
     input  wire                       img_release_image,
@@ -326,8 +326,8 @@ module tjw_ctrl #(
   end
 
   // Reference counts
-  wire [REFCOUNT_W-1:0] acquire0 = {13'd0, img_acquire_image ? 3'd0 : img_acquire};
-  wire [REFCOUNT_W-1:0] acquire1 = {13'd0, img_acquire_image ? img_acquire : 3'd0};
+  wire [REFCOUNT_W-1:0] acquire0 = {10'd0, img_acquire_image ? 6'd0 : img_acquire};
+  wire [REFCOUNT_W-1:0] acquire1 = {10'd0, img_acquire_image ? img_acquire : 6'd0};
   wire [REFCOUNT_W-1:0] release0 = {REFCOUNT_W{img_release && !img_release_image}};
   wire [REFCOUNT_W-1:0] release1 = {REFCOUNT_W{img_release && img_release_image}};
 

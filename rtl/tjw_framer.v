@@ -47,7 +47,7 @@ module tjw_framer #(
     // Dictionary images
     input  wire       dict_active_valid,
     input  wire       dict_active_image,
-    output wire [2:0] img_acquire,
+    output wire [5:0] img_acquire,
     output wire       img_acquire_image,
 
     // Events
@@ -245,22 +245,24 @@ module tjw_framer #(
   wire [`TJW_FR_HEAD_W-1:0] walk_head;
   wire expire_mark;
   wire close_mark;
+  wire [5:0] request_starts;
 
   wire work_last = `TJW_FR_B_LAST(work_beat_reg);
   wire work_end = work_last && (`TJW_FR_B_CLOSE(work_beat_reg) || `TJW_FR_B_ABORT(work_beat_reg));
 
   tjw_framer_step u_step (
-      .state_in    (state_reg),
-      .table_in    (work_table),
-      .close       (work_end),
-      .expire      (`TJW_FR_B_EXPIRE(work_beat_reg)),
-      .active_valid(dict_active_valid),
-      .active_image(dict_active_image),
-      .state_out   (state_next),
-      .walk_start  (walk_start),
-      .walk_head   (walk_head),
-      .expire_mark (expire_mark),
-      .close_mark  (close_mark)
+      .state_in      (state_reg),
+      .table_in      (work_table),
+      .close         (work_end),
+      .expire        (`TJW_FR_B_EXPIRE(work_beat_reg)),
+      .active_valid  (dict_active_valid),
+      .active_image  (dict_active_image),
+      .state_out     (state_next),
+      .walk_start    (walk_start),
+      .walk_head     (walk_head),
+      .expire_mark   (expire_mark),
+      .close_mark    (close_mark),
+      .request_starts(request_starts)
   );
 
   // A segment that follows its own flow straight away takes the state from
@@ -279,6 +281,24 @@ module tjw_framer #(
       store_valid_reg <= work_done && work_last;
     end
   end
+
+  // A request holds the image from the step that samples it, so the control
+  // unit counts the reference before any stall in the walk can delay it.
+  reg [5:0] acquire_count_reg;
+  reg acquire_image_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acquire_count_reg <= 6'd0;
+      acquire_image_reg <= 1'b0;
+    end else begin
+      acquire_count_reg <= work_done && dict_active_valid ? request_starts : 6'd0;
+      acquire_image_reg <= dict_active_image;
+    end
+  end
+
+  assign img_acquire = acquire_count_reg;
+  assign img_acquire_image = acquire_image_reg;
 
   always @(posedge clk) begin
     if (pre4_take && pre4_first) begin
@@ -404,7 +424,10 @@ module tjw_framer #(
   wire [BYTES-1:0] rank_end_here;
   wire [BYTES-1:0] rank_end_before;
   wire [BYTES-1:0] rank_end_count;
+  // Only the checker reads the starts, which the step has already counted
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [BYTES-1:0] rank_start;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [BYTES-1:0] rank_discarded;
   wire [BYTES*`TJW_FLAG_W-1:0] rank_end_flags;
 
@@ -479,7 +502,6 @@ module tjw_framer #(
       .s_end_before  (rank_end_before),
       .s_end_count   (rank_end_count),
       .s_end_flags   (rank_end_flags),
-      .s_start       (rank_start),
       .s_discarded   (rank_discarded),
       .s_marks       (final_marks),
       .s_expire_mark (final_side[17]),
@@ -488,7 +510,6 @@ module tjw_framer #(
       .s_close_flags (final_close_flags),
       .s_close_image (final_state[2]),
       .s_reqnum      (final_side[15:0]),
-      .s_start_image (final_side[18]),
       .s_flow        (`TJW_FR_B_FLOW(final_beat)),
       .s_first       (`TJW_FR_B_FIRST(final_beat)),
       .s_last        (`TJW_FR_B_LAST(final_beat)),
@@ -509,8 +530,6 @@ module tjw_framer #(
       .m_last        (pack_last),
       .m_init        (pack_init),
       .m_close       (pack_close),
-      .acquire_count (img_acquire),
-      .acquire_image (img_acquire_image),
       .discard_count (ev_discard_bytes),
       .slow          (pack_slow)
   );

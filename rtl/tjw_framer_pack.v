@@ -26,7 +26,6 @@ module tjw_framer_pack #(
     input  wire [            `TJW_BEAT_BYTES-1:0] s_end_before,
     input  wire [            `TJW_BEAT_BYTES-1:0] s_end_count,
     input  wire [`TJW_BEAT_BYTES*`TJW_FLAG_W-1:0] s_end_flags,
-    input  wire [            `TJW_BEAT_BYTES-1:0] s_start,
     input  wire [            `TJW_BEAT_BYTES-1:0] s_discarded,
     input  wire [                            5:0] s_marks,
     input  wire                                   s_expire_mark,
@@ -35,7 +34,6 @@ module tjw_framer_pack #(
     input  wire [                `TJW_FLAG_W-1:0] s_close_flags,
     input  wire                                   s_close_image,
     input  wire [                           15:0] s_reqnum,
-    input  wire                                   s_start_image,
     input  wire [              FLOW_ID_WIDTH-1:0] s_flow,
     input  wire                                   s_first,
     input  wire                                   s_last,
@@ -60,8 +58,6 @@ module tjw_framer_pack #(
     output wire                                  m_close,
 
     // Events
-    output wire [                  2:0] acquire_count,
-    output wire                         acquire_image,
     output wire [`TJW_BYTE_COUNT_W-1:0] discard_count,
     output wire                         slow
 );
@@ -81,14 +77,12 @@ module tjw_framer_pack #(
   reg  [            BYTES-1:0] end_before_reg;
   reg  [            BYTES-1:0] end_count_reg;
   reg  [BYTES*`TJW_FLAG_W-1:0] end_flags_reg;
-  reg  [            BYTES-1:0] start_reg;
   reg                          expire_mark_reg;
   reg                          expire_image_reg;
   reg                          close_mark_reg;
   reg  [      `TJW_FLAG_W-1:0] close_flags_reg;
   reg                          close_image_reg;
   reg  [                 15:0] reqnum_reg;
-  reg                          start_image_reg;
   reg  [    FLOW_ID_WIDTH-1:0] flow_reg;
   reg                          first_reg;
   reg                          last_reg;
@@ -132,7 +126,6 @@ module tjw_framer_pack #(
       end_before_reg   <= s_end_before;
       end_count_reg    <= s_end_count;
       end_flags_reg    <= s_end_flags;
-      start_reg        <= s_start;
       discarded_reg    <= s_discarded;
       expire_mark_reg  <= s_expire_mark;
       expire_image_reg <= s_expire_image;
@@ -140,7 +133,6 @@ module tjw_framer_pack #(
       close_flags_reg  <= s_close_flags;
       close_image_reg  <= s_close_image;
       reqnum_reg       <= s_reqnum;
-      start_image_reg  <= s_start_image;
       flow_reg         <= s_flow;
       first_reg        <= s_first;
       last_reg         <= s_last;
@@ -302,8 +294,7 @@ module tjw_framer_pack #(
   assign m_init  = init_reg && piece_first_reg;
   assign m_close = close_reg && !more;
 
-  // Events: image references taken by the requests that start in this piece,
-  // bytes discarded in the beat
+  // Events: bytes discarded in the beat
   // Only the total of the discard counts is read
   /* verilator lint_off UNUSEDSIGNAL */
   wire [197:0] discarded_below;
@@ -314,54 +305,20 @@ module tjw_framer_pack #(
       .below(discarded_below)
   );
 
-  // The references a piece takes are counted a cycle after it leaves
-  reg             piece_step_reg;
-  reg [      5:0] piece_start_reg;
-  reg [      5:0] piece_end_reg;
-  reg [BYTES-1:0] piece_starts_reg;
-  reg [      2:0] starts;
-
-  reg             piece_image_reg;
-
-  always @(posedge clk) begin
-    piece_start_reg  <= start_rank;
-    piece_end_reg    <= end_rank;
-    piece_starts_reg <= start_reg;
-    piece_image_reg  <= start_image_reg;
-  end
-
-  always @* begin
-    starts = 3'd0;
-    for (k = 0; k < BYTES; k = k + 1) begin
-      starts = starts + {2'd0, piece_starts_reg[k] && k[5:0] >= piece_start_reg &&
-                               k[5:0] < piece_end_reg};
-    end
-  end
-
-  reg [                  2:0] acquire_count_reg;
-  reg                         acquire_image_reg;
   reg                         slow_reg;
   reg [`TJW_BYTE_COUNT_W-1:0] discard_count_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      acquire_count_reg <= 3'd0;
-      acquire_image_reg <= 1'b0;
-      piece_step_reg    <= 1'b0;
       slow_reg          <= 1'b0;
       discard_count_reg <= {`TJW_BYTE_COUNT_W{1'b0}};
     end else begin
-      piece_step_reg <= step;
-      acquire_count_reg <= piece_step_reg ? starts : 3'd0;
-      acquire_image_reg <= piece_image_reg;
       slow_reg <= step && !piece_first_reg;
       discard_count_reg <= discard_new_reg ? discarded_below[6*BYTES+:6] :
           {`TJW_BYTE_COUNT_W{1'b0}};
     end
   end
 
-  assign acquire_count = acquire_count_reg;
-  assign acquire_image = acquire_image_reg;
   assign discard_count = discard_count_reg;
   assign slow = slow_reg;
 

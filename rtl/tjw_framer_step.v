@@ -22,7 +22,8 @@ module tjw_framer_step (
     output reg  [`TJW_FR_WALK_W-1:0] walk_start,
     output wire [`TJW_FR_HEAD_W-1:0] walk_head,
     output wire                      expire_mark,
-    output reg                       close_mark
+    output reg                       close_mark,
+    output reg  [               5:0] request_starts
 );
 
   localparam W = `TJW_FR_REC_W;
@@ -470,6 +471,10 @@ module tjw_framer_step (
         state_out[`TJW_FR_P_TYPE_DONE] = 1'b0;
       end
     end
+
+    // Requests started in the beat: those ended in it or left open, less the one carried in
+    request_starts = ends + {5'd0, next_phase != `TJW_FR_IDLE && next_phase != `TJW_FR_DISCARD} -
+        {5'd0, open_in};
 
     close_mark = close && next_phase != `TJW_FR_IDLE && next_phase != `TJW_FR_DISCARD &&
         !state_out[`TJW_FR_S_MUTED];

@@ -188,7 +188,7 @@ module tjw_waf #(
   wire [      `TJW_SCORES_W-1:0] cfg_thresh;
   wire                           dict_active_valid;
   wire                           dict_active_image;
-  wire [                    2:0] img_acquire;
+  wire [                    5:0] img_acquire;
   wire                           img_acquire_image;
   wire                           img_release;
   wire                           img_release_image;

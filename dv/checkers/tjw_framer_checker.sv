@@ -28,11 +28,14 @@ module tjw_framer_checker #(
     // State step against the byte walk
     input wire                       step_done,
     input wire [`TJW_FR_STATE_W-1:0] step_state,
+    input wire [                5:0] step_starts,
+    input wire                       step_active,
     input wire                       walk_done,
     input wire [ `TJW_FR_WALK_W-1:0] walk_state,
     input wire [`TJW_BEAT_BYTES-1:0] walk_ends,
     input wire [               15:0] walk_reqnum,
     input wire                       walk_close,
+    input wire [`TJW_BEAT_BYTES-1:0] walk_starts,
 
     // Copy of the output buffer's ready
     input wire out_ready,
@@ -183,6 +186,8 @@ module tjw_framer_checker #(
   endfunction
 
   reg [`TJW_FR_STATE_W-1:0] step_queue[$];
+  reg [5:0] starts_queue[$];
+  reg [5:0] starts_next;
   reg [`TJW_FR_STATE_W-1:0] step_next;
   reg [3:0] phase_seen;
   reg [15:0] reqnum_seen;
@@ -191,6 +196,7 @@ module tjw_framer_checker #(
   always @(posedge clk) begin
     if (!rst_n) begin
       step_queue.delete();
+      starts_queue.delete();
     end else begin
       if (walk_done && step_queue.size() > 0) begin
         step_next = step_queue.pop_front();
@@ -209,8 +215,18 @@ module tjw_framer_checker #(
               phase_seen, reqnum_seen, walk_state[10]);
         end
       end
+
+      // Image references acquired at the step against the walk's request starts
+      if (walk_done && starts_queue.size() > 0) begin
+        starts_next = starts_queue.pop_front();
+        if (starts_next != $countones(walk_starts)) begin
+          $error("framer step acquired %0d references, walk started %0d requests", starts_next,
+                 $countones(walk_starts));
+        end
+      end
       if (step_done) begin
         step_queue.push_back(step_state);
+        starts_queue.push_back(step_active ? step_starts : 6'd0);
       end
     end
   end
@@ -240,11 +256,14 @@ bind tjw_framer tjw_framer_checker #(
     .m_byte_close     (m_byte_close),
     .step_done        (work_done),
     .step_state       (state_next),
+    .step_starts      (request_starts),
+    .step_active      (dict_active_valid),
     .walk_done        (walk_valid[4] && walk_free[4]),
     .walk_state       (walk_state[4]),
     .walk_ends        (rank_end_count),
     .walk_reqnum      (final_side[15:0]),
     .walk_close       (final_close),
+    .walk_starts      (rank_start),
     .out_ready        (out_ready),
     .out_ready_copy   (pack_out_ready)
 );
