@@ -131,9 +131,11 @@ module tjw_ctrl #(
   localparam [15:0] MIN_TOKEN_LEN_RESET = 16'd1;
   localparam REFCOUNT_W = 16;
 
-  // After a switch we keep new bursts out for this many cycles, longer than
-  // the framer takes from sampling the old image to reporting its acquire.
-  localparam [2:0] SWITCH_GUARD = 3'd6;
+  // After a switch we keep new bursts out for this many cycles. The framer
+  // registers the acquire in the step that samples the active image, so the
+  // last sample of the old image reaches the reference count two cycles after
+  // the switch, and the guard is one cycle longer.
+  localparam [2:0] SWITCH_GUARD = 3'd3;
 
   // Read source kinds
   localparam [1:0] SOURCE_REGISTER = 2'd0;

@@ -42,7 +42,7 @@ module tjw_ctrl_checker #(
 
     input logic        dict_active_valid,
     input logic        dict_active_image,
-    input logic [ 2:0] img_acquire,
+    input logic [ 5:0] img_acquire,
     input logic        img_acquire_image,
     input logic        img_release,
     input logic        img_release_image,
@@ -180,27 +180,15 @@ module tjw_ctrl_checker #(
       (img_acquire != 0 && img_acquire_image == img_release_image))
   else $error("reference count of image %0d underflows", img_release_image);
 
-  // The guard after a commit assumes the framer reports an acquire within
-  // four cycles of sampling the image.
+  // The guard after a commit assumes the framer reports an acquire in the
+  // cycle after it samples the image.
   a_acquire_of_recent_active :
-  assert property (@(posedge clk) disable iff (!rst_n) img_acquire != 0 |-> ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) img_acquire != 0 |-> $past(
       dict_active_valid, 1
   ) && $past(
       dict_active_image, 1
-  ) == img_acquire_image) || ($past(
-      dict_active_valid, 2
-  ) && $past(
-      dict_active_image, 2
-  ) == img_acquire_image) || ($past(
-      dict_active_valid, 3
-  ) && $past(
-      dict_active_image, 3
-  ) == img_acquire_image) || ($past(
-      dict_active_valid, 4
-  ) && $past(
-      dict_active_image, 4
-  ) == img_acquire_image))
-  else $error("acquire of image %0d, not active in the last four cycles", img_acquire_image);
+  ) == img_acquire_image)
+  else $error("acquire of image %0d, not active in the cycle before", img_acquire_image);
 
   // Loader writes only free images
   a_word_write_free_image :
