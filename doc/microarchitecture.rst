@@ -63,6 +63,13 @@ after it give each byte its section and request-end flags from the now known
 start state, eight bytes per stage, and a last stage packs the markers,
 splitting a beat with more than four request ends.
 
+The step also counts the requests that start in its beat (the ends in the
+beat, plus one if a request is open after it, less one if a request was open
+before it) and, when an image is active, reports them as acquires of that
+image one cycle later. The walk and the packing stage can stall for any
+time under backpressure, so a count taken there could reach the control unit
+after the image it names had been switched out and rewritten.
+
 Streams
 -------
 
@@ -207,7 +214,7 @@ Signal                           From, to     Meaning
 ``cfg_min_len``                  ctrl, tok    ``MIN_TOKEN_LEN``
 ``cfg_thresh``                   ctrl, dec    ``THRESH[c]`` in bits 32c+31:32c
 ``dict_active_valid/image``      ctrl, framer Active image, sampled at each request's first byte
-``img_acquire[2:0]``, ``_image`` framer, ctrl Requests that took a reference this cycle
+``img_acquire[5:0]``, ``_image`` framer, ctrl Requests that took a reference this cycle
 ``img_release``, ``_image``      dec, ctrl    A verdict holding an image left
 ``release_start``, ``_busy``     ctrl, ingr   Start of a release sweep, sweep running
 ``dict_wr_*``                    ctrl, lookup One 73-bit word (parity in bit 72) to partition
@@ -219,7 +226,9 @@ Signal                           From, to     Meaning
 
 The loader writes an image only when it is not valid, or when it is neither
 active nor referenced, so a lookup memory is never read and written in the
-same cycle and single-port macros suffice.
+same cycle and single-port macros suffice. A request that sampled the old
+image in the cycle of a commit reaches the reference count two cycles later,
+so the control unit holds new bursts off for three cycles after the switch.
 
 RAMs
 ----
