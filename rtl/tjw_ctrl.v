@@ -70,7 +70,7 @@ module tjw_ctrl #(
     // Images
     output wire                       dict_active_valid,
     output wire                       dict_active_image,
-    input  wire [                2:0] img_acquire,
+    input  wire [                5:0] img_acquire,
     input  wire                       img_acquire_image,
     input  wire                       img_release,
     input  wire                       img_release_image,
@@ -131,9 +131,11 @@ module tjw_ctrl #(
   localparam [15:0] MIN_TOKEN_LEN_RESET = 16'd1;
   localparam REFCOUNT_W = 16;
 
-  // After a switch we keep new bursts out for this many cycles, longer than
-  // the framer takes from sampling the old image to reporting its acquire.
-  localparam [2:0] SWITCH_GUARD = 3'd6;
+  // After a switch we keep new bursts out for this many cycles. The framer
+  // registers the acquire in the step that samples the active image, so the
+  // last sample of the old image reaches the reference count two cycles after
+  // the switch, and the guard is one cycle longer.
+  localparam [2:0] SWITCH_GUARD = 3'd3;
 
   // Read source kinds
   localparam [1:0] SOURCE_REGISTER = 2'd0;
@@ -326,8 +328,8 @@ module tjw_ctrl #(
   end
 
   // Reference counts
-  wire [REFCOUNT_W-1:0] acquire0 = {13'd0, img_acquire_image ? 3'd0 : img_acquire};
-  wire [REFCOUNT_W-1:0] acquire1 = {13'd0, img_acquire_image ? img_acquire : 3'd0};
+  wire [REFCOUNT_W-1:0] acquire0 = {10'd0, img_acquire_image ? 6'd0 : img_acquire};
+  wire [REFCOUNT_W-1:0] acquire1 = {10'd0, img_acquire_image ? img_acquire : 6'd0};
   wire [REFCOUNT_W-1:0] release0 = {REFCOUNT_W{img_release && !img_release_image}};
   wire [REFCOUNT_W-1:0] release1 = {REFCOUNT_W{img_release && img_release_image}};
 
