@@ -147,13 +147,14 @@ module tjw_ctrl_loader #(
   end
 
   // Write responses
-  reg  [RESP_W-1:0] resp_entry_reg                        [0:RESP_DEPTH-1];
-  reg  [       1:0] resp_write_reg;
-  reg  [       1:0] resp_read_reg;
-  reg               refused_reg;
+  reg     [RESP_W-1:0] resp_entry_reg                        [0:RESP_DEPTH-1];
+  reg     [       1:0] resp_write_reg;
+  reg     [       1:0] resp_read_reg;
+  reg                  refused_reg;
+  integer              entry;
 
-  wire              b_valid = resp_count_reg != 3'd0;
-  wire              b_fire = b_valid && s_axi_dict_bready;
+  wire                 b_valid = resp_count_reg != 3'd0;
+  wire                 b_fire = b_valid && s_axi_dict_bready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -161,6 +162,10 @@ module tjw_ctrl_loader #(
       resp_write_reg <= 2'd0;
       resp_read_reg  <= 2'd0;
       refused_reg    <= 1'b0;
+      // Cleared so that bid and bresp are known from reset on, with bvalid low
+      for (entry = 0; entry < RESP_DEPTH; entry = entry + 1) begin
+        resp_entry_reg[entry] <= {RESP_W{1'b0}};
+      end
     end else begin
       if (burst_done) begin
         resp_entry_reg[resp_write_reg] <= {burst_id_reg, beat_good ? RESP_OKAY : RESP_SLVERR};
