@@ -2,5 +2,5 @@
 
 PNR_TOOLS_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 PNR_CORES ?= $(shell nproc)
-PNR_UNITS ?= ingress decision ctrl dict_lookup score lane_sched hash tokenizer normalizer framer
+PNR_UNITS ?= waf ingress decision ctrl dict_lookup score lane_sched hash tokenizer normalizer framer
 PNR = PNR_CORES=$(PNR_CORES) $(PNR_TOOLS_DIR)/pnr.sh

@@ -10,6 +10,8 @@ SLACKS = ["setup_WC", "hold_WC", "setup_BC", "hold_BC"]
 
 
 def figures(work):
+    if work.name == "waf":
+        return netlist_figures(work)
     unit = work.name
     result = {"unit": unit}
 
@@ -51,7 +53,36 @@ def figures(work):
     return result
 
 
+def netlist_figures(work):
+    """Whole-block netlist: its cell count and the two simulator runs."""
+    result = {"unit": work.name}
+    synth_log = work / "syn" / "synth.log"
+    match = re.search(r"^cells (\d+)", synth_log.read_text(), re.M) if synth_log.exists() else None
+    result["cells"] = int(match.group(1)) if match else None
+    passed = result["cells"] is not None
+    for run in ("smoke", "reset"):
+        exit_code = work / run / "exit_code"
+        seconds = work / run / "seconds"
+        if exit_code.exists():
+            code = exit_code.read_text().strip()
+            time = seconds.read_text().strip() if seconds.exists() else "?"
+            result[run] = f"{'pass' if code == '0' else 'FAIL'} in {time} s"
+            passed = passed and code == "0"
+        else:
+            result[run] = "not run"
+            passed = False
+    result["pass"] = passed
+    return result
+
+
+def netlist_row(result):
+    return (f"{result['unit']} | cells {result['cells']} | smoke test {result['smoke']} | "
+            f"reset from unknown {result['reset']} | {'pass' if result['pass'] else 'FAIL'}")
+
+
 def row(result):
+    if "smoke" in result:
+        return netlist_row(result)
     cells = [str(result.get(name, "-")) for name in COLUMNS]
     return " | ".join([result["unit"]] + cells + ["pass" if result["pass"] else "FAIL"])
 

@@ -1,4 +1,4 @@
-# Layout-size synthesis of one unit: gatesyn tools/pnr_synth.tcl UNIT OUT_DIR THREADS [NAME=VALUE ..]
+# Layout-size synthesis of one unit, or of the whole block as waf: gatesyn tools/pnr_synth.tcl UNIT OUT_DIR THREADS [NAME=VALUE ..]
 lassign $argv unit out threads
 set parameters [lrange $argv 3 end]
 
@@ -34,7 +34,17 @@ set options [list -top tjw_$unit -include rtl -define TJW_ASAP7_MACROS=1]
 foreach parameter $parameters {
   lappend options -parameter $parameter
 }
-read_rtl {*}$options {*}[list_sources rtl/tjw_common.f] {*}[list_sources rtl/tjw_$unit.f]
+if {$unit eq "waf"} {
+  set sources [list_sources rtl/tjw_waf.f]
+} else {
+  set sources [concat [list_sources rtl/tjw_common.f] [list_sources rtl/tjw_$unit.f]]
+}
+read_rtl {*}$options {*}$sources
+
+# Kept modules have the ports of the text, so that the routed netlist can be proved module by module
+if {[info exists ::env(PNR_KEEP_MODULES)] && $::env(PNR_KEEP_MODULES) ne ""} {
+  set_keep_hierarchy -ports {*}$::env(PNR_KEEP_MODULES)
+}
 
 # Registers keep their polarity so that the routed netlist can be proved
 set_design_rules -same_polarity
