@@ -113,10 +113,18 @@ now covers it. Test names are cocotb tests under ``dv/tests`` (run by
      - The length saturates at 65,535, and that value is used for the check
        and the two hashed length bytes.
      - ``test_huge_tokens``, hash unit testbench
-   * - The framer samples the active image and its reference arrives a cycle
-       later. A commit in between lets the loader accept a write to the old
-       image while a request that took it is still uncounted.
+   * - The framer samples the active image and its reference arrives later.
+       A commit in between lets the loader accept a write to the old image
+       while a request that took it is still uncounted. A first fix counted
+       the reference in the framer's packing stage and held writes off for
+       six cycles after a switch, but the stages after the sample stall
+       under backpressure, and a commit under full load saw references of
+       the old image arrive six cycles after the switch.
      - serious
-     - The loader refuses writes to the old image for a few cycles after a
-       switch, longer than the reference delay.
-     - Bound control checker assertion on writes to referenced images
+     - The framer counts the requests that start in a beat at its state
+       step, which samples the image, and reports them one cycle later
+       whatever the backpressure. The loader refuses writes to the old
+       image for three cycles after a switch, one more than that delay.
+     - ``test_commit_under_load``, bound control checker assertions on the
+       reference delay and on writes to referenced images, and the framer
+       checker's comparison of the step's count with the walk's starts
