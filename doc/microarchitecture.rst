@@ -305,9 +305,11 @@ step is 63 per cycle, so the lowest piece never carries in two cycles
 running, but the read path doesn't rely on that.
 
 A counter read captures both words and the pending carries of the counter
-in one cycle. The low word is returned with the carry into bit 16 added. A
-low word read also loads the high word latch, with the other carries and
-the low word's wrap added. The latch finishes its upper half one cycle
+in one cycle. The counter is picked by a one-hot register that is set when
+the read address is taken, so the 32-way select is plain AND-OR logic with
+no address decode in front of it. The low word is returned with the carry
+into bit 16 added. A low word read also loads the high word latch, with the
+other carries and the low word's wrap added. The latch finishes its upper half one cycle
 later, which is early enough because the next read is answered at least
 three cycles after that. Software sees the same values at the same times
 as with a plain 64-bit counter.

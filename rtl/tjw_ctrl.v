@@ -357,30 +357,33 @@ module tjw_ctrl #(
   end
 
   // Read pipeline
-  reg                   read_busy_reg;
-  reg                   read_select_reg;
-  reg                   read_finish_reg;
-  reg  [           9:0] ar_word_reg;
-  reg  [           1:0] read_source_reg;
-  reg                   read_mapped_reg;
-  reg                   read_high_word_reg;
-  reg  [          31:0] read_register_reg;
-  reg  [           4:0] read_delim_reg;
-  reg  [          31:0] read_low_reg;
-  reg  [          31:0] read_high_reg;
-  reg  [           2:0] read_carry_reg;
-  reg  [          31:0] counter_latch_reg;
-  reg                   rvalid_reg;
-  reg  [          31:0] rdata_reg;
-  reg  [           1:0] rresp_reg;
+  reg                      read_busy_reg;
+  reg                      read_select_reg;
+  reg                      read_finish_reg;
+  reg  [              9:0] ar_word_reg;
+  reg  [              1:0] read_source_reg;
+  reg                      read_mapped_reg;
+  reg                      read_high_word_reg;
+  reg  [             31:0] read_register_reg;
+  reg  [              4:0] read_delim_reg;
+  reg  [             31:0] read_low_reg;
+  reg  [             31:0] read_high_reg;
+  reg  [              2:0] read_carry_reg;
+  reg  [             31:0] counter_latch_reg;
+  reg                      rvalid_reg;
+  reg  [             31:0] rdata_reg;
+  reg  [              1:0] rresp_reg;
 
-  reg  [`TJW_IRQ_W-1:0] irq_status_reg;
+  reg  [   `TJW_IRQ_W-1:0] irq_status_reg;
 
-  wire                  ar_ready = rst_n && !read_busy_reg;
-  wire [          31:0] counter_low;
-  wire [          31:0] counter_high;
-  wire [           2:0] counter_carry;
-  reg  [          31:0] register_value;
+  wire                     ar_ready = rst_n && !read_busy_reg;
+  wire [             31:0] counter_low;
+  wire [             31:0] counter_high;
+  wire [              2:0] counter_carry;
+  reg  [             31:0] register_value;
+
+  // One-hot counter pick, set with the address
+  reg  [`TJW_COUNTERS-1:0] read_pick_reg;
 
   always @(*) begin
     case (ar_word_reg)
@@ -418,6 +421,7 @@ module tjw_ctrl #(
       if (s_axil_arvalid && ar_ready) begin
         read_busy_reg <= 1'b1;
         ar_word_reg   <= s_axil_araddr[11:2];
+        read_pick_reg <= {{(`TJW_COUNTERS - 1) {1'b0}}, 1'b1} << s_axil_araddr[7:3];
       end else if (rvalid_reg && s_axil_rready) begin
         read_busy_reg <= 1'b0;
       end
@@ -538,7 +542,7 @@ module tjw_ctrl #(
       .ev_verdict_flags (ev_verdict_flags),
       .ev_dict_refused  (loader_refused),
       .ev_reg_errors    ({1'b0, write_error} + {1'b0, read_error}),
-      .read_index       (ar_word_reg[5:1]),
+      .read_pick        (read_pick_reg),
       .read_low         (counter_low),
       .read_high        (counter_high),
       .read_carry       (counter_carry)

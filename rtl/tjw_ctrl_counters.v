@@ -23,7 +23,7 @@ module tjw_ctrl_counters (
     input  wire [      `TJW_FLAG_W-1:0] ev_verdict_flags,
     input  wire                         ev_dict_refused,
     input  wire [                  1:0] ev_reg_errors,
-    input  wire [                  4:0] read_index,
+    input  wire [    `TJW_COUNTERS-1:0] read_pick,
     output wire [                 31:0] read_low,
     output wire [                 31:0] read_high,
     output wire [                  2:0] read_carry
@@ -108,8 +108,26 @@ module tjw_ctrl_counters (
   endgenerate
 
   // Read select
-  assign read_low   = low_flat[32*read_index+:32];
-  assign read_high  = high_flat[32*read_index+:32];
-  assign read_carry = carry_flat[3*read_index+:3];
+  // The counter is picked by a one-hot register set with the read address,
+  // so the select is a flat and-or with no index decode in front of it.
+  reg [31:0] pick_low;
+  reg [31:0] pick_high;
+  reg [ 2:0] pick_carry;
+  integer    index;
+
+  always @(*) begin
+    pick_low   = 32'd0;
+    pick_high  = 32'd0;
+    pick_carry = 3'd0;
+    for (index = 0; index < `TJW_COUNTERS; index = index + 1) begin
+      pick_low   = pick_low | ({32{read_pick[index]}} & low_flat[32*index+:32]);
+      pick_high  = pick_high | ({32{read_pick[index]}} & high_flat[32*index+:32]);
+      pick_carry = pick_carry | ({3{read_pick[index]}} & carry_flat[3*index+:3]);
+    end
+  end
+
+  assign read_low   = pick_low;
+  assign read_high  = pick_high;
+  assign read_carry = pick_carry;
 
 endmodule
