@@ -97,6 +97,17 @@ the token spans in stage T, and fills the end slots from the open token in
 its output register. A beat with more than 16 listed ends leaves in pieces,
 one per cycle.
 
+The hash engine runs the byte chains of both CRCs in four stages of eight
+bytes, each stage a flat xor tree per position rather than a byte-by-byte
+chain. The masks that drop the bytes before a token start are computed one
+stage early from the start bits, and so are the start bits that those masks
+would gate, so no gate behind a start bit's fan-out sits in front of the xor
+trees. The stage enable is computed from a count of the output buffer's
+entries kept in the engine, not from the buffer's ready. That ready is gated
+by ``rst_n``, which arrives late, and the enable fans out to every stage
+register. The stages may therefore move during reset, which does no harm
+because every valid and control register is reset in that cycle.
+
 Streams
 -------
 

@@ -99,18 +99,23 @@ module tjw_hash #(
   // Restart masks of one eight-byte group. Bit p-1 is set where no token
   // starts in bytes 0 to p-1, so the carried state reaches position p. Bit
   // 8 + 8(p-1) + s is set where none starts in bytes s+1 to p-1, so byte s
-  // reaches position p.
-  function [71:0] live_masks;
+  // reaches position p. Bit 72 + 8(p-1) + s is that mask and a start at
+  // byte s together, so the restart bit reaches the chains without a gate.
+  localparam LIVE_W = 136;
+
+  function [LIVE_W-1:0] live_masks;
     input [7:0] restart;
     integer position;
     integer source;
+    reg live;
     begin
-      live_masks = {72{1'b0}};
+      live_masks = {LIVE_W{1'b0}};
       for (position = 1; position <= 8; position = position + 1) begin
         live_masks[position-1] = (restart & ((8'd1 << position) - 8'd1)) == 8'd0;
         for (source = 0; source + 1 < position; source = source + 1) begin
-          live_masks[8+8*(position-1)+source] =
-              (restart & ((8'd1 << position) - (8'd1 << (source + 1)))) == 8'd0;
+          live = (restart & ((8'd1 << position) - (8'd1 << (source + 1)))) == 8'd0;
+          live_masks[8+8*(position-1)+source] = live;
+          live_masks[72+8*(position-1)+source] = live && restart[source];
         end
       end
     end
@@ -121,8 +126,8 @@ module tjw_hash #(
   // Input buffer, two entries, head is stage 1
   reg [BEAT_W-1:0] head_reg;
   reg [BEAT_W-1:0] spare_reg;
-  reg [71:0] head_live_reg;
-  reg [71:0] spare_live_reg;
+  reg [LIVE_W-1:0] head_live_reg;
+  reg [LIVE_W-1:0] spare_live_reg;
   reg head_valid_reg;
   reg spare_valid_reg;
   reg ready_reg;
@@ -218,7 +223,7 @@ module tjw_hash #(
 
   // Every group's masks are registered from the stage before, to keep the
   // start bits' fan-out out of the chain stages
-  reg  [            71:0] live_reg           [2:4];
+  reg  [      LIVE_W-1:0] live_reg           [2:4];
 
   genvar group;
   generate
@@ -230,7 +235,7 @@ module tjw_hash #(
       wire [        ENDS-1:0] slot_anchored_in;
       wire [     CARRY_W-1:0] last_in;
       wire                    last_anchored_in;
-      wire [            71:0] live;
+      wire [      LIVE_W-1:0] live;
 
       if (group == 0) begin : g_first
         assign live             = head_live_reg;
@@ -257,6 +262,7 @@ module tjw_hash #(
           .start_in         (beat[START_LO+group*8+:8]),
           .state_live       (live[7:0]),
           .source_live      (live[71:8]),
+          .restart_live     (live[135:72]),
           .byte_count       (beat[COUNT_LO+:`TJW_BYTE_COUNT_W]),
           .end_pos          (end_positions(beat)),
           .chain_in         (chain_in),
@@ -306,11 +312,12 @@ module tjw_hash #(
   wire [       BEAT_W-1:0] beat3 = stage_beat[3];
   wire                     lookup_needed = stage_valid[3] && beat3[FIRST_BIT] && !beat3[INIT_BIT];
   wire                     out_ready;
+  wire                     out_room;
 
   // The lookup waits for the output so that it always moves on with the
   // beat, and ctx_data is still held when the beat leaves stage 4.
-  wire                     lookup_valid = lookup_needed && out_ready;
-  assign advance = out_ready && (!lookup_needed || lookup_ready);
+  wire                     lookup_valid = lookup_needed && out_room;
+  assign advance = out_room && (!lookup_needed || lookup_ready);
 
   tjw_ctx_slice #(
       .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
@@ -517,6 +524,25 @@ module tjw_hash #(
       assign out_slot_valid[slot] = beat6[END_VALID_LO+slot] && keep;
     end
   endgenerate
+
+  // Output buffer room. We count the buffer's entries here rather than use
+  // its ready, which is gated by rst_n and would put the reset input's delay
+  // in front of every stage enable. Outside reset the two are equal. In reset
+  // the stages may move, which is harmless because every control register
+  // they feed is reset in that cycle.
+  reg  [1:0] out_count_reg;
+  wire       out_push = stage_valid[6] && advance && out_ready;
+  wire       out_pop = m_rec_valid && m_rec_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_count_reg <= 2'd0;
+    end else begin
+      out_count_reg <= out_count_reg + {1'b0, out_push} - {1'b0, out_pop};
+    end
+  end
+
+  assign out_room = out_count_reg != 2'd2;
 
   // Output buffer
   wire [OUT_W-1:0] out_data = {

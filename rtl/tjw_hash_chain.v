@@ -9,6 +9,7 @@ module tjw_hash_chain #(
     input  wire [                           7:0] start_in,
     input  wire [                           7:0] state_live,
     input  wire [                          63:0] source_live,
+    input  wire [                          63:0] restart_live,
     input  wire [         `TJW_BYTE_COUNT_W-1:0] byte_count,
     input  wire [`TJW_TOKEN_ENDS*`TJW_POS_W-1:0] end_pos,
     input  wire [                          63:0] chain_in,
@@ -32,23 +33,25 @@ module tjw_hash_chain #(
   tjw_hash_lookahead #(
       .POLY(32'hEDB88320)
   ) u_crc32 (
-      .state_in   (chain_in[31:0]),
-      .data_in    (data_in),
-      .restart    (start_in),
-      .state_live (state_live),
-      .source_live(source_live),
-      .state_out  (crc32_states)
+      .state_in    (chain_in[31:0]),
+      .data_in     (data_in),
+      .restart     (start_in),
+      .state_live  (state_live),
+      .source_live (source_live),
+      .restart_live(restart_live),
+      .state_out   (crc32_states)
   );
 
   tjw_hash_lookahead #(
       .POLY(32'h82F63B78)
   ) u_crc32c (
-      .state_in   (chain_in[63:32]),
-      .data_in    (data_in),
-      .restart    (start_in),
-      .state_live (state_live),
-      .source_live(source_live),
-      .state_out  (crc32c_states)
+      .state_in    (chain_in[63:32]),
+      .data_in     (data_in),
+      .restart     (start_in),
+      .state_live  (state_live),
+      .source_live (source_live),
+      .restart_live(restart_live),
+      .state_out   (crc32c_states)
   );
 
   wire [63:0] chain[0:8];

@@ -10,6 +10,7 @@ module tjw_hash_lookahead #(
     // Only the bits of sources at least two bytes before a position are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [ 63:0] source_live,
+    input  wire [ 63:0] restart_live,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [255:0] state_out
 );
@@ -59,7 +60,8 @@ module tjw_hash_lookahead #(
   // rather than a byte-by-byte chain, so the depth grows with log2 of the
   // byte count. A restart enters as a single bit whose coefficients carry
   // the advanced initial value. The masks that drop what came before a
-  // restart arrive ready-made from the stage before.
+  // restart arrive ready-made from the stage before, and so do the masked
+  // restart bits, which keep the start bits' fan-out out of the chains.
   genvar position;
   genvar source;
   genvar row;
@@ -72,7 +74,9 @@ module tjw_hash_lookahead #(
       for (source = 0; source < 8; source = source + 1) begin : g_source
         if (source + 1 < position) begin : g_masked
           wire live = source_live[(position-1)*8+source];
-          assign operand[32+9*source+:9] = live ? {restart[source], data_in[source*8+:8]} : 9'd0;
+          assign operand[32+9*source+:9] = {
+            restart_live[(position-1)*8+source], live ? data_in[source*8+:8] : 8'd0
+          };
         end else if (source + 1 == position) begin : g_next
           assign operand[32+9*source+:9] = {restart[source], data_in[source*8+:8]};
         end else begin : g_unused
