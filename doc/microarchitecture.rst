@@ -104,6 +104,17 @@ the token spans in stage T, and fills the end slots from the open token in
 its output register. A beat with more than 16 listed ends leaves in pieces,
 one per cycle.
 
+The hash engine runs the byte chains of both CRCs in four stages of eight
+bytes, each stage a flat xor tree per position rather than a byte-by-byte
+chain. The masks that drop the bytes before a token start are computed one
+stage early from the start bits, and so are the start bits that those masks
+would gate, so no gate behind a start bit's fan-out sits in front of the xor
+trees. The stage enable is computed from a count of the output buffer's
+entries kept in the engine, not from the buffer's ready. That ready is gated
+by ``rst_n``, which arrives late, and the enable fans out to every stage
+register. The stages may therefore move during reset, which does no harm
+because every valid and control register is reset in that cycle.
+
 Streams
 -------
 
@@ -314,9 +325,11 @@ step is 63 per cycle, so the lowest piece never carries in two cycles
 running, but the read path doesn't rely on that.
 
 A counter read captures both words and the pending carries of the counter
-in one cycle. The low word is returned with the carry into bit 16 added. A
-low word read also loads the high word latch, with the other carries and
-the low word's wrap added. The latch finishes its upper half one cycle
+in one cycle. The counter is picked by a one-hot register that is set when
+the read address is taken, so the 32-way select is plain AND-OR logic with
+no address decode in front of it. The low word is returned with the carry
+into bit 16 added. A low word read also loads the high word latch, with the
+other carries and the low word's wrap added. The latch finishes its upper half one cycle
 later, which is early enough because the next read is answered at least
 three cycles after that. Software sees the same values at the same times
 as with a plain 64-bit counter.
