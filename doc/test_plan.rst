@@ -218,7 +218,7 @@ Features
      - ``test_tjw_flows.test_random_mix``
      - ``tjw_ingress_cover.c_empty_close``, ``tjw_ingress_cover.c_abort_beat``
    * - Close and abort both set on one beat
-     - no test
+     - ``test_tjw_corners.test_close_and_abort``
      - ``tjw_ingress_cover.c_close_and_abort``
    * - Segment framing repairs, ``FRAMING_REPAIRS``, ``IRQ_FRAMING``
      - ``test_tjw_flows.test_random_mix``
@@ -245,7 +245,7 @@ Features
      - ``test_tjw_smoke.test_pipelined``, ``test_tjw_coverage.test_many_ends_in_one_beat``, unit/framer ``test_pipelined_small``
      - ``tjw_framer_cover.cg_request_ends``
    * - Request numbers modulo 2^16
-     - no test
+     - ``test_tjw_corners.test_request_number_wrap``
      - ``tjw_framer_cover.c_request_number_wrap``
    * - Image valid bits, NO_DICT
      - ``test_tjw_control.test_first_cycle_after_reset``, unit/framer ``test_no_dict``
@@ -263,16 +263,16 @@ Features
      - ``test_tjw_flows.test_load_with_traffic``, ``test_tjw_control.test_first_cycle_after_reset``
      - ``tjw_ctrl_cover.c_commit_first_image``, ``tjw_ctrl_cover.c_commit_switches_image``
    * - A second commit ignored while one is pending
-     - no test
+     - ``test_tjw_corners.test_commit_while_pending``
      - ``tjw_ctrl_cover.c_commit_while_pending``
    * - Commit of the image already active
-     - no test
+     - ``test_tjw_corners.test_commit_active_image``
      - ``tjw_ctrl_cover.c_commit_active_image``
    * - Release sweep, ``RELEASE_BUSY``, ``IRQ_RELEASE_DONE``, ``SLOW_INGRESS``
      - ``test_tjw_targets.test_release_under_load``, ``test_tjw_flows.test_commit_with_open_requests``
      - ``tjw_ctrl_cover.c_release_sweep_done``, ``tjw_ingress_cover.c_expire_under_load``
    * - A release write during a sweep ignored
-     - no test
+     - ``test_tjw_load.test_release_sweep_under_load``
      - ``tjw_ctrl_cover.c_release_during_sweep``
    * - Plus to space in QUERY and form BODY
      - ``test_tjw_flows.test_random_mix``
@@ -384,11 +384,11 @@ Where operations meet
      - ``test_tjw_control.test_register_changes_between_requests``
      - none
    * - Two commits
-     - no test
+     - ``test_tjw_corners.test_commit_while_pending``
      - ``tjw_ctrl_cover.c_commit_while_pending``
    * - Counter read and increment in one cycle
-     - no test
-     - none
+     - ``test_tjw_load.test_counter_high_words`` (reads during traffic, near a carry)
+     - ``tjw_ctrl_cover.c_counter_high_word``
    * - Several requests ending in one beat
      - ``test_tjw_coverage.test_many_ends_in_one_beat``
      - ``tjw_framer_cover.cg_request_ends``
@@ -419,7 +419,7 @@ Corner cases
      - ``test_tjw_flows.test_chunk_size_line_split``, ``test_tjw_flows.test_close_mid_token``
      - ``tjw_framer_cover.c_chunk_size_line_split``, ``tjw_framer_cover.c_close_mid_token``
    * - A dictionary commit while 4,096 flows hold open requests
-     - ``test_tjw_flows.test_commit_with_open_requests``
+     - ``test_tjw_flows.test_commit_with_open_requests``, ``test_tjw_load.test_commit_under_load``
      - ``tjw_ctrl_cover.c_commit_with_every_flow_open``
 
 Design review
@@ -475,44 +475,56 @@ cover point.
      - ``test_tjw_review.test_huge_tokens``, unit/hash ``test_saturated_lengths``
      - ``tjw_tokenizer_cover.c_token_length_saturated``
    * - A commit between image sampling and its reference
-     - ``tjw_ctrl_checker`` assertions ``a_acquire_of_recent_active``, ``a_word_write_free_image``
+     - ``test_tjw_load.test_commit_under_load``, ``tjw_ctrl_checker`` assertions ``a_acquire_of_recent_active``, ``a_word_write_free_image``
      - ``tjw_ctrl_cover.c_commit_switches_image``
 
-Tests still to come
--------------------
-
-``test_tjw_edges`` will hold a request end at position 32 of a beat, a beat
-with exactly 32 token ends, many escapes and a dictionary image with
-neighbouring hits. ``test_tjw_load`` will hold a commit and a release sweep
-under full load, counter carries, and resets in mid-sweep and mid-commit. The
-points below were hit by no test in the last coverage run (seed 1, the seven
-modules of ``dv/tests`` then present), so ``make coverage`` fails on them
-until a test reaches them.
+Load, reset and boundary tests
+------------------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 45 55
+   :widths: 40 30 30
 
-   * - Cover point
-     - Test expected to reach it
-   * - ``tjw_ctrl_cover.c_commit_while_pending``
-     - A new case in ``test_tjw_control`` with two commits, the second written while the first waits for a burst
-   * - ``tjw_ctrl_cover.c_commit_active_image``
-     - The same new case, committing the image that is already active
-   * - ``tjw_ctrl_cover.c_release_during_sweep``
-     - ``test_tjw_load`` (a release sweep under full load, with a second release write)
-   * - ``tjw_ctrl_cover.c_reset_mid_sweep``
-     - ``test_tjw_load`` (reset in mid-sweep)
-   * - ``tjw_ctrl_cover.c_reset_mid_commit``
-     - ``test_tjw_load`` (reset in mid-commit)
-   * - ``tjw_ctrl_cover.c_counter_high_word``
-     - ``test_tjw_load`` (counter carries)
-   * - ``tjw_framer_cover.c_request_number_wrap``
-     - No test planned. 65,536 short requests on one flow would reach it, for example in ``test_tjw_edges``
-   * - ``tjw_ingress_cover.c_close_and_abort``
-     - No test planned. A close and an abort on one last beat fit ``test_tjw_edges`` or ``test_tjw_flows.test_random_mix``
-   * - ``tjw_normalizer_cover.c_escape_cut_by_request_end``
-     - No test planned. A close or a request end after ``%`` or ``%4`` fits the many escapes of ``test_tjw_edges``
+   * - Case
+     - Test
+     - Cover point
+   * - A commit under the first target's load at 4,096 flows, with requests
+       starting between the ``DICT_COMMIT`` write and the change of
+       ``DICT_ACTIVE`` (either image accepted for those, switch once in
+       acceptance order, beats accepted on at least 99% of cycles)
+     - ``test_tjw_load.test_commit_under_load``
+     - ``tjw_ctrl_cover.c_commit_with_open_requests``
+   * - A release sweep that expires requests under the first target's load,
+       then the next request of each flow
+     - ``test_tjw_load.test_release_sweep_under_load``
+     - ``tjw_ingress_cover.c_expire_under_load``, ``tjw_ctrl_cover.c_release_during_sweep``
+   * - Counter high words: a low word deposited just below 2^32, the carry
+       and the high-word latch of the read
+     - ``test_tjw_load.test_counter_high_words``
+     - ``tjw_ctrl_cover.c_counter_high_word``
+   * - Reset in the middle of a release sweep, traffic in the first cycle after it
+     - ``test_tjw_load.test_reset_mid_release``
+     - ``tjw_ctrl_cover.c_reset_mid_sweep``
+   * - Reset in the middle of a commit that waits for the loader, traffic in
+       the first cycle after it
+     - ``test_tjw_load.test_reset_mid_commit``
+     - ``tjw_ctrl_cover.c_reset_mid_commit``
+   * - A level hit in one vector and level 0 of the next vector in one word
+     - ``test_tjw_edges.test_levels_next_vector``
+     - none
+   * - Request ends on the last lane of a normalized beat, alone, pipelined
+       and in beats of 15 to 17 token ends
+     - ``test_tjw_edges.test_request_end_on_last_lane``
+     - ``tjw_framer_cover.c_request_end_at_beat_end``, ``tjw_tokenizer_cover.c_request_end_at_beat_end``
+   * - Beats that are all escapes, at every alignment and split over segments
+     - ``test_tjw_edges.test_escape_only_beats``
+     - ``tjw_normalizer_cover.cg_escape_cut``
+   * - Many removed bytes (chunk framing, escapes) ahead of request ends
+     - ``test_tjw_edges.test_removed_bytes_before_ends``
+     - ``tjw_normalizer_cover.c_escape_across_drop``
+   * - A request cut inside an escape, after ``%`` and after ``%4``
+     - ``test_tjw_corners.test_escape_cut_by_request_end``
+     - ``tjw_normalizer_cover.c_escape_cut_by_request_end``
 
 Bound checkers
 --------------
@@ -565,7 +577,7 @@ Formal proofs
      - abc pdr, unbounded, four flows
    * - ``formal/lane_sched``
      - Nothing created or lost, credits never negative, segment starts two cycles apart, waiting items leave, a group without a start keeps its flow; items leave in order with their payload
-     - abc pdr, unbounded (counts); bounded model check of 7 cycles (order); four flows, two lanes
+     - abc pdr, unbounded (counts); induction at depth 2, unbounded (order); four flows, two lanes
    * - ``formal/decision``
      - Verdicts leave in record order through the FIFO and the output path
      - abc pdr, unbounded, four flows, four-record FIFO
@@ -575,12 +587,11 @@ Planted faults
 
 ``dv/mutants/mutants.tsv`` holds 30 planted faults, each a change of one
 RTL line, with the test that should catch it. ``make mutants`` applies each
-one to a copy of ``rtl/`` and runs that test. ``dv/mutants/survivors.txt``
-lists the faults that no test catches yet (m01, m08, m09, m10, m11, m19 and
-m22), and ``dv/mutants/waived.txt`` the two shown equivalent (m27, m28).
-Three survivors are the cases ``test_tjw_edges`` is written for: m10 (a
-request end at position 32 of a beat), m11 (exactly 32 token ends) and m19
-(a level past the eighth, which neighbouring hits should show).
+one to a copy of ``rtl/`` and runs that test. ``dv/mutants/proved.txt`` lists the faults proved equal to the design by
+the scripts in ``dv/mutants/proofs`` (m01 at four flows, m27 and m28), which
+``make mutants`` runs in place of a simulation. ``dv/mutants/survivors.txt``
+lists the faults that no test catches yet and no proof settles (m08, m09,
+m10, m11 and m22), each with what was tried. No fault is waived.
 
 .. list-table::
    :header-rows: 1
@@ -609,7 +620,7 @@ request end at position 32 of a beat), m11 (exactly 32 token ends) and m19
      - unit/lane_sched
    * - dictionary lookup
      - m19
-     - ``test_tjw_control``
+     - ``test_tjw_edges``
    * - scoring
      - m20 to m22
      - ``test_tjw_control``, ``test_tjw_smoke``
