@@ -272,7 +272,7 @@ Features
      - ``test_tjw_targets.test_release_under_load``, ``test_tjw_flows.test_commit_with_open_requests``
      - ``tjw_ctrl_cover.c_release_sweep_done``, ``tjw_ingress_cover.c_expire_under_load``
    * - A release write during a sweep ignored
-     - ``test_tjw_load.test_release_sweep_under_load``
+     - ``test_tjw_corners.test_release_during_sweep``
      - ``tjw_ctrl_cover.c_release_during_sweep``
    * - Plus to space in QUERY and form BODY
      - ``test_tjw_flows.test_random_mix``
@@ -497,7 +497,7 @@ Load, reset and boundary tests
    * - A release sweep that expires requests under the first target's load,
        then the next request of each flow
      - ``test_tjw_load.test_release_sweep_under_load``
-     - ``tjw_ingress_cover.c_expire_under_load``, ``tjw_ctrl_cover.c_release_during_sweep``
+     - ``tjw_ingress_cover.c_expire_under_load``
    * - Counter high words: a low word deposited just below 2^32, the carry
        and the high-word latch of the read
      - ``test_tjw_load.test_counter_high_words``

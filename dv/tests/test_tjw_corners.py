@@ -147,3 +147,34 @@ async def test_escape_cut_by_request_end(dut):
     await env.check_counters()
     env.check()
     assert all(env.verdicts(flow) for flow in list(cases) + [0x105, 0x106])
+
+
+@cocotb.test()
+async def test_release_during_sweep(dut):
+    """A DICT_RELEASE write while a sweep runs is ignored."""
+    env = TjwEnv(dut, seed=76)
+    await env.setup(image_seed=16)
+    await env.reg_write(regs.IRQ_ENABLE, regs.IRQ_RELEASE_DONE)
+    flows = (0x111, 0x112, 0x113)
+    for flow in flows:
+        env.send(traffic.segment_beats(flow, b"GET /open?q=held", open=True))
+    await env.drain()
+
+    # The model hears of the first write only, so STATUS read back against it shows that the
+    # second write started no sweep of its own
+    await env.reg_write(regs.DICT_RELEASE, 1)
+    status, _ = await env.reg_read(regs.STATUS, check=False)
+    assert status & regs.STATUS_RELEASE_BUSY, f"STATUS {status:#x}: no sweep running"
+    await env.reg_write(regs.DICT_RELEASE, 1, expect_resp=0, model=False)
+    await env.poll(regs.STATUS, regs.STATUS_RELEASE_BUSY, 0, limit=20000)
+    assert env.model_release() == []
+    await env.wait_cycles(50)
+    await env.reg_read(regs.STATUS)
+    await env.reg_read(regs.IRQ_STATUS)
+
+    # The requests hold the active image, so the sweep leaves them to finish normally
+    for flow in flows:
+        env.send(traffic.segment_beats(flow, b" HTTP/1.1\r\nHost: a\r\n\r\n"))
+    await env.drain()
+    await env.check_counters()
+    env.check()
