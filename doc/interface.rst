@@ -224,7 +224,8 @@ Dictionary images
 
 There are two dictionary images, 0 and 1. Each has three partitions of
 2^DICT_ADDR_WIDTH words of 72 bits, and a codebook of nine vectors of eight
-8-bit levels. Vector 0 is idf and vector 1 + c is class c. Bit 8v + l of a
+8-bit levels. Every lane holds its own copy of both images, and every word is
+stored with an error-correcting code (see Dictionary ECC and scrubbing). Vector 0 is idf and vector 1 + c is class c. Bit 8v + l of a
 word is the Bloom-filter column of vector v at level l.
 
 Each image has a valid bit, cleared by reset and set by a commit. At most one
@@ -256,10 +257,10 @@ The word index is the low DICT_ADDR_WIDTH bits of address bits 14:4, so at
 layout size only the first 512 words of each partition exist. A word is
 written to the lookup memories when its high half (offset 8) is written,
 together with the low half most recently written, so the low half must be
-written first (an incrementing burst over the image does this). Parity is
-computed on the write: the stored parity bit makes the XOR of the 72 data
-bits and the parity bit even, or odd while ``CONTROL.PARITY_INJECT`` is set.
-A codebook beat is written as it arrives.
+written first (an incrementing burst over the image does this). The eight
+check bits are computed on the write, and the same codeword is written into
+every lane's copy, except where ``ECC_INJECT`` flips bits of it. A codebook
+beat is written as it arrives.
 
 Transfers. Bursts must be INCR with ``awsize`` 3 (8 bytes), start on an
 8-byte boundary and stay inside one image range. A burst that breaks any of
@@ -356,13 +357,161 @@ value 0xFFFFFFFF) of m. Partition i (0, 1, 2) is read at index
 ``((h1 + i * h2) mod 2^32) mod 2^DICT_ADDR_WIDTH``.
 
 A token of a NO_DICT request reads nothing and adds nothing. Otherwise the
-three words of the request's image are read. A word whose parity is wrong
-counts as all zeros and flags the request PARITY. The three words are ANDed.
+three words of the request's image are read from one lane's copy and decoded
+(see Dictionary ECC and scrubbing). A corrected word is used with its error
+corrected, so the result is exact. An uncorrectable word counts as all zeros
+and flags the request DICT_ERROR. The three words are ANDed.
 For each vector v, the vector hits when any of bits 8v to 8v + 7 is set, and
 its level is the highest such l. When idf misses, the token adds nothing.
 Otherwise, for each class c whose vector hits, the token adds
 ``cb[0][level0] * cb[1 + c][level(1 + c)]`` to class c's score, where cb is
 the request's image's codebook.
+
+Dictionary ECC and scrubbing
+----------------------------
+
+Every 72-bit dictionary word is stored as an 80-bit codeword of a Hsiao
+single-error-correcting, double-error-detecting code. Codeword bits 71:0 are
+the data bits, unchanged, and bit 72 + j is check bit j (j = 0 to 7). Each
+codeword bit has a column of the H matrix, an 8-bit value: data bit i has the
+column given in the table below, and check bit j has the column ``1 << j``.
+Every data column has three or five bits set, and every check bit covers 31
+data bits.
+
+Encoding. Check bit j is the XOR of the data bits whose column has bit j set.
+
+Decoding. The syndrome of a stored codeword is the XOR of the columns of all
+its set bits, which is zero for a codeword as encoded. A zero syndrome is
+clean. A syndrome equal to the column of codeword bit k is a corrected word:
+bit k is flipped back (when k is a check bit, the data are unchanged). Any
+other syndrome, which includes every double error, is uncorrectable, and the
+word's data count as all zeros.
+
+.. include:: ecc_columns.rst
+
+The column of data bit i, as a hex value, so data bit 0 is covered by check
+bits 0, 1 and 2. For example the word with only data bit 0 set is stored with
+check bits 0, 1 and 2 set, as codeword ``0x07 << 72 | 1``. A stored copy with
+data bit 0 and check bit 3 flipped has the syndrome ``0x07 ^ 0x08 = 0x0F``,
+which is no column, so it is uncorrectable.
+
+Lanes and copies. Each of the ``LANES`` lookup lanes holds a copy of both
+images, and a token is looked up in the copy of one lane. A lane group fills
+lanes from lane 0 upward in token order, so a request with one kept token,
+sent while the block is idle, is looked up in lane 0. Otherwise which lane
+reads a token is free. A lookup reads three words (one per partition) and
+each is decoded on its own.
+
+Injection. While ``ECC_INJECT.ENABLE`` is set, every partition word that the
+loader writes is stored in the lanes of ``ECC_INJECT.LANES`` (bit n for lane
+n) with codeword bit ``FIRST`` flipped, and with bit ``SECOND`` flipped too
+when ``DOUBLE`` is set. Other lanes get the codeword as encoded. A position of
+80 or more flips nothing, and two equal positions cancel. Codebook writes are
+not affected.
+
+Scrubbing
+~~~~~~~~~
+
+The scrubber reads every word of every valid image in the background,
+repairs copies that are not clean from a lane whose copy decodes, and
+reports what it finds. Its walk goes through the addresses 0 to
+2^DICT_ADDR_WIDTH - 1, and at each address through image 0 then image 1,
+skipping an image whose valid bit is clear at that moment. Each step of the
+walk is a visit to one address of one image, in all lanes and all three
+partitions at once. A visit to the last address of the last valid image
+completes a pass (``SCRUB_PASSES``), and the walk starts again at address 0.
+While no image is valid, or ``SCRUB_CTRL.ENABLE`` is clear, the scrubber
+makes no visit. ``SCRUB_STATUS`` gives the address and image of the visit in
+progress, or of the next one.
+
+Slots. A scrub access (read or write) takes one slot: a cycle in which the
+dictionary memories serve no lane group. The scrubber becomes due
+``INTERVAL`` cycles after its previous slot, or after reset or the write
+that set ``ENABLE`` (an ``INTERVAL`` of 0 acts as 1). A due scrubber takes the next
+cycle without a lane group. If none comes within 64 cycles, it holds the lane
+scheduler for one cycle, which issues no lane group in that cycle, and takes
+the slot that this makes (``SCRUB_HOLDS`` counts the hold cycles). A due
+scrubber therefore always gets its slot within 65 cycles, and a hold costs at
+most one cycle per interval. Scrub reads never reach scoring or the verdicts.
+
+Visit. The visit's first slot reads the address in every lane and decodes
+every copy. For each partition, the reference is the codeword of the lowest
+lane whose copy decodes (clean, or corrected with its bit flipped back).
+
+1. A partition in which no lane's copy decodes is uncorrectable. It is counted
+   once in ``SCRUB_UNCORR`` and logged, and left as it is, because only
+   software can repair it by reloading the image.
+2. Every copy that is not clean, in a partition that has a reference, is
+   logged as corrected. When there is no such copy, the visit ends after its
+   first slot.
+3. Otherwise, in a second slot, the reference codeword is written into every
+   lane whose copy was not clean, each in its partition, and each copy
+   written is counted in ``SCRUB_WRITTEN``.
+4. In a third slot the address is read again. Every copy written in the
+   second slot that is still not clean is a persistent fault (a stuck bit,
+   for example). It is counted in ``SCRUB_PERSIST`` and logged, and the visit
+   ends.
+
+The second and third slots each wait until the scrubber is due again, like
+any other slot. When a loader write to the visit's image reaches the
+memories after the first read and before the third, the rest of the visit
+is dropped (no write, no re-read, nothing counted or logged for them),
+because the word may have been rewritten, and the walk moves on. The next
+pass finds the word again if it is still bad.
+
+Loader writes and scrub slots never meet on a memory: a loader write to an
+image that a scrub slot uses in the same cycle is delayed by one cycle, and
+``s_axi_dict`` can back-pressure for it. Lookups never meet scrub slots,
+because a slot holds no lane group. A write-back writes a word's correct
+value, so it is safe on the active image, on an inactive one and during a
+commit.
+
+Error log
+~~~~~~~~~
+
+``ECC_LOG`` holds one error, from a lookup or from the scrubber. Each cycle,
+the errors of that cycle are ordered by kind (uncorrectable first, then
+persistent, then corrected), then by source (lookup first), then by lane,
+then by partition, and the first is the candidate. An error of a lookup is
+one word of one lane that is corrected or uncorrectable. An error of the
+scrubber is one copy logged as corrected or persistent, or one uncorrectable
+partition (reported as lane 0, with lane 0's syndrome).
+
+- When the entry is empty (``VALID`` clear), the candidate is written into
+  it, and ``OVERFLOW`` is set when the cycle had more than one error.
+- When the entry holds a corrected or persistent error and the candidate is
+  uncorrectable, the candidate replaces it and ``OVERFLOW`` is set.
+- Otherwise the entry is kept and ``OVERFLOW`` is set.
+
+Writing ECC_LOG with bit 0 set clears the whole entry, ``OVERFLOW``
+included. An error in the same cycle as the clear is logged into the
+cleared entry. A read in the cycle in which the entry changes returns the
+old or the new entry, never a mix of the two.
+
+===== ============ ==================================================
+Bits  Field        Meaning
+===== ============ ==================================================
+0     ``VALID``    The entry holds an error
+1     ``OVERFLOW`` An error was not logged, or replaced the entry
+3:2   ``KIND``     1 corrected, 2 persistent, 3 uncorrectable
+4     ``SOURCE``   0 lookup, 1 scrubber
+7:5   ``LANE``     Lane of the copy
+8     ``IMAGE``    Image
+10:9  ``PART``     Partition, 0 to 2
+21:11 ``ADDRESS``  Word index in the partition
+29:22 ``SYNDROME`` Syndrome of the copy (of the re-read for a persistent
+                   fault)
+31:30 reserved     Zero
+===== ============ ==================================================
+
+Counting. ``ECC_CORRECTED`` and ``ECC_UNCORR`` count words, not tokens: a
+token whose words are corrected in two partitions adds 2. ``IRQ_ECC_UNCORR``
+is raised in the cycle of any uncorrectable error and ``IRQ_ECC_CORR`` in the
+cycle of any corrected or persistent one, whatever the log does.
+
+An image must be written in full before its first commit, as the dictionary
+builder does, because a word never written since power-up may read as
+uncorrectable.
 
 Scoring and decision
 --------------------
@@ -414,7 +563,7 @@ Flag Name             Set when
 3    MALFORMED_LINE   A line was longer than 8,192 bytes
 4    MALFORMED_CHUNK  A chunk-size line or chunk ending was bad
 5    MALFORMED_LENGTH The body length was bad
-6    PARITY           A dictionary word read for it had bad parity
+6    DICT_ERROR       A dictionary word read for it was uncorrectable
 7    SATURATED        A class score saturated
 8    NO_DICT          No image was active at its first byte
 ==== ================ ============================================
@@ -436,8 +585,8 @@ needs an exact result.
 Address  Name               Access Reset      Fields
 ======== ================== ====== ========== ==========================================
 0x000    ``ID``             RO     0x544A5701 Block identifier and version
-0x004    ``CONTROL``        RW     0          Bit 0 PARITY_INJECT, bit 1 COUNTER_CLEAR
-                                              (write 1 to clear all counters, reads 0)
+0x004    ``CONTROL``        RW     0          Bit 1 COUNTER_CLEAR (write 1 to clear all
+                                              counters, reads 0); bit 0 reserved
 0x008    ``STATUS``         RO     0          Bit 0 COMMIT_PENDING, bit 1 RELEASE_BUSY,
                                               bit 2 LOADER_BUSY
 0x010    ``DICT_COMMIT``    WO     --         Bit 0 image to commit
@@ -451,6 +600,13 @@ Address  Name               Access Reset      Fields
 0x040    ``SECTION_MASK``   RW     0x1F       Bit per section: LINE 0, URI 1, QUERY 2,
                                               HDR 3, BODY 4
 0x044    ``MIN_TOKEN_LEN``  RW     1          Bits 15:0
+0x050    ``SCRUB_CTRL``     RW     0x10000001 Bit 0 ENABLE, bits 31:16 INTERVAL (cycles)
+0x054    ``SCRUB_STATUS``   RO     0          Bits 10:0 ADDRESS, bit 16 IMAGE, bit 17
+                                              VISIT (a visit waits for its next slot)
+0x058    ``ECC_INJECT``     RW     0          Bits 6:0 FIRST, bits 14:8 SECOND, bit 15
+                                              DOUBLE, bits 23:16 LANES, bit 31 ENABLE
+0x05C    ``ECC_LOG``        RW1C   0          Error log entry, see below; write 1 to bit 0
+                                              to clear it
 0x080+4c ``THRESH[c]``      RW     0          Class c threshold, c = 0 to 7
 0x400+4b ``DELIM_CLASS[b]`` RW     table      Bits 4:0, b = 0 to 255
 0x800+8k ``COUNTER[k]``     RO     0          Low word; reading it latches the high word
@@ -467,11 +623,14 @@ Bit Cause                Event
 0   ``IRQ_FRAMING``      A segment framing error was repaired
 1   ``IRQ_DICT_REFUSED`` A dictionary burst was refused or malformed
 2   ``IRQ_REG_ERROR``    An unmapped register address was accessed
-3   ``IRQ_PARITY``       A verdict with PARITY left
+3   ``IRQ_ECC_UNCORR``   A lookup read an uncorrectable word, or the
+                         scrubber found a word that no lane can decode
 4   ``IRQ_SATURATED``    A verdict with SATURATED left
 5   ``IRQ_MALFORMED``    A verdict with a MALFORMED flag left
 6   ``IRQ_COMMIT_DONE``  A commit took effect
 7   ``IRQ_RELEASE_DONE`` A release sweep finished
+8   ``IRQ_ECC_CORR``     A lookup corrected a word, or the scrubber found
+                         a copy to repair or a persistent fault
 === ==================== ===========================================
 
 Counters are 64 bits and never wrap in practice. Verdict counters count as
@@ -497,6 +656,14 @@ k    Counter             Counts
 29   ``SLOW_INGRESS``    Cycles spent injecting repair, reopen or expire beats
 30   ``SLICE_WAITS``     Cycles a stage waited for its context write-back
 31   ``ATTACKS``         Verdicts with ATTACK
+32   ``ECC_CORRECTED``   Corrected words read by lookups
+33   ``ECC_UNCORR``      Uncorrectable words read by lookups
+34   ``SCRUB_WRITTEN``   Copies written back by the scrubber
+35   ``SCRUB_PERSIST``   Persistent faults found by the scrubber
+36   ``SCRUB_UNCORR``    Partition words that no lane could decode, found by the
+                         scrubber
+37   ``SCRUB_PASSES``    Completed scrub passes
+38   ``SCRUB_HOLDS``     Cycles in which the scrubber held the lane scheduler
 ==== =================== =====================================================
 
 Where operations meet
@@ -518,4 +685,21 @@ Counter read and increment in one cycle          The increment is counted; wheth
 Several requests ending in one beat              One verdict each, in request order
 Verdict port stalled                             Nothing is lost; the stall reaches
                                                  ``s_axis_seg_tready``
+Loader write and a scrub slot on one image       The loader write waits one cycle
+Loader write after a visit's first read          The rest of the visit is dropped
+Commit during a pass                             The walk visits the newly valid image from its
+                                                 next address on; the rest of it in the next pass
+``DICT_RELEASE`` during a pass                   No effect on the scrubber
+``SCRUB_CTRL`` write during a pass               ``ENABLE`` clear drops a visit in progress and
+                                                 keeps the walk's place; a new ``INTERVAL`` is
+                                                 used from the next slot on
+``ECC_INJECT`` write during a burst              Applies to words written after it; a word in
+                                                 flight may get either setting
+Errors in several lanes, or from lookups and     One candidate per cycle, see Error log; the
+the scrubber in one cycle                        counters count every error
+``ECC_LOG`` read in the cycle it changes         Old or new entry, never a mix
+``ECC_LOG`` clear and a new error in one cycle   The new error is logged
+Reset during a visit                             The visit and its write-back are dropped; the
+                                                 walk restarts at address 0, image 0; memories
+                                                 keep their contents
 ================================================ ================================================

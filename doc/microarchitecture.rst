@@ -278,8 +278,7 @@ Signal                           From, to     Meaning
 ``img_acquire[5:0]``, ``_image`` framer, ctrl Requests that took a reference this cycle
 ``img_release``, ``_image``      dec, ctrl    A verdict holding an image left
 ``release_start``, ``_busy``     ctrl, ingr   Start of a release sweep, sweep running
-``dict_wr_*``                    ctrl, lookup One 73-bit word (parity in bit 72) to partition
-                                              ``part`` of ``image`` in every lane
+``dict_wr_*``                    ctrl, lookup See Dictionary ECC and scrubbing
 ``cb_wr_*``                      ctrl, score  One codebook vector (eight levels, level l in
                                               bits 8l+7:8l) of ``image``
 ``ev_*``                         units, ctrl  Counter events, one cycle each
@@ -290,6 +289,53 @@ active nor referenced, so a lookup memory is never read and written in the
 same cycle and single-port macros suffice. A request that sampled the old
 image in the cycle of a commit reaches the reference count two cycles later,
 so the control unit holds new bursts off for three cycles after the switch.
+
+Dictionary ECC and scrubbing
+----------------------------
+
+The loader encodes each partition word once into an 80-bit codeword and
+sends it with a flip pattern and a lane mask, so every lane stores the same
+codeword except where ``ECC_INJECT`` asks for errors. In the lookup, each
+lane decodes its three words in stage 3, in the cycle after the read, ahead
+of the AND and the level encoders, so the lookup keeps its three cycles.
+The scrubber, ``tjw_dict_scrub``, sits inside the lookup. It claims a slot
+when the lane scheduler issues no group, and it reads, writes and re-reads
+through the lanes' own memory ports and decoders.
+
+=================================== ============== ==================================================
+Signal                              From, to       Meaning
+=================================== ============== ==================================================
+``dict_wr_valid``, ``_image``,      ctrl, lookup   One 80-bit codeword to partition ``part`` at
+``_part``, ``_addr``, ``_data``                    ``addr`` of ``image`` in every lane
+``dict_wr_flip[79:0]``,             ctrl, lookup   Lanes in ``flip_lanes`` store ``data ^ flip``
+``dict_wr_flip_lanes[LANES-1:0]``
+``dict_wr_wait``                    lookup, ctrl   Registered. While high, the loader presents no
+                                                   write; every write presented while it is low is
+                                                   taken
+``dict_wr_idle``                    lookup, ctrl   No loader write is held inside the lookup; a
+                                                   commit waits for it
+``dict_valid[1:0]``                 ctrl, lookup   Image valid bits, for the scrubber's walk
+``cfg_scrub_enable``,               ctrl, lookup   ``SCRUB_CTRL`` fields
+``cfg_scrub_interval[15:0]``
+``scrub_hold``                      lookup, lanes  Registered. The lane scheduler issues no group in
+                                                   the cycle after it is high
+``scrub_status_addr``, ``_image``,  lookup, ctrl   ``SCRUB_STATUS`` fields
+``_visit``
+``ev_ecc_corrected[3*LANES-1:0]``   lookup, ctrl   Lookup words corrected this cycle, bit
+                                                   3 * lane + partition
+``ev_ecc_uncorr[3*LANES-1:0]``      lookup, ctrl   Lookup words uncorrectable this cycle
+``ev_scrub_corrected[3*LANES-1:0]`` lookup, ctrl   Copies logged as corrected by a first read
+``ev_scrub_written[3*LANES-1:0]``   lookup, ctrl   Copies written back this cycle
+``ev_scrub_persist[3*LANES-1:0]``   lookup, ctrl   Persistent faults found this cycle
+``ev_scrub_uncorr[2:0]``            lookup, ctrl   Partitions that no lane could decode
+``ev_scrub_pass``, ``_hold``        lookup, ctrl   A pass completed, a hold cycle
+``ev_log_valid``, ``_multiple``,    lookup, ctrl   The cycle's log candidate (``TJW_LOG_*`` layout)
+``ev_log_entry[27:0]``                             and whether the cycle had more than one error
+=================================== ============== ==================================================
+
+Every ``ev_`` signal is registered at its source and describes one cycle's
+events. The control unit counts the bit vectors by population count, sets
+the interrupt causes from them, and applies the log rules to the candidate.
 
 RAMs
 ----

@@ -35,7 +35,7 @@
 `define TJW_FLAG_MALFORMED_LINE 3
 `define TJW_FLAG_MALFORMED_CHUNK 4
 `define TJW_FLAG_MALFORMED_LENGTH 5
-`define TJW_FLAG_PARITY 6
+`define TJW_FLAG_DICT_ERROR 6
 `define TJW_FLAG_SATURATED 7
 `define TJW_FLAG_NO_DICT 8
 
@@ -78,11 +78,45 @@
 `define TJW_LEVELS 8
 `define TJW_CLASSES 8
 `define TJW_WORD_W 72
-`define TJW_WORD_PAR_W 73
 `define TJW_CB_W 64
-`define TJW_HIT_W 38
-`define TJW_HIT_PARITY 36
-`define TJW_HIT_IMAGE 37
+`define TJW_PARTS 3
+
+// Stored codeword: data in bits 71:0, check bit j in bit 72 + j
+`define TJW_CHECK_W 8
+`define TJW_CODE_W 80
+`define TJW_SYNDROME_W 8
+
+// Hit record of one lane: per vector {hit, level}, then per partition
+// corrected and uncorrectable bits, then the image
+`define TJW_HIT_W 43
+`define TJW_HIT_CORRECTED 38:36
+`define TJW_HIT_UNCORRECTABLE 41:39
+`define TJW_HIT_IMAGE 42
+
+// Loader write injection: flip pattern and the lanes it applies to
+`define TJW_INJECT_POS_W 7
+
+// Scrubber
+`define TJW_SCRUB_INTERVAL_W 16
+`define TJW_SCRUB_INTERVAL_RESET 16'd4096
+`define TJW_SCRUB_FORCE_AFTER 64
+
+// Error log entry, as in ECC_LOG bits 29:2
+`define TJW_ECC_KIND_W 2
+`define TJW_ECC_KIND_CORRECTED 2'd1
+`define TJW_ECC_KIND_PERSISTENT 2'd2
+`define TJW_ECC_KIND_UNCORRECTABLE 2'd3
+`define TJW_ECC_SOURCE_LOOKUP 1'b0
+`define TJW_ECC_SOURCE_SCRUB 1'b1
+`define TJW_ECC_ADDR_W 11
+`define TJW_LOG_W 28
+`define TJW_LOG_KIND 1:0
+`define TJW_LOG_SOURCE 2
+`define TJW_LOG_LANE 5:3
+`define TJW_LOG_IMAGE 6
+`define TJW_LOG_PART 8:7
+`define TJW_LOG_ADDR 19:9
+`define TJW_LOG_SYNDROME 27:20
 
 // Scores and the score record
 `define TJW_SCORE_W 32
@@ -111,7 +145,7 @@
 `define TJW_CREDIT_W 7
 
 // Performance and event counters, index into the counter block
-`define TJW_COUNTERS 32
+`define TJW_COUNTERS 39
 `define TJW_CNT_CLASS0 0
 `define TJW_CNT_FLAG0 8
 `define TJW_CNT_IMPLICIT_OPEN 17
@@ -129,16 +163,24 @@
 `define TJW_CNT_SLOW_INGRESS 29
 `define TJW_CNT_SLICE_WAIT 30
 `define TJW_CNT_ATTACK 31
+`define TJW_CNT_ECC_CORRECTED 32
+`define TJW_CNT_ECC_UNCORRECTABLE 33
+`define TJW_CNT_SCRUB_WRITTEN 34
+`define TJW_CNT_SCRUB_PERSISTENT 35
+`define TJW_CNT_SCRUB_UNCORRECTABLE 36
+`define TJW_CNT_SCRUB_PASSES 37
+`define TJW_CNT_SCRUB_HOLDS 38
 
 // Interrupt causes
-`define TJW_IRQ_W 8
+`define TJW_IRQ_W 9
 `define TJW_IRQ_FRAMING 0
 `define TJW_IRQ_DICT_REFUSED 1
 `define TJW_IRQ_REG_ERROR 2
-`define TJW_IRQ_PARITY 3
+`define TJW_IRQ_ECC_UNCORRECTABLE 3
 `define TJW_IRQ_SATURATED 4
 `define TJW_IRQ_MALFORMED 5
 `define TJW_IRQ_COMMIT_DONE 6
 `define TJW_IRQ_RELEASE_DONE 7
+`define TJW_IRQ_ECC_CORRECTED 8
 
 `endif
