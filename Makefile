@@ -14,7 +14,7 @@ LAYOUT_F := rtl/tjw_waf_layout.f
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_TESTS := $(sort $(basename $(notdir $(wildcard dv/tests/test_*.py))))
 
-.PHONY: all lint test model-test unit-test top-test elab formal coverage mutants mutant-test synth pnr clean
+.PHONY: all lint test model-test unit-test top-test sim-pool elab formal coverage mutants mutant-test synth pnr clean
 all: lint test elab
 
 # Lint both shipped builds, and every RTL file in Verible's format
@@ -31,8 +31,7 @@ lint:
 test:
 	@status=0; \
 	$(MAKE) -s model-test || status=1; \
-	$(MAKE) -s unit-test || status=1; \
-	$(MAKE) -s top-test || status=1; \
+	$(MAKE) -s sim-pool POOL="$(addprefix unit/,$(UNIT_TESTS)) $(addprefix top/,$(TOP_TESTS))" || status=1; \
 	python3 dv/results.py total $(BUILD)/test/summary.txt || status=1; \
 	exit $$status
 
@@ -42,17 +41,27 @@ model-test:
 	python3 -m pytest -q -p no:cacheprovider --junitxml=$(BUILD)/test/model.xml dv/model
 	@python3 dv/results.py check $(BUILD)/test/model.xml model $(KNOWN) $(BUILD)/test/summary.txt
 
+# Unit and top-level modules run side by side, each into its own log, printed in order
+JOBS ?= $(shell nproc)
+SIM_UNIT = $(SIM_COCOTB) -t tjw_$(1) -m test_$(1) -p dv/unit/$(1):dv/tb:dv/model -b $(BUILD)/test/unit_$(1)
+SIM_TOP = $(SIM_COCOTB) -t tjw_waf -m $(1) -p $(PY_PATH) -b $(BUILD)/test/$(1)
+SIM_COMMON = -s $(SEED) -R $(SEED) -x $(KNOWN) -r $(BUILD)/test/summary.txt -f $(RTL_F) -f $(CHECKERS_F)
+
 unit-test:
-	@status=0; for u in $(UNIT_TESTS); do \
-	  $(SIM_COCOTB) -t tjw_$$u -m test_$$u -p dv/unit/$$u:dv/tb:dv/model -b $(BUILD)/test/unit_$$u \
-	    -s $(SEED) -R $(SEED) -x $(KNOWN) -r $(BUILD)/test/summary.txt -f $(RTL_F) -f $(CHECKERS_F) || status=1; \
-	done; exit $$status
+	@$(MAKE) -s sim-pool POOL="$(addprefix unit/,$(UNIT_TESTS))"
 
 top-test:
-	@status=0; for t in $(TOP_TESTS); do \
-	  $(SIM_COCOTB) -t tjw_waf -m $$t -p $(PY_PATH) -b $(BUILD)/test/$$t \
-	    -s $(SEED) -R $(SEED) -x $(KNOWN) -r $(BUILD)/test/summary.txt -f $(RTL_F) -f $(CHECKERS_F) || status=1; \
-	done; exit $$status
+	@$(MAKE) -s sim-pool POOL="$(addprefix top/,$(TOP_TESTS))"
+
+sim-pool:
+	@mkdir -p $(BUILD)/test/logs
+	@for name in $(POOL); do rm -f $(BUILD)/test/logs/$$(echo $$name | tr / _).*; done
+	@printf '%s\n' $(POOL) | xargs -P $(JOBS) -I{} sh -c 'name={}; kind=$${name%%/*}; m=$${name#*/}; \
+	  log=$(BUILD)/test/logs/$${kind}_$$m; \
+	  if [ $$kind = unit ]; then $(call SIM_UNIT,$$m) $(SIM_COMMON) > $$log.out 2>&1; \
+	  else $(call SIM_TOP,$$m) $(SIM_COMMON) > $$log.out 2>&1; fi; echo $$? > $$log.rc'
+	@status=0; for name in $(POOL); do log=$(BUILD)/test/logs/$$(echo $$name | tr / _); \
+	  cat $$log.out; [ "$$(cat $$log.rc 2>/dev/null)" = 0 ] || status=1; done; exit $$status
 
 # Whole-design elaboration check
 elab:

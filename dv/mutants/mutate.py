@@ -5,6 +5,8 @@ The faults in mutants.tsv are deliberate test bugs. Each one is applied to a
 copy of rtl/ under the build folder, never to the product.
 
   mutate.py draw --count N --seed S   add N rows (lines drawn with shuf)
+            [--units U...] [--since REV] [--test T]
+                                      only these units, only lines added since REV, caught by T
   mutate.py run [--jobs J] [--only ID...]  run the rows of units whose tests pass
 
 A row listed in proved.txt is not simulated. Its proofs, every .eqy, .sby and .ys (Yosys
@@ -75,9 +77,27 @@ def read_table():
     return rows
 
 
+def added_lines(rel, since):
+    """Line numbers of rel that are new since the revision since."""
+    diff = subprocess.run(["git", "-C", str(ROOT), "diff", "-U0", since, "--", rel],
+                          capture_output=True, text=True, check=True).stdout
+    if not diff and subprocess.run(["git", "-C", str(ROOT), "cat-file", "-e", f"{since}:{rel}"],
+                                   capture_output=True).returncode != 0:
+        return None
+    numbers = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, length = int(hunk.group(1)), int(hunk.group(2) or 1)
+        numbers.update(range(start, start + length))
+    return numbers
+
+
 def draw(args):
     units = [u.split()[0] for u in UNITS_FILE.read_text().splitlines() if u.strip() and not u.startswith("#")]
     tests = {u.split()[0]: u.split()[1] for u in UNITS_FILE.read_text().splitlines() if u.strip() and not u.startswith("#")}
+    if args.units:
+        units = [u for u in units if u in args.units]
+    if args.test:
+        tests = {u: args.test for u in tests}
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
     # Lines are drawn per unit, so every unit gets its share, and half of all rows are control logic.
@@ -87,8 +107,11 @@ def draw(args):
     for number_of_unit, unit in enumerate(units):
         candidates = {"control": [], "data": []}
         for path in unit_files(unit):
+            rel = str(path.relative_to(ROOT))
+            new_lines = added_lines(rel, args.since) if args.since else None
             for number, text in enumerate(path.read_text().splitlines(), 1):
-                rel = str(path.relative_to(ROOT))
+                if new_lines is not None and number not in new_lines:
+                    continue
                 if SKIP.match(text) or "rst_n" in text or (rel, str(number)) in taken or not fault_for(text):
                     continue
                 kind = "control" if CONTROL.search(text) else "data"
@@ -241,6 +264,9 @@ if __name__ == "__main__":
     d = sub.add_parser("draw")
     d.add_argument("--count", type=int, default=30)
     d.add_argument("--seed", type=int, default=20261220)
+    d.add_argument("--units", nargs="*", help="draw only in these units")
+    d.add_argument("--since", help="draw only lines added since this revision")
+    d.add_argument("--test", help="test that runs the new rows, in place of the units' own")
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=4)
     r.add_argument("--only", nargs="*", help="run only these rows")
