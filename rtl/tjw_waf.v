@@ -198,7 +198,14 @@ module tjw_waf #(
   wire                                    dict_wr_image;
   wire [                             1:0] dict_wr_part;
   wire [             DICT_ADDR_WIDTH-1:0] dict_wr_addr;
-  wire [             `TJW_WORD_PAR_W-1:0] dict_wr_data;
+  wire [                 `TJW_CODE_W-1:0] dict_wr_data;
+  wire [                 `TJW_CODE_W-1:0] dict_wr_flip;
+  wire [                       LANES-1:0] dict_wr_flip_lanes;
+  wire                                    dict_wr_wait;
+  wire                                    dict_wr_idle;
+  wire [                             1:0] dict_valid;
+  wire                                    cfg_scrub_enable;
+  wire [                            15:0] cfg_scrub_interval;
   wire                                    cb_wr_valid;
   wire                                    cb_wr_image;
   wire [                             3:0] cb_wr_vector;
@@ -220,6 +227,23 @@ module tjw_waf #(
   wire [                             2:0] ev_verdict_class;
   wire                                    ev_verdict_attack;
   wire [                 `TJW_FLAG_W-1:0] ev_verdict_flags;
+
+  // Dictionary ECC and scrubbing
+  wire                                    scrub_hold;
+  wire [             DICT_ADDR_WIDTH-1:0] scrub_status_addr;
+  wire                                    scrub_status_image;
+  wire                                    scrub_status_visit;
+  wire [                     3*LANES-1:0] ev_ecc_corrected;
+  wire [                     3*LANES-1:0] ev_ecc_uncorr;
+  wire [                     3*LANES-1:0] ev_scrub_corrected;
+  wire [                     3*LANES-1:0] ev_scrub_written;
+  wire [                     3*LANES-1:0] ev_scrub_persist;
+  wire [                             2:0] ev_scrub_uncorr;
+  wire                                    ev_scrub_pass;
+  wire                                    ev_scrub_hold;
+  wire                                    ev_log_valid;
+  wire                                    ev_log_multiple;
+  wire [                  `TJW_LOG_W-1:0] ev_log_entry;
 
   // 1 flow context manager
   tjw_ingress #(
@@ -441,6 +465,7 @@ module tjw_waf #(
       .m_grp_switch_flow(grp_switch_flow),
       .m_grp_switch_init(grp_switch_init),
       .credit_return    (credit_return),
+      .scrub_hold       (scrub_hold),
       .ev_slow          (ev_slow_lanes),
       .ev_tokens        (ev_tokens)
   );
@@ -451,37 +476,59 @@ module tjw_waf #(
       .DICT_ADDR_WIDTH(DICT_ADDR_WIDTH),
       .LANES          (LANES)
   ) u_dict_lookup (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_grp_valid      (grp_valid),
-      .s_grp_lane_valid (grp_lane_valid),
-      .s_grp_lane       (grp_lane),
-      .s_grp_mark_valid (grp_mark_valid),
-      .s_grp_mark       (grp_mark),
-      .s_grp_start      (grp_start),
-      .s_grp_flow       (grp_flow),
-      .s_grp_init       (grp_init),
-      .s_grp_switch     (grp_switch),
-      .s_grp_switch_pos (grp_switch_pos),
-      .s_grp_switch_flow(grp_switch_flow),
-      .s_grp_switch_init(grp_switch_init),
-      .dict_wr_valid    (dict_wr_valid),
-      .dict_wr_image    (dict_wr_image),
-      .dict_wr_part     (dict_wr_part),
-      .dict_wr_addr     (dict_wr_addr),
-      .dict_wr_data     (dict_wr_data),
-      .m_hit_valid      (hit_valid),
-      .m_hit_lane_valid (hit_lane_valid),
-      .m_hit_lane       (hit_lane),
-      .m_hit_mark_valid (hit_mark_valid),
-      .m_hit_mark       (hit_mark),
-      .m_hit_start      (hit_start),
-      .m_hit_flow       (hit_flow),
-      .m_hit_init       (hit_init),
-      .m_hit_switch     (hit_switch),
-      .m_hit_switch_pos (hit_switch_pos),
-      .m_hit_switch_flow(hit_switch_flow),
-      .m_hit_switch_init(hit_switch_init)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_grp_valid       (grp_valid),
+      .s_grp_lane_valid  (grp_lane_valid),
+      .s_grp_lane        (grp_lane),
+      .s_grp_mark_valid  (grp_mark_valid),
+      .s_grp_mark        (grp_mark),
+      .s_grp_start       (grp_start),
+      .s_grp_flow        (grp_flow),
+      .s_grp_init        (grp_init),
+      .s_grp_switch      (grp_switch),
+      .s_grp_switch_pos  (grp_switch_pos),
+      .s_grp_switch_flow (grp_switch_flow),
+      .s_grp_switch_init (grp_switch_init),
+      .dict_wr_valid     (dict_wr_valid),
+      .dict_wr_image     (dict_wr_image),
+      .dict_wr_part      (dict_wr_part),
+      .dict_wr_addr      (dict_wr_addr),
+      .dict_wr_data      (dict_wr_data),
+      .dict_wr_flip      (dict_wr_flip),
+      .dict_wr_flip_lanes(dict_wr_flip_lanes),
+      .dict_wr_wait      (dict_wr_wait),
+      .dict_wr_idle      (dict_wr_idle),
+      .dict_valid        (dict_valid),
+      .cfg_scrub_enable  (cfg_scrub_enable),
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .scrub_hold        (scrub_hold),
+      .scrub_status_addr (scrub_status_addr),
+      .scrub_status_image(scrub_status_image),
+      .scrub_status_visit(scrub_status_visit),
+      .ev_ecc_corrected  (ev_ecc_corrected),
+      .ev_ecc_uncorr     (ev_ecc_uncorr),
+      .ev_scrub_corrected(ev_scrub_corrected),
+      .ev_scrub_written  (ev_scrub_written),
+      .ev_scrub_persist  (ev_scrub_persist),
+      .ev_scrub_uncorr   (ev_scrub_uncorr),
+      .ev_scrub_pass     (ev_scrub_pass),
+      .ev_scrub_hold     (ev_scrub_hold),
+      .ev_log_valid      (ev_log_valid),
+      .ev_log_multiple   (ev_log_multiple),
+      .ev_log_entry      (ev_log_entry),
+      .m_hit_valid       (hit_valid),
+      .m_hit_lane_valid  (hit_lane_valid),
+      .m_hit_lane        (hit_lane),
+      .m_hit_mark_valid  (hit_mark_valid),
+      .m_hit_mark        (hit_mark),
+      .m_hit_start       (hit_start),
+      .m_hit_flow        (hit_flow),
+      .m_hit_init        (hit_init),
+      .m_hit_switch      (hit_switch),
+      .m_hit_switch_pos  (hit_switch_pos),
+      .m_hit_switch_flow (hit_switch_flow),
+      .m_hit_switch_init (hit_switch_init)
   );
 
   // 8 scoring
@@ -538,7 +585,8 @@ module tjw_waf #(
   tjw_ctrl #(
       .FLOW_ID_WIDTH  (FLOW_ID_WIDTH),
       .DICT_ADDR_WIDTH(DICT_ADDR_WIDTH),
-      .DICT_ID_WIDTH  (DICT_ID_WIDTH)
+      .DICT_ID_WIDTH  (DICT_ID_WIDTH),
+      .LANES          (LANES)
   ) u_ctrl (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -595,6 +643,16 @@ module tjw_waf #(
       .dict_wr_part      (dict_wr_part),
       .dict_wr_addr      (dict_wr_addr),
       .dict_wr_data      (dict_wr_data),
+      .dict_wr_flip      (dict_wr_flip),
+      .dict_wr_flip_lanes(dict_wr_flip_lanes),
+      .dict_wr_wait      (dict_wr_wait),
+      .dict_wr_idle      (dict_wr_idle),
+      .dict_valid        (dict_valid),
+      .cfg_scrub_enable  (cfg_scrub_enable),
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .scrub_status_addr (scrub_status_addr),
+      .scrub_status_image(scrub_status_image),
+      .scrub_status_visit(scrub_status_visit),
       .cb_wr_valid       (cb_wr_valid),
       .cb_wr_image       (cb_wr_image),
       .cb_wr_vector      (cb_wr_vector),
@@ -613,7 +671,18 @@ module tjw_waf #(
       .ev_verdict        (ev_verdict),
       .ev_verdict_class  (ev_verdict_class),
       .ev_verdict_attack (ev_verdict_attack),
-      .ev_verdict_flags  (ev_verdict_flags)
+      .ev_verdict_flags  (ev_verdict_flags),
+      .ev_ecc_corrected  (ev_ecc_corrected),
+      .ev_ecc_uncorr     (ev_ecc_uncorr),
+      .ev_scrub_corrected(ev_scrub_corrected),
+      .ev_scrub_written  (ev_scrub_written),
+      .ev_scrub_persist  (ev_scrub_persist),
+      .ev_scrub_uncorr   (ev_scrub_uncorr),
+      .ev_scrub_pass     (ev_scrub_pass),
+      .ev_scrub_hold     (ev_scrub_hold),
+      .ev_log_valid      (ev_log_valid),
+      .ev_log_multiple   (ev_log_multiple),
+      .ev_log_entry      (ev_log_entry)
   );
 
 endmodule
