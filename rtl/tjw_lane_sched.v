@@ -45,6 +45,7 @@ module tjw_lane_sched #(
     output reg                                        m_grp_switch_init,
 
     input wire credit_return,
+    input wire scrub_hold,
 
     output reg       ev_slow,
     output reg [3:0] ev_tokens
@@ -336,6 +337,10 @@ module tjw_lane_sched #(
                                                  (mark_limit == 2'd1 && marks_one[position]) ||
                                                  marks_two[position]));
     end
+
+    // A scrub hold blocks the head, so nothing is cut in this cycle and no
+    // group leaves in the next, which gives the scrubber its memory slot.
+    blocked[0] = blocked[0] || scrub_hold;
 
     held = 1'b0;
     for (position = 0; position < WINDOW; position = position + 1) begin

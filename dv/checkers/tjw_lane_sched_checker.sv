@@ -33,6 +33,7 @@ module tjw_lane_sched_checker #(
     input logic                                    m_grp_switch_init,
     input logic [             `TJW_LANE_POS_W-1:0] m_grp_switch_pos,
     input logic                                    credit_return,
+    input logic                                    scrub_hold,
     input logic [                             3:0] ev_tokens,
     input logic [               `TJW_CREDIT_W-1:0] credit_reg,
     input logic [                    QUEUE_LOG2:0] count_reg,
@@ -228,6 +229,11 @@ module tjw_lane_sched_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) ev_tokens == (m_grp_valid ? lanes_issued : 4'd0))
   else $error("ev_tokens differs from the lanes issued");
 
+  // Scrub hold
+  a_scrub_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_hold |=> !m_grp_valid)
+  else $error("group issued in the cycle after a scrub hold");
+
   // Segment starts two cycles apart
   a_segment_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) group_segment |=> !group_segment)
@@ -273,7 +279,8 @@ module tjw_lane_sched_checker #(
 
   a_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      count_reg != 0 && credit_reg >= `TJW_GROUP_MARKERS && !segment_recent_reg |-> take != 0)
+      count_reg != 0 && credit_reg >= `TJW_GROUP_MARKERS && !segment_recent_reg && !scrub_hold
+      |-> take != 0)
   else $error("items waiting with credits and nothing issued");
 
 endmodule
@@ -308,6 +315,7 @@ bind tjw_lane_sched tjw_lane_sched_checker #(
     .m_grp_switch_init (m_grp_switch_init),
     .m_grp_switch_pos  (m_grp_switch_pos),
     .credit_return     (credit_return),
+    .scrub_hold        (scrub_hold),
     .ev_tokens         (ev_tokens),
     .credit_reg        (credit_reg),
     .count_reg         (count_reg),

@@ -16,7 +16,11 @@ module tjw_lane_sched_cover #(
     input logic [`TJW_GROUP_MARKERS*`TJW_MK_W-1:0] m_grp_mark,
     input logic                                    m_grp_switch,
     input logic [             `TJW_LANE_POS_W-1:0] m_grp_switch_pos,
-    input logic                                    credit_return
+    input logic                                    credit_return,
+    input logic                                    scrub_hold,
+    input logic                                    queue_head_valid,
+    input logic                                    segment_recent_reg,
+    input logic [               `TJW_CREDIT_W-1:0] credit_reg
 );
 
   // Credits left, from the markers issued and the credits returned
@@ -54,21 +58,30 @@ module tjw_lane_sched_cover #(
   cover property (@(posedge clk) disable iff (!rst_n)
       credits_reg < `TJW_GROUP_MARKERS && s_rec_valid && !s_rec_ready);
 
+  // Hold in a cycle that would have cut a group
+  c_scrub_hold_group_ready :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      scrub_hold && queue_head_valid && !segment_recent_reg && credit_reg >= `TJW_GROUP_MARKERS);
+
 endmodule
 
 bind tjw_lane_sched tjw_lane_sched_cover #(
     .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
     .LANES        (LANES)
 ) u_lane_sched_cover (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .s_rec_valid     (s_rec_valid),
-    .s_rec_ready     (s_rec_ready),
-    .m_grp_valid     (m_grp_valid),
-    .m_grp_lane_valid(m_grp_lane_valid),
-    .m_grp_mark_valid(m_grp_mark_valid),
-    .m_grp_mark      (m_grp_mark),
-    .m_grp_switch    (m_grp_switch),
-    .m_grp_switch_pos(m_grp_switch_pos),
-    .credit_return   (credit_return)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_rec_valid       (s_rec_valid),
+    .s_rec_ready       (s_rec_ready),
+    .m_grp_valid       (m_grp_valid),
+    .m_grp_lane_valid  (m_grp_lane_valid),
+    .m_grp_mark_valid  (m_grp_mark_valid),
+    .m_grp_mark        (m_grp_mark),
+    .m_grp_switch      (m_grp_switch),
+    .m_grp_switch_pos  (m_grp_switch_pos),
+    .credit_return     (credit_return),
+    .scrub_hold        (scrub_hold),
+    .queue_head_valid  (count_above_reg[0]),
+    .segment_recent_reg(segment_recent_reg),
+    .credit_reg        (credit_reg)
 );

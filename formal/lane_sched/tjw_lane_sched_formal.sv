@@ -28,6 +28,7 @@ module tjw_lane_sched_formal #(
     input wire                                   s_rec_init,
     input wire                                   s_rec_close,
     input wire                                   credit_return,
+    input wire                                   scrub_hold,
     input wire                                   watch_pick,
     input wire [                            4:0] watch_index
 );
@@ -109,6 +110,7 @@ module tjw_lane_sched_formal #(
       .m_grp_switch_flow(m_grp_switch_flow),
       .m_grp_switch_init(m_grp_switch_init),
       .credit_return    (credit_return),
+      .scrub_hold       (scrub_hold),
       .ev_slow          (ev_slow),
       .ev_tokens        (ev_tokens)
   );
@@ -302,10 +304,12 @@ module tjw_lane_sched_formal #(
     end
   end
 
-  // Credits, spacing and progress seen at the port
+  // Credits, spacing and progress seen at the port. The cycle after a scrub
+  // hold has no group by design, so it is not counted as idle.
   reg [7:0] outstanding_reg;
   reg [3:0] idle_reg;
   reg segment_reg;
+  reg hold_reg;
   wire group_segment = m_grp_valid && (m_grp_start || m_grp_switch);
   wire [1:0] group_marks = {1'b0, m_grp_valid && m_grp_mark_valid[0]} +
                            {1'b0, m_grp_valid && m_grp_mark_valid[1]};
@@ -319,11 +323,15 @@ module tjw_lane_sched_formal #(
       outstanding_reg <= 8'd0;
       idle_reg        <= 4'd0;
       segment_reg     <= 1'b0;
+      hold_reg        <= 1'b0;
     end else begin
       segment_reg <= group_segment;
+      hold_reg    <= scrub_hold;
       if (pending_reg != 0 && !m_grp_valid &&
           outstanding_reg <= `TJW_CREDITS - `TJW_GROUP_MARKERS) begin
-        idle_reg <= idle_reg + 1'b1;
+        if (!hold_reg) begin
+          idle_reg <= idle_reg + 1'b1;
+        end
       end else begin
         idle_reg <= 4'd0;
       end
@@ -383,6 +391,8 @@ module tjw_lane_sched_formal #(
       end
       // Segment starts two cycles apart
       assert (!(segment_reg && group_segment));
+      // No group in the cycle after a scrub hold
+      assert (!(hold_reg && m_grp_valid));
       // Credits never go negative
       assert (outstanding_reg <= `TJW_CREDITS);
       // Waiting items leave within three cycles while two credits are free.
@@ -470,6 +480,7 @@ module tjw_lane_sched_formal #(
       cover (watched_out && watched_kind_reg == KIND_MARK && m_grp_switch);
       cover (watched_out && watched_kind_reg == KIND_SEGMENT && m_grp_switch);
       cover (ev_slow && m_grp_valid && m_grp_mark_valid == 2'b11);
+      cover (watched_out && hold_reg && idle_reg != 0);
     end
   end
 `endif

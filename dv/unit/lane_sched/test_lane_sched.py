@@ -82,6 +82,9 @@ class LaneBench:
         self.flow = None
         self.groups = 0
         self.slow_cycles = 0
+        self.hold_rate = 0.0
+        self.hold = 0
+        self.holds = 0
 
     async def start(self):
         # Reset is driven before the first clock edge, so that edge already resets every register
@@ -89,6 +92,7 @@ class LaneBench:
         self.dut.rst_n.value = 0
         self.idle_inputs()
         self.dut.credit_return.value = 0
+        self.dut.scrub_hold.value = 0
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
         await self.reset()
@@ -141,11 +145,17 @@ class LaneBench:
                 self.decision_fifo -= 1
                 self.outstanding -= 1
             dut.credit_return.value = int(pop)
+            held, self.hold = self.hold, int(self.rng.random() < self.hold_rate)
+            dut.scrub_hold.value = self.hold
             if str(dut.rst_n.value) != "1":
                 continue
             if int(dut.ev_slow.value):
                 self.slow_cycles += 1
+            if held:
+                self.holds += 1
             if int(dut.m_grp_valid.value):
+                if held:
+                    self.errors.append(f"cycle {self.cycle}: group in the cycle after a scrub hold")
                 self.group(dut)
             elif int(dut.ev_tokens.value) != 0:
                 self.errors.append(f"cycle {self.cycle}: ev_tokens without a group")
@@ -295,6 +305,17 @@ async def test_credit_starvation(dut):
     await driver
     bench.items = bench.items[:0]
     await bench.run([], items, drain=4000)
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_scrub_holds(dut):
+    """Random scrub holds, some back to back, cost cycles but lose or reorder nothing."""
+    bench = LaneBench(dut, cocotb.RANDOM_SEED + 6)
+    await bench.start()
+    bench.hold_rate = 0.3
+    beats, items = make_traffic(bench.rng, bench.flow_width, 300, bench.tr_w, full_rate=0.4)
+    await bench.run(beats, items, valid_rate=1.0)
+    assert bench.holds > 100, f"only {bench.holds} hold cycles"
 
 
 @cocotb.test(timeout_time=500, timeout_unit="us")
