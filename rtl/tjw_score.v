@@ -66,10 +66,10 @@ module tjw_score #(
   localparam SECOND_OPEN = 3;
   localparam EXTRA = 4;
 
-  // Per-flow state: scores, token count, PARITY, SATURATED
+  // Per-flow state: scores, token count, DICT_ERROR, SATURATED
   localparam STATE_W = SCORES_W + COUNT_W + 2;
 
-  // Piece sum: one value per class, lane count and parity
+  // Piece sum: one value per class, lane count and dictionary error
   localparam PIECE_W = CLASSES * SUM_W + LANE_COUNT_W + 1;
 
   // Codebooks
@@ -175,7 +175,7 @@ module tjw_score #(
 
   // Stage 1: codebook values and lane regions
   reg [LANES-1:0] count1_reg;
-  reg [LANES-1:0] parity1_reg;
+  reg [LANES-1:0] dict_error1_reg;
   reg [LANES*PIECES-1:0] piece1_reg;
   reg [LANES*8-1:0] idf1_reg;
   reg [LANES*CLASSES*8-1:0] weight1_reg;
@@ -204,7 +204,7 @@ module tjw_score #(
       end
 
       always @(posedge clk) begin
-        parity1_reg[lane] <= hit[`TJW_HIT_PARITY];
+        dict_error1_reg[lane] <= |hit[`TJW_HIT_UNCORRECTABLE];
         for (piece_index = 0; piece_index < PIECES; piece_index = piece_index + 1) begin
           piece1_reg[piece_index*LANES+lane] <=
               region == piece_region[piece_index*REGION_W+:REGION_W];
@@ -238,7 +238,7 @@ module tjw_score #(
   reg [          FLOW_ID_WIDTH-1:0] flow2_reg;
   reg [          FLOW_ID_WIDTH-1:0] switch_flow2_reg;
   reg [                  LANES-1:0] count2_reg;
-  reg [                  LANES-1:0] parity2_reg;
+  reg [                  LANES-1:0] dict_error2_reg;
   reg [           LANES*PIECES-1:0] piece2_reg;
   reg [LANES*CLASSES*PRODUCT_W-1:0] product2_reg;
 
@@ -265,7 +265,7 @@ module tjw_score #(
     mark2_reg         <= mark1_reg;
     flow2_reg         <= flow1_reg;
     switch_flow2_reg  <= switch_flow1_reg;
-    parity2_reg       <= parity1_reg;
+    dict_error2_reg   <= dict_error1_reg;
     piece2_reg        <= piece1_reg;
   end
 
@@ -320,7 +320,7 @@ module tjw_score #(
       end
 
       assign piece_sum[piece][CLASSES*SUM_W+:LANE_COUNT_W] = lanes;
-      assign piece_sum[piece][PIECE_W-1] = |(member & count2_reg & parity2_reg);
+      assign piece_sum[piece][PIECE_W-1] = |(member & count2_reg & dict_error2_reg);
     end
   endgenerate
 
@@ -504,7 +504,7 @@ module tjw_score #(
     reg [FLAG_W-1:0] flags;
     begin
       flags = mark[`TJW_MK_FLAGS];
-      flags[`TJW_FLAG_PARITY] = flags[`TJW_FLAG_PARITY] || state[STATE_W-2];
+      flags[`TJW_FLAG_DICT_ERROR] = flags[`TJW_FLAG_DICT_ERROR] || state[STATE_W-2];
       flags[`TJW_FLAG_SATURATED] = flags[`TJW_FLAG_SATURATED] || state[STATE_W-1];
       record = {
         flags,

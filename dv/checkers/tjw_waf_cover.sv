@@ -55,8 +55,8 @@ module tjw_waf_cover #(
   cover property (@(posedge clk) disable iff (!rst_n)
       verdict_fire && flags[`TJW_FLAG_MALFORMED_LENGTH]);
 
-  c_flag_parity :
-  cover property (@(posedge clk) disable iff (!rst_n) verdict_fire && flags[`TJW_FLAG_PARITY]);
+  c_flag_dict_error :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_fire && flags[`TJW_FLAG_DICT_ERROR]);
 
   c_flag_saturated :
   cover property (@(posedge clk) disable iff (!rst_n) verdict_fire && flags[`TJW_FLAG_SATURATED]);
