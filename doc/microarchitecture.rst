@@ -79,7 +79,10 @@ window place is judged on the places ahead of it alone, so the cut takes a
 few levels of logic and not a walk along the window. The queue count, the
 beat's item count and the write pointer are kept decoded in registers
 (one-hot and thermometer), so that the refill and the queue writes select
-with AND-OR logic and no adder sits in front of them.
+with AND-OR logic and no adder sits in front of them. When ``scrub_hold``
+is high, the second cycle cuts nothing, so no group is issued in the next
+cycle. The credits, the segment spacing and the items stay as they were,
+and the items go out one cycle later.
 
 The normalizer finds the surviving bytes of a beat and the number of dead
 lanes before each of them ahead of its input skid buffer, and packs the
@@ -185,14 +188,19 @@ Lane group (lane scheduler to lookup to scoring)
     segment appears, even with no tokens.
 
 Lookup result (lookup to scoring)
-    The lane group delayed by the lookup latency, and per lane a hit record:
-    bits 4v+3 (hit) and 4v+2:4v (level) for vector v = 0 to 8,
-    ``TJW_HIT_PARITY`` and ``TJW_HIT_IMAGE``. A NO_DICT lane is all zero.
+    The lane group delayed by the lookup latency, and per lane a 43-bit hit
+    record: bits 4v+3 (hit) and 4v+2:4v (level) for vector v = 0 to 8,
+    then bit 36 + p (``TJW_HIT_CORRECTED``) when partition p's word had a
+    corrected error and bit 39 + p (``TJW_HIT_UNCORRECTABLE``) when it was
+    uncorrectable, and ``TJW_HIT_IMAGE`` in bit 42. An uncorrectable word
+    takes part in the AND as zero. A NO_DICT lane is all zero. Scoring sets
+    DICT_ERROR on a request with an uncorrectable bit in any of its lanes,
+    and the corrected bits change nothing in the scores.
 
 Score records (scoring to decision)
     Up to two per cycle, ``sr_valid`` dense, ``sr0`` before ``sr1``. Layout
     ``TJW_SR_*``: flow, request number, eight scores, token count, image,
-    flags (framer flags plus PARITY and SATURATED).
+    flags (framer flags plus DICT_ERROR and SATURATED).
 
 Per-flow context
 ----------------

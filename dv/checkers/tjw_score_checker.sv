@@ -51,6 +51,20 @@ module tjw_score_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) segment_start |=> !segment_start)
   else $error("segment starts less than two cycles apart");
 
+  // Reset closes every segment, so the first group after it must start one
+  logic segment_open_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      segment_open_reg <= 1'b0;
+    end else if (s_hit_valid && s_hit_start) begin
+      segment_open_reg <= 1'b1;
+    end
+  end
+
+  a_first_group_starts :
+  assert property (@(posedge clk) disable iff (!rst_n) s_hit_valid && !segment_open_reg |-> s_hit_start)
+  else $error("first group after reset continues a segment");
+
   a_one_start :
   assert property (@(posedge clk) disable iff (!rst_n) s_hit_valid |-> !(s_hit_start && s_hit_switch))
   else $error("group with both start and switch");

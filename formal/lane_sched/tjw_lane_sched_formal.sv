@@ -480,7 +480,7 @@ module tjw_lane_sched_formal #(
       cover (watched_out && watched_kind_reg == KIND_MARK && m_grp_switch);
       cover (watched_out && watched_kind_reg == KIND_SEGMENT && m_grp_switch);
       cover (ev_slow && m_grp_valid && m_grp_mark_valid == 2'b11);
-      cover (watched_out && hold_reg && idle_reg != 0);
+      cover (hold_reg && watch_state_reg == WATCH_INSIDE && pending_reg > 2);
     end
   end
 `endif

@@ -1,0 +1,315 @@
+"""Unit tests of the scoring unit: lane groups with hit records in, score records against the model."""
+
+import random
+from types import SimpleNamespace
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+import tjw_model
+
+MK_W = 32
+VECTORS = 9
+LEVELS = 8
+CLASSES = 8
+SCORE_W = 32
+HIT_W = 43
+HIT_CORRECTED = 36
+HIT_UNCORRECTABLE = 39
+HIT_IMAGE = 42
+FLAG_NO_DICT = 8
+COUNT_MAX = 0xFFFF
+
+# The model reports a lookup's errors as a list once it knows the dictionary code
+ECC_MODEL = hasattr(tjw_model, "tjw_ecc")
+
+
+def parameter(dut, name, default):
+    try:
+        return int(getattr(dut, name).value)
+    except (AttributeError, ValueError, TypeError):
+        return default
+
+
+class HitModel(tjw_model.Model):
+    """The model's scoring, with every token's lookup result chosen by the test."""
+
+    def __init__(self, flow_width):
+        super().__init__(flow_id_width=flow_width)
+        self.results = {}
+        self.lane = 0
+
+    def lookup(self, image, token, lane=0):
+        word, uncorrectable = self.results[token]
+        if not ECC_MODEL:
+            return word, uncorrectable
+        kind = tjw_model.tjw_ecc.UNCORRECTABLE
+        return word, [SimpleNamespace(kind=kind)] if uncorrectable else []
+
+    def log_errors(self, errors):
+        pass
+
+
+class ScoreBench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.lanes = parameter(dut, "LANES", 8)
+        self.flow_width = parameter(dut, "FLOW_ID_WIDTH", 12)
+        self.model = HitModel(self.flow_width)
+        self.open = {}
+        self.flow = None
+        self.next_token = 0
+        self.segment_last = False
+        self.error_rate = 0.05
+        self.corrected_rate = 0.3
+        self.expected = []
+        self.seen = []
+
+    async def start(self):
+        # Reset is driven before the first clock edge, so that edge already resets every register
+        self.dut.clk.value = 0
+        self.dut.rst_n.value = 0
+        self.idle_inputs()
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        await self.reset()
+        cocotb.start_soon(self.monitor())
+
+    def idle_inputs(self):
+        dut = self.dut
+        for name in ("valid", "lane_valid", "lane", "mark_valid", "mark", "start", "flow", "init",
+                     "switch", "switch_pos", "switch_flow", "switch_init"):
+            getattr(dut, "s_hit_" + name).value = 0
+        dut.cb_wr_valid.value = 0
+        dut.cb_wr_image.value = 0
+        dut.cb_wr_vector.value = 0
+        dut.cb_wr_data.value = 0
+
+    async def reset(self, cycles=3):
+        """Reset, leaving the inputs for the first cycle after it to the caller."""
+        self.dut.rst_n.value = 0
+        self.idle_inputs()
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        # Reset closes every flow and clears the codebooks
+        self.open = {}
+        self.flow = None
+        self.segment_last = False
+        for image in self.model.images:
+            image.codebook = [[0] * LEVELS for _ in range(VECTORS)]
+
+    async def load_codebooks(self):
+        dut = self.dut
+        for image in range(2):
+            for vector in range(VECTORS):
+                levels = [self.rng.randrange(256) for _ in range(LEVELS)]
+                self.model.images[image].codebook[vector] = levels
+                dut.cb_wr_valid.value = 1
+                dut.cb_wr_image.value = image
+                dut.cb_wr_vector.value = vector
+                dut.cb_wr_data.value = sum(level << (8 * number) for number, level in enumerate(levels))
+                await FallingEdge(dut.clk)
+        dut.cb_wr_valid.value = 0
+
+    async def monitor(self):
+        dut = self.dut
+        width = self.flow_width
+        while True:
+            await FallingEdge(dut.clk)
+            if str(dut.rst_n.value) != "1":
+                continue
+            valid = int(dut.m_sr_valid.value)
+            for number, port in enumerate((dut.m_sr0, dut.m_sr1)):
+                if valid >> number & 1:
+                    value = int(port.value)
+                    scores = value >> (width + 16)
+                    self.seen.append((
+                        value & ((1 << width) - 1),
+                        value >> width & 0xFFFF,
+                        tuple(scores >> (SCORE_W * cls) & 0xFFFFFFFF for cls in range(CLASSES)),
+                        value >> (width + 272) & 0xFFFF,
+                        value >> (width + 288) & 1,
+                        value >> (width + 289) & 0x1FF,
+                    ))
+
+    # Item stream, scored by the model as it is made
+
+    def request(self):
+        request = self.open.get(self.flow)
+        if request is None:
+            request = tjw_model.RequestScore(self.rng.getrandbits(1), self.rng.random() < 0.1)
+            self.open[self.flow] = request
+        return request
+
+    def token(self):
+        rng = self.rng
+        request = self.request()
+        token = self.next_token
+        self.next_token += 1
+        word = 0
+        hit = 0
+        for vector in range(VECTORS):
+            if rng.random() < 0.3:
+                continue
+            column = rng.randrange(1, 256)
+            word |= column << (LEVELS * vector)
+            hit |= (8 | (column.bit_length() - 1)) << (4 * vector)
+        uncorrectable = rng.randrange(1, 8) if rng.random() < self.error_rate else 0
+        corrected = rng.randrange(1, 8) if rng.random() < self.corrected_rate else 0
+        self.model.results[token] = (word, uncorrectable != 0)
+        self.model._score(request, token)
+        if request.no_dict:
+            return ("token", 0)
+        return ("token", hit | corrected << HIT_CORRECTED | uncorrectable << HIT_UNCORRECTABLE |
+                request.image << HIT_IMAGE)
+
+    def marker(self):
+        request = self.request()
+        flags = self.rng.getrandbits(6) if self.rng.random() < 0.3 else 0
+        flags |= int(request.no_dict) << FLAG_NO_DICT
+        reqnum = self.rng.getrandbits(16)
+        self.expected.append((self.flow, reqnum, tuple(request.scores),
+                              min(request.tokens, COUNT_MAX), request.image,
+                              flags | request.flags))
+        self.open[self.flow] = None
+        return ("mark", reqnum | request.image << 16 | flags << 17)
+
+    def segments(self, count, flows, max_items=24):
+        items = []
+        for _ in range(count):
+            flow = self.rng.choice(flows)
+            init = flow not in self.open or self.rng.random() < 0.1
+            if init:
+                self.open[flow] = None
+            self.flow = flow
+            items.append(("segment", flow, int(init)))
+            for _ in range(self.rng.choice([0, 1, 3, 8, max_items])):
+                items.append(self.marker() if self.rng.random() < 0.15 else self.token())
+        return items
+
+    # Lane groups, cut as the lane scheduler would
+
+    def groups(self, items, idle_rate=0.1, cut_rate=0.1):
+        rng = self.rng
+        cycles = []
+        index = 0
+        while index < len(items):
+            if rng.random() < idle_rate:
+                cycles.append(None)
+                self.segment_last = False
+                continue
+            group = {"lanes": [], "marks": [], "start": None, "switch": None}
+            while index < len(items):
+                item = items[index]
+                if item[0] == "segment":
+                    if self.segment_last or group["start"] or group["switch"]:
+                        break
+                    if group["lanes"] or group["marks"]:
+                        group["switch"] = (item[1], item[2], len(group["lanes"]))
+                    else:
+                        group["start"] = (item[1], item[2])
+                elif item[0] == "token":
+                    if len(group["lanes"]) == self.lanes:
+                        break
+                    group["lanes"].append(item[1])
+                else:
+                    if len(group["marks"]) == 2:
+                        break
+                    group["marks"].append((item[1], len(group["lanes"]), group["switch"] is not None))
+                index += 1
+                if rng.random() < cut_rate:
+                    break
+            if not (group["start"] or group["switch"] or group["lanes"] or group["marks"]):
+                cycles.append(None)
+                self.segment_last = False
+                continue
+            cycles.append(group)
+            self.segment_last = bool(group["start"] or group["switch"])
+        return cycles
+
+    async def drive(self, cycles):
+        dut = self.dut
+        flow = 0
+        for group in cycles:
+            if group is None:
+                dut.s_hit_valid.value = 0
+                await FallingEdge(dut.clk)
+                continue
+            if group["start"]:
+                flow = group["start"][0]
+            lanes = group["lanes"]
+            dut.s_hit_valid.value = 1
+            dut.s_hit_lane_valid.value = (1 << len(lanes)) - 1
+            dut.s_hit_lane.value = sum(record << (HIT_W * lane) for lane, record in enumerate(lanes))
+            dut.s_hit_mark_valid.value = (1 << len(group["marks"])) - 1
+            dut.s_hit_mark.value = sum((tag << 6 | after << 5 | position) << (MK_W * number)
+                                       for number, (tag, position, after) in enumerate(group["marks"]))
+            dut.s_hit_start.value = int(group["start"] is not None)
+            dut.s_hit_flow.value = flow
+            dut.s_hit_init.value = group["start"][1] if group["start"] else 0
+            switch = group["switch"] or (0, 0, 0)
+            dut.s_hit_switch.value = int(group["switch"] is not None)
+            dut.s_hit_switch_flow.value = switch[0]
+            dut.s_hit_switch_init.value = switch[1]
+            dut.s_hit_switch_pos.value = switch[2]
+            if group["switch"]:
+                flow = switch[0]
+            await FallingEdge(dut.clk)
+        dut.s_hit_valid.value = 0
+
+    async def finish(self, drain=12):
+        for _ in range(drain):
+            await FallingEdge(self.dut.clk)
+        for number, (seen, expected) in enumerate(zip(self.seen, self.expected)):
+            assert seen == expected, f"record {number}: got {seen}, expected {expected}"
+        assert len(self.seen) == len(self.expected), \
+            f"{len(self.seen)} score records for {len(self.expected)} markers"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_random_groups(dut):
+    """Random segments over six flows, with switches, merges, markers and lookup errors."""
+    bench = ScoreBench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    await bench.load_codebooks()
+    items = bench.segments(400, [1, 2, 3, 5, 8, 13])
+    await bench.drive(bench.groups(items))
+    await bench.finish()
+    flagged = sum(1 for record in bench.expected if record[5] >> 6 & 1)
+    assert 0 < flagged < len(bench.expected), f"{flagged} of {len(bench.expected)} with DICT_ERROR"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_dict_error_only_when_uncorrectable(dut):
+    """Corrected bits on every lane change nothing, and a few uncorrectable ones set DICT_ERROR."""
+    bench = ScoreBench(dut, cocotb.RANDOM_SEED + 1)
+    await bench.start()
+    await bench.load_codebooks()
+    bench.error_rate = 0.02
+    bench.corrected_rate = 1.0
+    items = bench.segments(150, [4, 6], max_items=10)
+    await bench.drive(bench.groups(items, idle_rate=0.0, cut_rate=0.0))
+    await bench.finish()
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_first_cycle_after_reset(dut):
+    """Groups in the first cycles after reset, from a random state and after a reset mid-stream,
+    score from zero: nothing left in the pipeline reaches a flow."""
+    bench = ScoreBench(dut, cocotb.RANDOM_SEED + 2)
+    await bench.start()
+    items = bench.segments(6, [7, 9])
+    await bench.drive(bench.groups(items, idle_rate=0.0))
+    await bench.load_codebooks()
+    items = bench.segments(40, [7, 9, 11])
+    cycles = bench.groups(items, idle_rate=0.0)
+    await bench.drive(cycles[:len(cycles) // 2])
+    await bench.reset()
+    bench.expected = []
+    bench.seen = []
+    items = bench.segments(6, [7, 9])
+    await bench.drive(bench.groups(items, idle_rate=0.0))
+    await bench.finish()
