@@ -1,1 +1,2 @@
 tjw_dict_lookup.v
+tjw_dict_scrub.v

@@ -1,8 +1,10 @@
 // Dictionary lookup. Every lane holds both images as three single-port
-// partitions, and a lane reads only the image of its token, which leaves the
-// other image free for the loader. The three words are checked for parity,
+// partitions of 80-bit codewords, and a lane reads only the image of its
+// token. In stage 3 the three words are decoded, corrected where they can be,
 // ANDed, and each vector's highest level is encoded into the lane's hit
-// record. The lane group travels alongside with the same three-cycle delay.
+// record. The scrubber uses the same memory ports and decoders in cycles
+// without a lane group, and a loader write that meets one of its slots on an
+// image waits one cycle in a holding register.
 
 `include "tjw_defs.vh"
 
@@ -27,11 +29,36 @@ module tjw_dict_lookup #(
     input wire [                   FLOW_ID_WIDTH-1:0] s_grp_switch_flow,
     input wire                                        s_grp_switch_init,
 
-    input wire                       dict_wr_valid,
-    input wire                       dict_wr_image,
-    input wire [                1:0] dict_wr_part,
-    input wire [DICT_ADDR_WIDTH-1:0] dict_wr_addr,
-    input wire [`TJW_WORD_PAR_W-1:0] dict_wr_data,
+    input  wire                       dict_wr_valid,
+    input  wire                       dict_wr_image,
+    input  wire [                1:0] dict_wr_part,
+    input  wire [DICT_ADDR_WIDTH-1:0] dict_wr_addr,
+    input  wire [    `TJW_CODE_W-1:0] dict_wr_data,
+    input  wire [    `TJW_CODE_W-1:0] dict_wr_flip,
+    input  wire [          LANES-1:0] dict_wr_flip_lanes,
+    output wire                       dict_wr_wait,
+    output wire                       dict_wr_idle,
+
+    input wire [                      1:0] dict_valid,
+    input wire                             cfg_scrub_enable,
+    input wire [`TJW_SCRUB_INTERVAL_W-1:0] cfg_scrub_interval,
+
+    output wire                       scrub_hold,
+    output wire [DICT_ADDR_WIDTH-1:0] scrub_status_addr,
+    output wire                       scrub_status_image,
+    output wire                       scrub_status_visit,
+
+    output reg  [   3*LANES-1:0] ev_ecc_corrected,
+    output reg  [   3*LANES-1:0] ev_ecc_uncorr,
+    output wire [   3*LANES-1:0] ev_scrub_corrected,
+    output wire [   3*LANES-1:0] ev_scrub_written,
+    output wire [   3*LANES-1:0] ev_scrub_persist,
+    output wire [           2:0] ev_scrub_uncorr,
+    output wire                  ev_scrub_pass,
+    output wire                  ev_scrub_hold,
+    output reg                   ev_log_valid,
+    output reg                   ev_log_multiple,
+    output reg  [`TJW_LOG_W-1:0] ev_log_entry,
 
     output wire                                    m_hit_valid,
     output wire [                       LANES-1:0] m_hit_lane_valid,
@@ -50,14 +77,17 @@ module tjw_dict_lookup #(
   localparam TR_W = `TJW_TR_W(DICT_ADDR_WIDTH);
   localparam IMAGE_BIT = `TJW_TR_IMAGE(DICT_ADDR_WIDTH);
   localparam NO_DICT_BIT = `TJW_TR_NO_DICT(DICT_ADDR_WIDTH);
-  localparam PARTS = 3;
+  localparam PARTS = `TJW_PARTS;
   localparam IMAGES = 2;
+  localparam COPIES = PARTS * LANES;
   localparam WORD_W = `TJW_WORD_W;
-  localparam WORD_PAR_W = `TJW_WORD_PAR_W;
+  localparam CODE_W = `TJW_CODE_W;
+  localparam SYNDROME_W = `TJW_SYNDROME_W;
   localparam MARKS_W = `TJW_GROUP_MARKERS * `TJW_MK_W;
   localparam HIT_W = `TJW_HIT_W;
   localparam VECTORS = `TJW_VECTORS;
   localparam LEVELS = `TJW_LEVELS;
+  localparam ADDR_W = DICT_ADDR_WIDTH;
 
   // Group fields that ride along with the lookup
   localparam SIDE_W = MARKS_W + 2 * FLOW_ID_WIDTH + `TJW_LANE_POS_W;
@@ -123,43 +153,125 @@ module tjw_dict_lookup #(
   } = ctrl_reg[STAGES-1];
   assign {m_hit_mark, m_hit_flow, m_hit_switch_pos, m_hit_switch_flow} = side_reg[STAGES-1];
 
+  // Loader write, held for one cycle when a scrub slot takes its image
+  wire                    slot_take;
+  wire                    slot_read;
+  wire [      COPIES-1:0] slot_write;
+  wire                    slot_image;
+  wire [      ADDR_W-1:0] slot_addr;
+  wire [PARTS*CODE_W-1:0] slot_data;
+
+  reg                     hold_valid_reg;
+  reg                     hold_image_reg;
+  reg  [             1:0] hold_part_reg;
+  reg  [      ADDR_W-1:0] hold_addr_reg;
+  reg  [      CODE_W-1:0] hold_data_reg;
+  reg  [      CODE_W-1:0] hold_flip_reg;
+  reg  [       LANES-1:0] hold_lanes_reg;
+
+  wire                    front_valid = hold_valid_reg || dict_wr_valid;
+  wire                    front_image = hold_valid_reg ? hold_image_reg : dict_wr_image;
+  wire [             1:0] front_part = hold_valid_reg ? hold_part_reg : dict_wr_part;
+  wire [      ADDR_W-1:0] front_addr = hold_valid_reg ? hold_addr_reg : dict_wr_addr;
+  wire [      CODE_W-1:0] front_data = hold_valid_reg ? hold_data_reg : dict_wr_data;
+  wire [      CODE_W-1:0] front_flip = hold_valid_reg ? hold_flip_reg : dict_wr_flip;
+  wire [       LANES-1:0] front_lanes = hold_valid_reg ? hold_lanes_reg : dict_wr_flip_lanes;
+  wire                    front_block = slot_take && slot_image == front_image;
+  wire                    wr_issue = front_valid && !front_block;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_reg <= 1'b0;
+    end else begin
+      hold_valid_reg <= front_valid && front_block;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!hold_valid_reg) begin
+      hold_image_reg <= dict_wr_image;
+      hold_part_reg  <= dict_wr_part;
+      hold_addr_reg  <= dict_wr_addr;
+      hold_data_reg  <= dict_wr_data;
+      hold_flip_reg  <= dict_wr_flip;
+      hold_lanes_reg <= dict_wr_flip_lanes;
+    end
+  end
+
+  assign dict_wr_wait = hold_valid_reg;
+  assign dict_wr_idle = !hold_valid_reg;
+
   // Per-RAM enables, exposed for the checker
   wire [LANES*IMAGES*PARTS-1:0] ram_read;
   wire [LANES*IMAGES*PARTS-1:0] ram_write;
+  wire [LANES*IMAGES*PARTS-1:0] ram_lookup;
+  wire [LANES*IMAGES*PARTS-1:0] ram_loader;
+  wire [LANES*IMAGES*PARTS-1:0] ram_scrub;
+
+  // Decoded copies of the last read, bit 3 * lane + partition
+  wire [COPIES-1:0] copy_clean;
+  wire [COPIES-1:0] copy_decodes;
+  wire [COPIES-1:0] copy_corrected;
+  wire [COPIES-1:0] copy_uncorrectable;
+  wire [COPIES*SYNDROME_W-1:0] copy_syndrome;
+  wire [COPIES*CODE_W-1:0] copy_codeword;
+  wire [COPIES*ADDR_W-1:0] copy_addr;
+  wire [LANES-1:0] lane_image;
 
   genvar lane;
   genvar image;
   genvar part;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [           TR_W-1:0] token = s_grp_lane[lane*TR_W+:TR_W];
+      wire [  TR_W-1:0] token = s_grp_lane[lane*TR_W+:TR_W];
 
       // Write port, registered per lane to keep the fan-out to its own memories
-      reg                        wr_valid_reg;
-      reg                        wr_image_reg;
-      reg  [                1:0] wr_part_reg;
-      reg  [DICT_ADDR_WIDTH-1:0] wr_addr_reg;
-      reg  [     WORD_PAR_W-1:0] wr_data_reg;
+      reg               wr_valid_reg;
+      reg               wr_image_reg;
+      reg  [       1:0] wr_part_reg;
+      reg  [ADDR_W-1:0] wr_addr_reg;
+      reg  [CODE_W-1:0] wr_data_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           wr_valid_reg <= 1'b0;
         end else begin
-          wr_valid_reg <= dict_wr_valid;
+          wr_valid_reg <= wr_issue;
         end
       end
 
       always @(posedge clk) begin
-        wr_image_reg <= dict_wr_image;
-        wr_part_reg  <= dict_wr_part;
-        wr_addr_reg  <= dict_wr_addr;
-        wr_data_reg  <= dict_wr_data;
+        wr_image_reg <= front_image;
+        wr_part_reg  <= front_part;
+        wr_addr_reg  <= front_addr;
+        wr_data_reg  <= front_data ^ (front_flip & {CODE_W{front_lanes[lane]}});
+      end
+
+      // Scrub access, registered per lane like the write port
+      reg              slot_read_reg;
+      reg [ PARTS-1:0] slot_write_reg;
+      reg              slot_image_reg;
+      reg [ADDR_W-1:0] slot_addr_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          slot_read_reg  <= 1'b0;
+          slot_write_reg <= {PARTS{1'b0}};
+        end else begin
+          slot_read_reg  <= slot_read;
+          slot_write_reg <= slot_write[PARTS*lane+:PARTS];
+        end
+      end
+
+      always @(posedge clk) begin
+        slot_image_reg <= slot_image;
+        slot_addr_reg  <= slot_addr;
       end
 
       // Stage 1: address and image
-      reg                             lookup_reg;
-      reg                             image_reg;
-      reg [PARTS*DICT_ADDR_WIDTH-1:0] index_reg;
+      reg                    lookup_reg;
+      reg                    image_reg;
+      reg [PARTS*ADDR_W-1:0] index_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -171,11 +283,11 @@ module tjw_dict_lookup #(
 
       always @(posedge clk) begin
         image_reg <= token[IMAGE_BIT];
-        index_reg <= token[PARTS*DICT_ADDR_WIDTH-1:0];
+        index_reg <= token[PARTS*ADDR_W-1:0];
       end
 
       // Stage 2: memories
-      wire [WORD_PAR_W-1:0] read_word[0:IMAGES*PARTS-1];
+      wire [CODE_W-1:0] read_word[0:IMAGES*PARTS-1];
 
       for (image = 0; image < IMAGES; image = image + 1) begin : g_image
         for (part = 0; part < PARTS; part = part + 1) begin : g_part
@@ -183,25 +295,37 @@ module tjw_dict_lookup #(
           localparam [0:0] IMAGE_ID = image;
           localparam [1:0] PART_ID = part;
 
-          assign ram_read[RAM] = lookup_reg && image_reg == IMAGE_ID;
-          assign ram_write[RAM] = wr_valid_reg && wr_image_reg == IMAGE_ID && wr_part_reg == PART_ID;
+          wire scrub_read = slot_read_reg && slot_image_reg == IMAGE_ID;
+          wire scrub_write = slot_write_reg[part] && slot_image_reg == IMAGE_ID;
+
+          assign ram_lookup[RAM] = lookup_reg && image_reg == IMAGE_ID;
+          assign ram_loader[RAM] = wr_valid_reg && wr_image_reg == IMAGE_ID && wr_part_reg == PART_ID;
+          assign ram_scrub[RAM] = scrub_read || scrub_write;
+          assign ram_read[RAM] = ram_lookup[RAM] || scrub_read;
+          assign ram_write[RAM] = ram_loader[RAM] || scrub_write;
+
+          wire [ADDR_W-1:0] ram_addr = ram_loader[RAM] ? wr_addr_reg :
+              ram_scrub[RAM] ? slot_addr_reg : index_reg[part*ADDR_W+:ADDR_W];
+          wire [CODE_W-1:0] ram_data = ram_loader[RAM] ? wr_data_reg :
+              slot_data[part*CODE_W+:CODE_W];
 
           tjw_ram_sp #(
-              .ADDR_WIDTH(DICT_ADDR_WIDTH),
-              .DATA_WIDTH(WORD_PAR_W)
+              .ADDR_WIDTH(ADDR_W),
+              .DATA_WIDTH(CODE_W)
           ) u_ram (
-              .clk(clk),
-              .en(ram_read[RAM] || ram_write[RAM]),
-              .we(ram_write[RAM]),
-              .addr (ram_write[RAM] ? wr_addr_reg : index_reg[part*DICT_ADDR_WIDTH+:DICT_ADDR_WIDTH]),
-              .wdata(wr_data_reg),
+              .clk  (clk),
+              .en   (ram_read[RAM] || ram_write[RAM]),
+              .we   (ram_write[RAM]),
+              .addr (ram_addr),
+              .wdata(ram_data),
               .rdata(read_word[image*PARTS+part])
           );
         end
       end
 
-      reg lookup_read_reg;
-      reg image_read_reg;
+      reg                    lookup_read_reg;
+      reg                    image_read_reg;
+      reg [PARTS*ADDR_W-1:0] index_read_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -212,24 +336,41 @@ module tjw_dict_lookup #(
       end
 
       always @(posedge clk) begin
-        image_read_reg <= image_reg;
+        image_read_reg <= slot_read_reg ? slot_image_reg : image_reg;
+        index_read_reg <= slot_read_reg ? {PARTS{slot_addr_reg}} : index_reg;
       end
 
-      // Stage 3: words of the lane's image, parity, AND and level encoders.
-      // The memories' read data arrives early in the cycle, so the whole
-      // check fits behind it.
-      wire [PARTS*WORD_PAR_W-1:0] words = image_read_reg ?
+      assign lane_image[lane] = image_read_reg;
+
+      // Stage 3: decode, AND and level encoders. The memories' read data
+      // arrives early in the cycle, so the whole path fits behind it.
+      wire [PARTS*CODE_W-1:0] words = image_read_reg ?
           {read_word[PARTS+2], read_word[PARTS+1], read_word[PARTS]} :
           {read_word[2], read_word[1], read_word[0]};
 
-      wire [PARTS-1:0] bad_word;
+      wire [PARTS-1:0] corrected;
+      wire [PARTS-1:0] uncorrectable;
       wire [WORD_W-1:0] clean_word[0:PARTS-1];
 
       for (part = 0; part < PARTS; part = part + 1) begin : g_check
-        wire [WORD_PAR_W-1:0] word = words[part*WORD_PAR_W+:WORD_PAR_W];
+        localparam COPY = PARTS * lane + part;
+        wire [WORD_W-1:0] data;
 
-        assign bad_word[part]   = ^word;
-        assign clean_word[part] = bad_word[part] ? {WORD_W{1'b0}} : word[WORD_W-1:0];
+        tjw_ecc_decode u_decode (
+            .codeword          (words[part*CODE_W+:CODE_W]),
+            .syndrome          (copy_syndrome[COPY*SYNDROME_W+:SYNDROME_W]),
+            .corrected         (corrected[part]),
+            .uncorrectable     (uncorrectable[part]),
+            .corrected_data    (data),
+            .corrected_codeword(copy_codeword[COPY*CODE_W+:CODE_W])
+        );
+
+        assign clean_word[part] = uncorrectable[part] ? {WORD_W{1'b0}} : data;
+        assign copy_clean[COPY] = !corrected[part] && !uncorrectable[part];
+        assign copy_decodes[COPY] = !uncorrectable[part];
+        assign copy_corrected[COPY] = lookup_read_reg && corrected[part];
+        assign copy_uncorrectable[COPY] = lookup_read_reg && uncorrectable[part];
+        assign copy_addr[COPY*ADDR_W+:ADDR_W] = index_read_reg[part*ADDR_W+:ADDR_W];
       end
 
       wire [WORD_W-1:0] and_word = clean_word[0] & clean_word[1] & clean_word[2];
@@ -242,8 +383,9 @@ module tjw_dict_lookup #(
       for (vector = 0; vector < VECTORS; vector = vector + 1) begin : g_vector
         assign hit_next[4*vector+:4] = encode_vector(and_word[LEVELS*vector+:LEVELS]);
       end
-      assign hit_next[`TJW_HIT_PARITY] = |bad_word;
-      assign hit_next[`TJW_HIT_IMAGE]  = image_read_reg;
+      assign hit_next[`TJW_HIT_CORRECTED] = corrected;
+      assign hit_next[`TJW_HIT_UNCORRECTABLE] = uncorrectable;
+      assign hit_next[`TJW_HIT_IMAGE] = image_read_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -256,5 +398,131 @@ module tjw_dict_lookup #(
       assign m_hit_lane[lane*HIT_W+:HIT_W] = hit_reg;
     end
   endgenerate
+
+  // Scrubber
+  wire                  scrub_log_valid;
+  wire                  scrub_log_multiple;
+  wire [`TJW_LOG_W-1:0] scrub_log_entry;
+
+  tjw_dict_scrub #(
+      .DICT_ADDR_WIDTH(DICT_ADDR_WIDTH),
+      .LANES          (LANES)
+  ) u_scrub (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_grp_valid       (s_grp_valid),
+      .dict_valid        (dict_valid),
+      .cfg_scrub_enable  (cfg_scrub_enable),
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .wr_hold_valid     (hold_valid_reg),
+      .wr_hold_image     (hold_image_reg),
+      .wr_issue_valid    (wr_issue),
+      .wr_issue_image    (front_image),
+      .slot_take         (slot_take),
+      .slot_read         (slot_read),
+      .slot_write        (slot_write),
+      .slot_image        (slot_image),
+      .slot_addr         (slot_addr),
+      .slot_data         (slot_data),
+      .copy_clean        (copy_clean),
+      .copy_decodes      (copy_decodes),
+      .copy_syndrome     (copy_syndrome),
+      .copy_codeword     (copy_codeword),
+      .scrub_hold        (scrub_hold),
+      .scrub_status_addr (scrub_status_addr),
+      .scrub_status_image(scrub_status_image),
+      .scrub_status_visit(scrub_status_visit),
+      .ev_scrub_corrected(ev_scrub_corrected),
+      .ev_scrub_written  (ev_scrub_written),
+      .ev_scrub_persist  (ev_scrub_persist),
+      .ev_scrub_uncorr   (ev_scrub_uncorr),
+      .ev_scrub_pass     (ev_scrub_pass),
+      .ev_scrub_hold     (ev_scrub_hold),
+      .log_valid         (scrub_log_valid),
+      .log_multiple      (scrub_log_multiple),
+      .log_entry         (scrub_log_entry)
+  );
+
+  // Lookup log candidate: the lowest uncorrectable copy, else the lowest corrected
+  reg     [1:0] lookup_kind;
+  reg     [2:0] lookup_lane;
+  reg     [1:0] lookup_part;
+  reg           lookup_image;
+
+  integer       lane_index;
+  integer       part_index;
+
+  always @* begin
+    lookup_kind  = `TJW_ECC_KIND_CORRECTED;
+    lookup_lane  = 3'd0;
+    lookup_part  = 2'd0;
+    lookup_image = 1'b0;
+    for (lane_index = LANES - 1; lane_index >= 0; lane_index = lane_index - 1) begin
+      for (part_index = PARTS - 1; part_index >= 0; part_index = part_index - 1) begin
+        if (copy_corrected[PARTS*lane_index+part_index]) begin
+          lookup_lane  = lane_index[2:0];
+          lookup_part  = part_index[1:0];
+          lookup_image = lane_image[lane_index];
+        end
+      end
+    end
+    if (|copy_uncorrectable) begin
+      for (lane_index = LANES - 1; lane_index >= 0; lane_index = lane_index - 1) begin
+        for (part_index = PARTS - 1; part_index >= 0; part_index = part_index - 1) begin
+          if (copy_uncorrectable[PARTS*lane_index+part_index]) begin
+            lookup_kind  = `TJW_ECC_KIND_UNCORRECTABLE;
+            lookup_lane  = lane_index[2:0];
+            lookup_part  = part_index[1:0];
+            lookup_image = lane_image[lane_index];
+          end
+        end
+      end
+    end
+  end
+
+  wire [COPIES-1:0] lookup_errors = copy_corrected | copy_uncorrectable;
+  wire lookup_valid = |lookup_errors;
+  wire lookup_multiple = |(lookup_errors & (lookup_errors - 1'b1));
+  wire [4:0] lookup_copy = {2'd0, lookup_lane} * 5'd3 + {3'd0, lookup_part};
+  wire [ADDR_W-1:0] lookup_addr = copy_addr[lookup_copy*ADDR_W+:ADDR_W];
+
+  wire [`TJW_LOG_W-1:0] lookup_entry;
+
+  assign lookup_entry[`TJW_LOG_KIND] = lookup_kind;
+  assign lookup_entry[`TJW_LOG_SOURCE] = `TJW_ECC_SOURCE_LOOKUP;
+  assign lookup_entry[`TJW_LOG_LANE] = lookup_lane;
+  assign lookup_entry[`TJW_LOG_IMAGE] = lookup_image;
+  assign lookup_entry[`TJW_LOG_PART] = lookup_part;
+  assign lookup_entry[`TJW_LOG_SYNDROME] = copy_syndrome[lookup_copy*SYNDROME_W+:SYNDROME_W];
+
+  generate
+    if (ADDR_W < `TJW_ECC_ADDR_W) begin : g_addr_pad
+      assign lookup_entry[`TJW_LOG_ADDR] = {{(`TJW_ECC_ADDR_W - ADDR_W) {1'b0}}, lookup_addr};
+    end else begin : g_addr_direct
+      assign lookup_entry[`TJW_LOG_ADDR] = lookup_addr;
+    end
+  endgenerate
+
+  // Most severe kind first, the lookup ahead of the scrubber on a tie
+  wire lookup_first = lookup_valid && (!scrub_log_valid ||
+      lookup_kind >= scrub_log_entry[`TJW_LOG_KIND]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_ecc_corrected <= {COPIES{1'b0}};
+      ev_ecc_uncorr    <= {COPIES{1'b0}};
+      ev_log_valid     <= 1'b0;
+      ev_log_multiple  <= 1'b0;
+    end else begin
+      ev_ecc_corrected <= copy_corrected;
+      ev_ecc_uncorr    <= copy_uncorrectable;
+      ev_log_valid     <= lookup_valid || scrub_log_valid;
+      ev_log_multiple  <= lookup_multiple || scrub_log_multiple || lookup_valid && scrub_log_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    ev_log_entry <= lookup_first ? lookup_entry : scrub_log_entry;
+  end
 
 endmodule
