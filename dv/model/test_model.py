@@ -153,8 +153,11 @@ from tjw_model import (  # noqa: E402
     CNT_DICT_REFUSED, CNT_DISCARDED_BYTES, CNT_FRAMING_REPAIRS, CNT_IMPLICIT_OPENS,
     CNT_REG_ERRORS, CNT_TOKENS, COUNTER, DICT_ACTIVE, DICT_COMMIT, DICT_IMG1, DICT_REFCOUNT0,
     DICT_VALID, IRQ_STATUS, MIN_TOKEN_LEN, NO_IMAGE, OKAY, SECTION_MASK, SLVERR, THRESH,
-    DELIM_CLASS, CONTROL, Model, TokenCollector, Verdict, request_tokens, token_hashes,
-    token_indices)
+    DELIM_CLASS, CONTROL, CNT_ECC_CORRECTED, CNT_ECC_UNCORR, CNT_FLAG0, ECC_INJECT, ECC_LOG,
+    IRQ_ECC_CORR, IRQ_ECC_UNCORR, IRQ_ENABLE, SCRUB_CTRL, SCRUB_STATUS, EccError, Model,
+    TokenCollector, Verdict, request_tokens, token_hashes, token_indices)
+from tjw_ecc import encode  # noqa: E402
+from tjw_framing import DICT_ERROR  # noqa: E402
 
 
 def test_crc_check_values():
@@ -302,14 +305,125 @@ def test_saturation():
     assert verdict.flags == 1 << 7 and verdict.tokens == 65535 and verdict.cls == 7
 
 
-def test_parity_inject():
-    model = Model(dict_addr_width=9)
-    model.reg_write(CONTROL, 1)
+def ecc_model(inject, lane=0):
+    """A model whose image 0 was loaded with ECC_INJECT set, looking up the one URI token x."""
+    model = Model()
+    model.reg_write(ECC_INJECT, inject)
     model.load_image(0, image_with(model, {b"x": {0: 1, 1: 1}}, CODEBOOK))
-    model.reg_write(CONTROL, 0)
+    model.reg_write(ECC_INJECT, 0)
     model.reg_write(DICT_COMMIT, 0)
+    model.reg_write(SECTION_MASK, 1 << 1)
+    model.lane = lane
+    return model
+
+
+def counter(model, index):
+    return model.reg_read(COUNTER + 8 * index)[0]
+
+
+def test_ecc_inject_single_corrects():
+    clean, = ecc_model(0).beat(1, b"GET /x HTTP/1.1\r\n\r\n", True, True)
+    assert clean.scores[0] == 11 and clean.flags == 0
+    model = ecc_model(1 << 31 | 0x01 << 16 | 77)
     verdict, = model.beat(1, b"GET /x HTTP/1.1\r\n\r\n", True, True)
-    assert verdict.flags == 1 << 6 and verdict.scores == [0] * 8
+    assert verdict == clean
+    assert counter(model, CNT_ECC_CORRECTED) == 3 and counter(model, CNT_ECC_UNCORR) == 0
+    index = token_indices(b"x", 11)[0]
+    syndrome = 1 << (77 - 72)
+    expected = 1 | 2 | 1 << 2 | index << 11 | syndrome << 22
+    assert model.reg_read(ECC_LOG) == (expected, OKAY)
+    assert model.reg_read(IRQ_STATUS)[0] & (IRQ_ECC_CORR | IRQ_ECC_UNCORR) == IRQ_ECC_CORR
+    model.reg_write(ECC_LOG, 1)
+    assert model.reg_read(ECC_LOG) == (0, OKAY)
+
+
+def test_ecc_inject_double_is_uncorrectable():
+    model = ecc_model(1 << 31 | 0xFF << 16 | 1 << 15 | 3 << 8 | 79)
+    verdict, = model.beat(1, b"GET /x HTTP/1.1\r\n\r\n", True, True)
+    assert verdict.flags == DICT_ERROR and verdict.scores == [0] * 8
+    assert counter(model, CNT_ECC_UNCORR) == 3 and counter(model, CNT_ECC_CORRECTED) == 0
+    entry = model.reg_read(ECC_LOG)[0]
+    assert entry & 0x3FF == 1 | 2 | 3 << 2
+    assert entry >> 22 == 0x23 ^ 0x80
+    assert model.reg_read(IRQ_STATUS)[0] & (IRQ_ECC_CORR | IRQ_ECC_UNCORR) == IRQ_ECC_UNCORR
+    model.verdict_delivered(verdict)
+    assert counter(model, CNT_FLAG0 + 6) == 1
+
+
+def test_ecc_copies_per_lane():
+    inject = 1 << 31 | 0x06 << 16 | 1 << 15 | 4 << 8 | 4
+    assert ecc_model(inject, lane=0).beat(1, b"GET /x HTTP/1.1\r\n\r\n", True, True)[0].flags == 0
+    model = ecc_model(inject, lane=2)
+    assert model.reg_read(ECC_INJECT) == (0, OKAY)
+    assert model.beat(1, b"GET /x HTTP/1.1\r\n\r\n", True, True)[0].flags == 0
+    assert counter(model, CNT_ECC_CORRECTED) == 0 and model.reg_read(ECC_LOG)[0] == 0
+    model = ecc_model(1 << 31 | 0x04 << 16 | 1 << 15 | 4 << 8 | 5, lane=2)
+    verdict, = model.beat(1, b"GET /x HTTP/1.1\r\n\r\n", True, True)
+    assert verdict.flags == DICT_ERROR
+    model.verdict_delivered(verdict)
+    assert model.reg_read(ECC_LOG)[0] >> 5 & 7 == 2
+
+    # Back-door writes to one copy, and a position of 80 or more flips nothing
+    part, index = 1, token_indices(b"x", 11)[1]
+    word = model.images[0].words[part][index]
+    model.set_copy(3, 0, part, index, encode(word) ^ 1 << 40)
+    assert model.copy(3, 0, part, index) == encode(word) ^ 1 << 40
+    model.set_copy(3, 0, part, index, encode(word))
+    assert (3, 0, part, index) not in model.copies
+    model.reg_write(ECC_INJECT, 1 << 31 | 0xFF << 16 | 90)
+    model.reg_write(DICT_COMMIT, 1)
+    assert set(model.load_image(0, image_with(model, {}, CODEBOOK))) == {OKAY}
+    assert not model.copies
+
+
+def test_ecc_log_rules():
+    model = Model()
+    corrected = [EccError(1, 0, lane, 0, part, 5, 0x07) for lane in (3, 1) for part in (2, 0)]
+    uncorrectable = EccError(3, 0, 6, 1, 1, 9, 0x0F)
+    persistent = EccError(2, 1, 0, 1, 0, 9, 0x10)
+    model.log_errors(corrected[:1])
+    assert model.ecc_log == corrected[0].entry()
+    model.log_errors(corrected[1:2])
+    assert model.ecc_log == corrected[0].entry() | 2
+    model.log_errors([uncorrectable])
+    assert model.ecc_log == uncorrectable.entry() | 2
+    model.log_errors([persistent])
+    assert model.ecc_log == uncorrectable.entry() | 2
+    model.reg_write(ECC_LOG, 1)
+    model.log_errors(corrected)
+    assert model.ecc_log == corrected[3].entry() | 2
+    model.reg_write(ECC_LOG, 2)
+    assert model.ecc_log & 1
+    model.reg_write(ECC_LOG, 1)
+    model.log_errors(corrected + [persistent, uncorrectable])
+    assert model.ecc_log == uncorrectable.entry() | 2
+    model.reg_write(ECC_LOG, 1)
+    model.log_errors([persistent, EccError(2, 0, 7, 1, 2, 9, 0x20)])
+    assert model.ecc_log == EccError(2, 0, 7, 1, 2, 9, 0x20).entry() | 2
+    assert model.reg_read(IRQ_STATUS)[0] == IRQ_ECC_CORR | IRQ_ECC_UNCORR
+
+
+def test_ecc_registers():
+    model = Model()
+    assert model.reg_read(SCRUB_CTRL) == (0x10000001, OKAY)
+    assert model.reg_read(SCRUB_STATUS) == (0, OKAY)
+    model.reg_write(CONTROL, 3)
+    assert model.reg_read(CONTROL) == (0, OKAY)
+    model.reg_write(SCRUB_CTRL, 0xFFFFFFFF)
+    assert model.reg_read(SCRUB_CTRL) == (0xFFFF0001, OKAY)
+    model.reg_write(ECC_INJECT, 0xFFFFFFFF)
+    assert model.reg_read(ECC_INJECT) == (0x80FFFF7F, OKAY)
+    model.reg_write(IRQ_ENABLE, 0xFFFFFFFF)
+    assert model.reg_read(IRQ_ENABLE) == (0x1FF, OKAY)
+    assert model.reg_read(COUNTER + 8 * 38) == (0, OKAY)
+    assert model.reg_read(COUNTER + 8 * 39) == (0, SLVERR)
+    model.reg_write(SCRUB_CTRL, 0)
+    model.reg_write(DICT_COMMIT, 0)
+    assert model.reg_read(SCRUB_STATUS) == (0, OKAY)
+    model.reg_write(SCRUB_CTRL, 1)
+    assert model.reg_read(SCRUB_STATUS) == (None, OKAY)
+    model.reset()
+    assert model.reg_read(SCRUB_STATUS) == (0, OKAY)
 
 
 def test_no_dict_and_acceptance():
@@ -364,7 +478,7 @@ def test_registers():
     assert model.reg_read(DELIM_CLASS + 4 * ord("&")) == (0x1F, OKAY)
     assert model.reg_read(DELIM_CLASS + 4 * ord("!")) == (0, OKAY)
     assert model.reg_write(0x00C, 1) == SLVERR
-    assert model.reg_read(0x900) == (0, SLVERR)
+    assert model.reg_read(0x938) == (0, SLVERR)
     assert model.reg_write(0, 5) == OKAY and model.reg_read(0)[0] == 0x544A5701
     assert model.reg_read(COUNTER + 8 * CNT_REG_ERRORS) == (2, OKAY)
     assert model.reg_read(IRQ_STATUS) == (4, OKAY)
@@ -417,8 +531,8 @@ def test_image_levels_round_trip(corpus):
         assert model.images[0].codebook == quantized.codebook.tolist()
         wrong = 0
         for position, term in enumerate(quantized.terms):
-            word, parity_error = model.lookup(0, term)
-            assert not parity_error
+            word, errors = model.lookup(0, term)
+            assert not errors
             for vector in range(9):
                 level = int(quantized.levels[vector, position])
                 if level >= 0:

@@ -6,8 +6,9 @@ from typing import List
 
 import crc32c
 
+import tjw_ecc
 from tjw_framing import (
-    DROP, MALFORMED_CHUNK, MALFORMED_LENGTH, MALFORMED_LINE, NO_DICT, PARITY, SATURATED, SEP,
+    DICT_ERROR, DROP, MALFORMED_CHUNK, MALFORMED_LENGTH, MALFORMED_LINE, NO_DICT, SATURATED, SEP,
     FByte, FlowFramer)
 
 # Register map
@@ -24,6 +25,10 @@ IRQ_STATUS = 0x030
 IRQ_ENABLE = 0x034
 SECTION_MASK = 0x040
 MIN_TOKEN_LEN = 0x044
+SCRUB_CTRL = 0x050
+SCRUB_STATUS = 0x054
+ECC_INJECT = 0x058
+ECC_LOG = 0x05C
 THRESH = 0x080
 DELIM_CLASS = 0x400
 COUNTER = 0x800
@@ -33,10 +38,15 @@ NO_IMAGE = 0x80000000
 OKAY = 0
 SLVERR = 2
 
-CONTROL_PARITY_INJECT = 1 << 0
 CONTROL_COUNTER_CLEAR = 1 << 1
 STATUS_COMMIT_PENDING = 1 << 0
 STATUS_RELEASE_BUSY = 1 << 1
+
+SCRUB_CTRL_RESET = 0x10000001
+SCRUB_CTRL_MASK = 0xFFFF0001
+SCRUB_ENABLE = 1 << 0
+ECC_INJECT_MASK = 0x80FFFF7F
+ECC_LOG_CLEAR = 1 << 0
 
 # Dictionary address map
 DICT_IMG0 = 0x00000
@@ -54,11 +64,13 @@ CLASSES = 8
 IRQ_FRAMING = 1 << 0
 IRQ_DICT_REFUSED = 1 << 1
 IRQ_REG_ERROR = 1 << 2
-IRQ_PARITY = 1 << 3
+IRQ_ECC_UNCORR = 1 << 3
 IRQ_SATURATED = 1 << 4
 IRQ_MALFORMED = 1 << 5
 IRQ_COMMIT_DONE = 1 << 6
 IRQ_RELEASE_DONE = 1 << 7
+IRQ_ECC_CORR = 1 << 8
+IRQ_MASK = 0x1FF
 
 # Counter indices
 CNT_CLASS0 = 0
@@ -72,10 +84,20 @@ CNT_BYTES = 22
 CNT_REQUESTS = 23
 CNT_TOKENS = 24
 CNT_ATTACKS = 31
-COUNTERS = 32
+CNT_ECC_CORRECTED = 32
+CNT_ECC_UNCORR = 33
+CNT_SCRUB_WRITTEN = 34
+CNT_SCRUB_PERSIST = 35
+CNT_SCRUB_UNCORR = 36
+CNT_SCRUB_PASSES = 37
+CNT_SCRUB_HOLDS = 38
+COUNTERS = 39
 
 # Cycle counters read 0 in the model, so testbenches skip them
 TIMING_COUNTERS = frozenset(range(25, 31))
+
+# Scrubber counters depend on when its slots fall, so they are not counted here
+SCRUB_COUNTERS = frozenset(range(34, 39))
 
 SCORE_MAX = (1 << 32) - 1
 COUNT_MAX = 0xFFFF
@@ -117,8 +139,29 @@ def word_levels(word):
     return levels
 
 
-def odd_parity(value):
-    return bin(value).count("1") & 1
+@dataclass(frozen=True)
+class EccError:
+    """One error as the log sees it: a word of one lane's copy, or a scrubbed partition."""
+    kind: int
+    source: int
+    lane: int
+    image: int
+    part: int
+    address: int
+    syndrome: int
+
+    def order(self):
+        return (-self.kind, self.source, self.lane, self.part)
+
+    def entry(self):
+        return (1 | (self.kind & 3) << 2 | (self.source & 1) << 4 | (self.lane & 7) << 5
+                | (self.image & 1) << 8 | (self.part & 3) << 9 | (self.address & 0x7FF) << 11
+                | (self.syndrome & 0xFF) << 22)
+
+
+SOURCE_LOOKUP = 0
+SOURCE_SCRUB = 1
+LOG_OVERFLOW = 1 << 1
 
 
 @dataclass
@@ -166,7 +209,6 @@ class Image:
     def __init__(self, dict_addr_width):
         words = 1 << dict_addr_width
         self.words = [[0] * words for _ in range(PARTITIONS)]
-        self.parity = [[0] * words for _ in range(PARTITIONS)]
         self.codebook = [[0] * LEVELS for _ in range(VECTORS)]
 
 
@@ -195,17 +237,25 @@ class FlowState:
 
 
 class Model:
-    def __init__(self, flow_id_width=12, dict_addr_width=11):
+    def __init__(self, flow_id_width=12, dict_addr_width=11, lanes=8):
         self.flow_id_width = flow_id_width
         self.dict_addr_width = dict_addr_width
+        self.lanes = lanes
         self.images = [Image(dict_addr_width) for _ in range(2)]
+        # Lane copies that differ from the encoded word: (lane, image, part, index) -> codeword
+        self.copies = {}
+        # Lane that looks up the next token; only lane 0 is known, for a lone token on an idle block
+        self.lane = 0
         self.low_half = 0
         self.reset()
 
     def reset(self):
         """rst_n: everything but the dictionary contents."""
-        self.control = 0
         self.irq_status = 0
+        self.scrub_ctrl = SCRUB_CTRL_RESET
+        self.scrub_walked = False
+        self.ecc_inject = 0
+        self.ecc_log = 0
         self.irq_enable = 0
         self.section_mask = 0x1F
         self.min_token_len = 1
@@ -240,7 +290,7 @@ class Model:
     def _listed(self, addr):
         if addr in (ID, CONTROL, STATUS, DICT_COMMIT, DICT_ACTIVE, DICT_RELEASE, DICT_VALID,
                     DICT_REFCOUNT0, DICT_REFCOUNT1, IRQ_STATUS, IRQ_ENABLE, SECTION_MASK,
-                    MIN_TOKEN_LEN):
+                    MIN_TOKEN_LEN, SCRUB_CTRL, SCRUB_STATUS, ECC_INJECT, ECC_LOG):
             return True
         return THRESH <= addr < THRESH + 4 * CLASSES or DELIM_CLASS <= addr < COUNTER \
             or COUNTER <= addr < COUNTER + 8 * COUNTERS
@@ -257,7 +307,6 @@ class Model:
         if not self._listed(addr):
             return self._reg_error()
         if addr == CONTROL:
-            self.control = value & CONTROL_PARITY_INJECT
             if value & CONTROL_COUNTER_CLEAR:
                 self.counters = [0] * COUNTERS
         elif addr == DICT_COMMIT:
@@ -266,9 +315,17 @@ class Model:
             if value & 1:
                 self.release_pending = True
         elif addr == IRQ_STATUS:
-            self.irq_status &= ~value & 0xFF
+            self.irq_status &= ~value & IRQ_MASK
         elif addr == IRQ_ENABLE:
-            self.irq_enable = value & 0xFF
+            self.irq_enable = value & IRQ_MASK
+        elif addr == SCRUB_CTRL:
+            self.scrub_ctrl = value & SCRUB_CTRL_MASK
+            self._scrub_check()
+        elif addr == ECC_INJECT:
+            self.ecc_inject = value & ECC_INJECT_MASK
+        elif addr == ECC_LOG:
+            if value & ECC_LOG_CLEAR:
+                self.ecc_log = 0
         elif addr == SECTION_MASK:
             self.section_mask = value & 0x1F
         elif addr == MIN_TOKEN_LEN:
@@ -286,7 +343,7 @@ class Model:
         if addr == ID:
             return ID_VALUE, OKAY
         if addr == CONTROL:
-            return self.control, OKAY
+            return 0, OKAY
         if addr == STATUS:
             return STATUS_RELEASE_BUSY if self.release_pending else 0, OKAY
         if addr == DICT_ACTIVE:
@@ -303,6 +360,14 @@ class Model:
             return self.section_mask, OKAY
         if addr == MIN_TOKEN_LEN:
             return self.min_token_len, OKAY
+        if addr == SCRUB_CTRL:
+            return self.scrub_ctrl, OKAY
+        if addr == SCRUB_STATUS:
+            return self.scrub_status(), OKAY
+        if addr == ECC_INJECT:
+            return self.ecc_inject, OKAY
+        if addr == ECC_LOG:
+            return self.ecc_log, OKAY
         if THRESH <= addr < THRESH + 4 * CLASSES:
             return self.thresh[(addr - THRESH) // 4], OKAY
         if DELIM_CLASS <= addr < COUNTER:
@@ -348,12 +413,42 @@ class Model:
                 part = where // PARTITION_SPAN
                 word_index = (where >> 4) & mask
                 word = ((value & 0xFF) << 64) | self.low_half
-                parity = odd_parity(word) ^ (self.control & CONTROL_PARITY_INJECT)
-                target.words[part][word_index] = word
-                target.parity[part][word_index] = parity
+                self._store(image, part, word_index, word)
             else:
                 self.low_half = value
         return OKAY
+
+    def _store(self, image, part, index, word):
+        """A loader write of one partition word into every lane, with ECC_INJECT applied."""
+        self.images[image].words[part][index] = word
+        for lane in range(self.lanes):
+            self.copies.pop((lane, image, part, index), None)
+        inject = self.ecc_inject
+        if not inject >> 31 & 1:
+            return
+        mask = tjw_ecc.flip_mask(inject & 0x7F, inject >> 8 & 0x7F, bool(inject >> 15 & 1))
+        if not mask:
+            return
+        codeword = tjw_ecc.encode(word) ^ mask
+        for lane in range(self.lanes):
+            if inject >> (16 + lane) & 1:
+                self.copies[(lane, image, part, index)] = codeword
+
+    def copy(self, lane, image, part, index):
+        """The 80-bit codeword that a lane's memory holds."""
+        codeword = self.copies.get((lane, image, part, index))
+        if codeword is None:
+            return tjw_ecc.encode(self.images[image].words[part][index])
+        return codeword
+
+    def set_copy(self, lane, image, part, index, codeword):
+        """A write to one lane's copy alone: a back-door deposit or a scrub write-back."""
+        key = (lane, image, part, index)
+        codeword &= tjw_ecc.CODE_MASK
+        if codeword == tjw_ecc.encode(self.images[image].words[part][index]):
+            self.copies.pop(key, None)
+        else:
+            self.copies[key] = codeword
 
     def load_image(self, image, data):
         """Write a whole image file in 256-beat bursts, as a loader would."""
@@ -367,6 +462,33 @@ class Model:
         self.valid[image] = True
         self.active = image
         self.irq_status |= IRQ_COMMIT_DONE
+        self._scrub_check()
+
+    # Scrubber registers and the error log
+
+    def _scrub_check(self):
+        if self.scrub_ctrl & SCRUB_ENABLE and any(self.valid):
+            self.scrub_walked = True
+
+    def scrub_status(self):
+        """SCRUB_STATUS while the walk has not moved since reset, else None (not known here)."""
+        return None if self.scrub_walked else 0
+
+    def log_errors(self, errors):
+        """The interrupts and the ECC_LOG update of one cycle's errors (EccError)."""
+        if not errors:
+            return
+        if any(error.kind == tjw_ecc.UNCORRECTABLE for error in errors):
+            self.irq_status |= IRQ_ECC_UNCORR
+        if any(error.kind != tjw_ecc.UNCORRECTABLE for error in errors):
+            self.irq_status |= IRQ_ECC_CORR
+        candidate = min(errors, key=EccError.order)
+        if not self.ecc_log & 1:
+            self.ecc_log = candidate.entry() | (LOG_OVERFLOW if len(errors) > 1 else 0)
+        elif (self.ecc_log >> 2 & 3) != tjw_ecc.UNCORRECTABLE and candidate.kind == tjw_ecc.UNCORRECTABLE:
+            self.ecc_log = candidate.entry() | LOG_OVERFLOW
+        else:
+            self.ecc_log |= LOG_OVERFLOW
 
     # Release sweep
 
@@ -531,26 +653,34 @@ class Model:
 
     # Lookup and scoring
 
-    def lookup(self, image, token):
-        """ANDed word and parity error of a token in an image."""
+    def lookup(self, image, token, lane=0):
+        """ANDed word of a token in one lane's copy of an image, and the errors (EccError) it read."""
         target = self.images[image]
-        word = (1 << 72) - 1
-        parity_error = False
+        word = tjw_ecc.DATA_MASK
+        errors = []
         for part, index in enumerate(token_indices(token, self.dict_addr_width)):
-            stored = target.words[part][index]
-            if odd_parity(stored) != target.parity[part][index]:
-                parity_error = True
-                stored = 0
-            word &= stored
-        return word, parity_error
+            codeword = self.copies.get((lane, image, part, index))
+            if codeword is None:
+                word &= target.words[part][index]
+                continue
+            kind, syndrome, data, _ = tjw_ecc.decode(codeword)
+            if kind != tjw_ecc.CLEAN:
+                errors.append(EccError(kind, SOURCE_LOOKUP, lane, image, part, index, syndrome))
+            word &= data
+        return word, errors
 
     def _score(self, request, token):
         request.tokens += 1
         if request.no_dict:
             return
-        word, parity_error = self.lookup(request.image, token)
-        if parity_error:
-            request.flags |= PARITY
+        word, errors = self.lookup(request.image, token, self.lane)
+        for error in errors:
+            if error.kind == tjw_ecc.UNCORRECTABLE:
+                self._count(CNT_ECC_UNCORR)
+                request.flags |= DICT_ERROR
+            else:
+                self._count(CNT_ECC_CORRECTED)
+        self.log_errors(errors)
         levels = word_levels(word)
         if levels[0] is None:
             return
@@ -590,8 +720,6 @@ class Model:
         self._count(CNT_REQUESTS)
         if verdict.attack:
             self._count(CNT_ATTACKS)
-        if verdict.flags & PARITY:
-            self.irq_status |= IRQ_PARITY
         if verdict.flags & SATURATED:
             self.irq_status |= IRQ_SATURATED
         if verdict.flags & MALFORMED:

@@ -370,6 +370,9 @@ class TjwEnv:
             model_value, model_resp = self.model.reg_read(address)
             if expect is None:
                 expect = model_value
+            # The model leaves a value it cannot know as None, and then only the response is checked
+            if expect is None:
+                expect = value
             if (value, resp) != (expect, model_resp):
                 self.scoreboard.error(f"read {address:#05x}: {value:#x} resp {resp}, "
                                       f"expected {expect:#x} resp {model_resp}")

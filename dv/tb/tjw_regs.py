@@ -13,16 +13,58 @@ IRQ_STATUS = 0x030
 IRQ_ENABLE = 0x034
 SECTION_MASK = 0x040
 MIN_TOKEN_LEN = 0x044
+SCRUB_CTRL = 0x050
+SCRUB_STATUS = 0x054
+ECC_INJECT = 0x058
+ECC_LOG = 0x05C
 
 ID_VALUE = 0x544A5701
 NO_IMAGE = 0x80000000
 
-CONTROL_PARITY_INJECT = 1 << 0
 CONTROL_COUNTER_CLEAR = 1 << 1
 
 STATUS_COMMIT_PENDING = 1 << 0
 STATUS_RELEASE_BUSY = 1 << 1
 STATUS_LOADER_BUSY = 1 << 2
+
+SCRUB_ENABLE = 1 << 0
+SCRUB_CTRL_RESET = 0x10000001
+
+
+def scrub_ctrl(enable, interval):
+    return (interval & 0xFFFF) << 16 | int(bool(enable))
+
+
+def scrub_status(value):
+    """(address, image, visit) of a SCRUB_STATUS read."""
+    return value & 0x7FF, value >> 16 & 1, value >> 17 & 1
+
+
+def ecc_inject(first, second=0, double=False, lanes=0xFF, enable=True):
+    return ((first & 0x7F) | (second & 0x7F) << 8 | int(bool(double)) << 15 | (lanes & 0xFF) << 16
+            | int(bool(enable)) << 31)
+
+
+# ECC_LOG fields
+LOG_VALID = 1 << 0
+LOG_OVERFLOW = 1 << 1
+LOG_CORRECTED = 1
+LOG_PERSISTENT = 2
+LOG_UNCORRECTABLE = 3
+LOG_LOOKUP = 0
+LOG_SCRUB = 1
+
+
+def ecc_log(kind, source, lane, image, part, address, syndrome, overflow=False):
+    return (LOG_VALID | int(bool(overflow)) << 1 | kind << 2 | source << 4 | lane << 5 | image << 8
+            | part << 9 | address << 11 | syndrome << 22)
+
+
+def ecc_log_fields(value):
+    return dict(valid=value & 1, overflow=value >> 1 & 1, kind=value >> 2 & 3, source=value >> 4 & 1,
+                lane=value >> 5 & 7, image=value >> 8 & 1, part=value >> 9 & 3,
+                address=value >> 11 & 0x7FF, syndrome=value >> 22 & 0xFF)
+
 
 SECTION_LINE = 1 << 0
 SECTION_URI = 1 << 1
@@ -48,11 +90,13 @@ def counter(index):
 IRQ_FRAMING = 1 << 0
 IRQ_DICT_REFUSED = 1 << 1
 IRQ_REG_ERROR = 1 << 2
-IRQ_PARITY = 1 << 3
+IRQ_ECC_UNCORR = 1 << 3
 IRQ_SATURATED = 1 << 4
 IRQ_MALFORMED = 1 << 5
 IRQ_COMMIT_DONE = 1 << 6
 IRQ_RELEASE_DONE = 1 << 7
+IRQ_ECC_CORR = 1 << 8
+IRQ_ALL = 0x1FF
 
 # Counter indices
 CNT_VERDICTS = 0
@@ -72,9 +116,17 @@ CNT_SLOW_LANES = 28
 CNT_SLOW_INGRESS = 29
 CNT_SLICE_WAITS = 30
 CNT_ATTACKS = 31
+CNT_ECC_CORRECTED = 32
+CNT_ECC_UNCORR = 33
+CNT_SCRUB_WRITTEN = 34
+CNT_SCRUB_PERSIST = 35
+CNT_SCRUB_UNCORR = 36
+CNT_SCRUB_PASSES = 37
+CNT_SCRUB_HOLDS = 38
+COUNTERS = 39
 
-# Counters whose value follows from the traffic alone
-MODEL_COUNTERS = list(range(0, 25)) + [CNT_ATTACKS]
+# Counters whose value follows from the traffic and the stored copies alone
+MODEL_COUNTERS = list(range(0, 25)) + [CNT_ATTACKS, CNT_ECC_CORRECTED, CNT_ECC_UNCORR]
 
 # Verdict flags
 TRUNCATED = 1 << 0
@@ -83,7 +135,7 @@ EXPIRED = 1 << 2
 MALFORMED_LINE = 1 << 3
 MALFORMED_CHUNK = 1 << 4
 MALFORMED_LENGTH = 1 << 5
-PARITY = 1 << 6
+DICT_ERROR = 1 << 6
 SATURATED = 1 << 7
 NO_DICT = 1 << 8
 
