@@ -74,7 +74,12 @@ module tjw_dict_lookup_checker #(
   endgenerate
 
   c_parity :
-  cover property (@(posedge clk) disable iff (!rst_n) m_hit_valid && m_hit_lane[`TJW_HIT_PARITY]);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_hit_valid && m_hit_lane[`TJW_HIT_UNCORRECTABLE] != '0);
+
+  c_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_hit_valid && m_hit_lane[`TJW_HIT_CORRECTED] != '0);
 
 endmodule
 

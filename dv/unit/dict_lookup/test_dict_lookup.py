@@ -1,0 +1,184 @@
+"""Unit tests of the dictionary lookup: decoding, write injection and the scrubber."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+import tjw_ecc
+
+LANES = 8
+ADDR_W = 11
+PARTS = 3
+HIT_W = 43
+TR_W = 3 * ADDR_W + 2
+
+
+def lane_word(codeword, lane, flip, flip_lanes):
+    return codeword ^ flip if flip_lanes >> lane & 1 else codeword
+
+
+def expected_hit(words, image):
+    """Hit record from the model's decode of three stored words."""
+    anded = tjw_ecc.DATA_MASK
+    corrected = 0
+    uncorrectable = 0
+    for part, word in enumerate(words):
+        kind, _, data, _ = tjw_ecc.decode(word)
+        anded &= data
+        corrected |= (kind == tjw_ecc.CORRECTED) << part
+        uncorrectable |= (kind == tjw_ecc.UNCORRECTABLE) << part
+    record = 0
+    for vector in range(9):
+        levels = anded >> (8 * vector) & 0xFF
+        if levels:
+            record |= (8 | levels.bit_length() - 1) << (4 * vector)
+    return record | corrected << 36 | uncorrectable << 39 | image << 42
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.memory = {}
+        self.writes = 0
+        self.waits = 0
+
+    def mem(self, lane, image, part):
+        return self.dut.g_lane[lane].g_image[image].g_part[part].u_ram.g_array.mem
+
+    async def start(self, enable=0, interval=1, valid=0):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        dut.rst_n.value = 0
+        for name in ("s_grp_valid", "s_grp_lane_valid", "s_grp_lane", "s_grp_mark_valid", "s_grp_mark",
+                     "s_grp_start", "s_grp_flow", "s_grp_init", "s_grp_switch", "s_grp_switch_pos",
+                     "s_grp_switch_flow", "s_grp_switch_init", "dict_wr_valid", "dict_wr_image",
+                     "dict_wr_part", "dict_wr_addr", "dict_wr_data", "dict_wr_flip", "dict_wr_flip_lanes"):
+            getattr(dut, name).value = 0
+        dut.dict_valid.value = valid
+        dut.cfg_scrub_enable.value = enable
+        dut.cfg_scrub_interval.value = interval
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    async def write(self, image, part, addr, codeword, flip=0, flip_lanes=0):
+        """One loader write, presented only while dict_wr_wait is low."""
+        dut = self.dut
+        while int(dut.dict_wr_wait.value):
+            self.waits += 1
+            await FallingEdge(dut.clk)
+        dut.dict_wr_valid.value = 1
+        dut.dict_wr_image.value = image
+        dut.dict_wr_part.value = part
+        dut.dict_wr_addr.value = addr
+        dut.dict_wr_data.value = codeword
+        dut.dict_wr_flip.value = flip
+        dut.dict_wr_flip_lanes.value = flip_lanes
+        await FallingEdge(dut.clk)
+        dut.dict_wr_valid.value = 0
+        for lane in range(LANES):
+            self.memory[(lane, image, part, addr)] = lane_word(codeword, lane, flip, flip_lanes)
+        self.writes += 1
+
+    def copy(self, lane, image, part, addr):
+        return int(self.mem(lane, image, part)[addr].value)
+
+
+@cocotb.test()
+async def test_decode_and_injection(dut):
+    """Lookups of words stored clean, with one flip and with two flips in some lanes."""
+    rng = random.Random(1)
+    bench = Bench(dut)
+    await bench.start()
+    entries = []
+    for _ in range(24):
+        image = rng.randrange(2)
+        indices = [rng.randrange(1 << ADDR_W) for _ in range(PARTS)]
+        flip_lanes = rng.randrange(1 << LANES)
+        for part in range(PARTS):
+            data = rng.getrandbits(72) | rng.getrandbits(72)
+            positions = rng.sample(range(80), rng.choice([0, 1, 1, 2]))
+            flip = 0
+            for position in positions:
+                flip ^= 1 << position
+            await bench.write(image, part, indices[part], tjw_ecc.encode(data), flip, flip_lanes)
+        entries.append((image, indices))
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+
+    for image, indices in entries:
+        token = indices[0] | indices[1] << ADDR_W | indices[2] << 2 * ADDR_W | image << 3 * ADDR_W
+        dut.s_grp_valid.value = 1
+        dut.s_grp_lane_valid.value = (1 << LANES) - 1
+        dut.s_grp_lane.value = sum(token << (lane * TR_W) for lane in range(LANES))
+        await FallingEdge(dut.clk)
+        dut.s_grp_valid.value = 0
+        await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        assert int(dut.m_hit_valid.value) == 1
+        hits = int(dut.m_hit_lane.value)
+        for lane in range(LANES):
+            words = [bench.memory[(lane, image, part, indices[part])] for part in range(PARTS)]
+            seen = hits >> (lane * HIT_W) & ((1 << HIT_W) - 1)
+            assert seen == expected_hit(words, image), f"lane {lane}: {seen:#x}"
+
+
+@cocotb.test()
+async def test_scrub_pass_repairs(dut):
+    """A pass with no traffic repairs every copy that another lane can decode."""
+    rng = random.Random(2)
+    bench = Bench(dut)
+    await bench.start(enable=0, interval=1, valid=0)
+    expected = {}
+    for addr in range(1 << ADDR_W):
+        for part in range(PARTS):
+            codeword = tjw_ecc.encode(rng.getrandbits(72))
+            expected[(part, addr)] = codeword
+            flip = 0
+            flip_lanes = 0
+            if rng.random() < 0.05:
+                flip = 1 << rng.randrange(80)
+                if rng.random() < 0.5:
+                    flip |= 1 << rng.randrange(80)
+                flip_lanes = rng.randrange(1, (1 << LANES) - 1)
+            await bench.write(0, part, addr, codeword, flip, flip_lanes)
+    dut.dict_valid.value = 1
+    dut.cfg_scrub_enable.value = 1
+    passes = 0
+    written = 0
+    for _ in range(12 * (1 << ADDR_W)):
+        await FallingEdge(dut.clk)
+        passes += int(dut.ev_scrub_pass.value)
+        written += bin(int(dut.ev_scrub_written.value)).count("1")
+        if passes:
+            break
+    assert passes == 1, "no pass completed"
+    damaged = sum(1 for key, word in bench.memory.items() if word != expected[(key[2], key[3])])
+    assert written == damaged, f"{written} copies written, {damaged} damaged"
+    for (lane, image, part, addr), _ in bench.memory.items():
+        assert bench.copy(lane, image, part, addr) == expected[(part, addr)], (lane, part, addr)
+
+
+@cocotb.test()
+async def test_loader_meets_scrub(dut):
+    """Loader writes during a busy scrubber are held, never lost, and land in order."""
+    rng = random.Random(3)
+    bench = Bench(dut)
+    await bench.start(enable=1, interval=1, valid=3)
+    last = {}
+    for _ in range(3000):
+        image = rng.randrange(2)
+        part = rng.randrange(PARTS)
+        addr = rng.randrange(4)
+        codeword = tjw_ecc.encode(rng.getrandbits(72))
+        last[(image, part, addr)] = codeword
+        await bench.write(image, part, addr, codeword)
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+    assert bench.waits > 0, "no loader write met a scrub slot"
+    for (image, part, addr), codeword in last.items():
+        for lane in range(LANES):
+            assert bench.copy(lane, image, part, addr) == codeword, (lane, image, part, addr)
