@@ -167,7 +167,9 @@ async def test_loader_meets_scrub(dut):
     """Loader writes during a busy scrubber are held, never lost, and land in order."""
     rng = random.Random(3)
     bench = Bench(dut)
-    await bench.start(enable=1, interval=1, valid=3)
+    await bench.start(enable=0, interval=1, valid=3)
+    await FallingEdge(dut.clk)
+    dut.cfg_scrub_enable.value = 1
     last = {}
     for _ in range(3000):
         image = rng.randrange(2)
