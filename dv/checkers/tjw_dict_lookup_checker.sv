@@ -1,4 +1,4 @@
-// Assertions on the dictionary lookup: memory port use and the lane group delay
+// Assertions on the dictionary lookup: memory port use, held loader writes and the lane group delay
 
 `include "tjw_defs.vh"
 
@@ -19,7 +19,24 @@ module tjw_dict_lookup_checker #(
     input logic [`TJW_GROUP_MARKERS-1:0] m_hit_mark_valid,
 
     input logic [RAMS-1:0] ram_read,
-    input logic [RAMS-1:0] ram_write
+    input logic [RAMS-1:0] ram_write,
+    input logic [RAMS-1:0] ram_lookup,
+    input logic [RAMS-1:0] ram_loader,
+    input logic [RAMS-1:0] ram_scrub,
+
+    input logic                    dict_wr_valid,
+    input logic                    dict_wr_image,
+    input logic [             1:0] dict_wr_part,
+    input logic [`TJW_CODE_W-1:0] dict_wr_data,
+    input logic                    dict_wr_wait,
+    input logic                    wr_issue,
+    input logic                    front_image,
+    input logic [             1:0] front_part,
+    input logic [`TJW_CODE_W-1:0] front_data,
+
+    input logic [3*LANES-1:0] ev_ecc_corrected,
+    input logic [3*LANES-1:0] ev_ecc_uncorr,
+    input logic               ev_log_multiple
 );
 
   localparam DELAY = 3;
@@ -28,6 +45,73 @@ module tjw_dict_lookup_checker #(
   a_no_read_write :
   assert property (@(posedge clk) disable iff (!rst_n) (ram_read & ram_write) == '0)
   else $error("dictionary memory read and written in one cycle (%h)", $sampled(ram_read & ram_write));
+
+  // Scrub accesses meet no lookup and no loader write
+  a_scrub_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) (ram_scrub & (ram_lookup | ram_loader)) == '0)
+  else $error("scrub access shares a memory with a lookup or loader write (%h)", $sampled(ram_scrub));
+
+  // Memories of each image, RAM (lane * 2 + image) * 3 + part
+  logic [RAMS-1:0] image_rams[2];
+
+  always_comb begin
+    for (int image = 0; image < 2; image++) begin
+      image_rams[image] = '0;
+      for (int ram = 0; ram < RAMS; ram++) begin
+        image_rams[image][ram] = (ram / 3) % 2 == image;
+      end
+    end
+  end
+
+  // A loader write between a scrub read and a scrub write of one image
+  logic [1:0] loader_since_read;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loader_since_read <= 2'b00;
+    end else begin
+      for (int image = 0; image < 2; image++) begin
+        if ((ram_scrub & ~ram_write & image_rams[image]) != '0) begin
+          loader_since_read[image] <= 1'b0;
+        end else if ((ram_loader & image_rams[image]) != '0) begin
+          loader_since_read[image] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  generate
+    for (genvar image = 0; image < 2; image++) begin : g_image
+      a_no_write_back_after_loader :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (ram_scrub & ram_write & image_rams[image]) != '0 |-> !loader_since_read[image])
+      else $error("write-back to image %0d after a loader write in its visit", image);
+    end
+  endgenerate
+
+  // Loader writes: none presented while held, none lost, none reordered
+  a_no_write_while_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) dict_wr_wait |-> !dict_wr_valid)
+  else $error("loader write presented while dict_wr_wait is high");
+
+  a_held_write_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dict_wr_valid && !wr_issue |=> wr_issue && front_image == $past(
+      dict_wr_image
+  ) && front_part == $past(
+      dict_wr_part
+  ) && front_data == $past(
+      dict_wr_data
+  ))
+  else $error("held loader write did not leave in the next cycle");
+
+  a_wait_follows_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) dict_wr_valid && !wr_issue |=> dict_wr_wait)
+  else $error("loader write held without dict_wr_wait");
+
+  a_write_reaches_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_issue |=> $countones(ram_loader) == LANES)
+  else $error("loader write did not reach one memory in every lane");
 
   // Input group shape
   a_lanes_dense_in :
@@ -81,6 +165,24 @@ module tjw_dict_lookup_checker #(
   cover property (@(posedge clk) disable iff (!rst_n)
       m_hit_valid && m_hit_lane[`TJW_HIT_CORRECTED] != '0);
 
+  // Lookup outcomes and the log candidate
+  c_lookup_clean :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_hit_valid && m_hit_lane_valid[0] && m_hit_lane[`TJW_HIT_CORRECTED] == '0 &&
+      m_hit_lane[`TJW_HIT_UNCORRECTABLE] == '0);
+
+  c_lookup_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_ecc_corrected != '0);
+
+  c_lookup_uncorrectable :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_ecc_uncorr != '0);
+
+  c_log_multiple :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_log_multiple);
+
+  c_loader_held :
+  cover property (@(posedge clk) disable iff (!rst_n) dict_wr_wait);
+
 endmodule
 
 bind tjw_dict_lookup tjw_dict_lookup_checker #(
@@ -97,5 +199,20 @@ bind tjw_dict_lookup tjw_dict_lookup_checker #(
     .m_hit_lane      (m_hit_lane),
     .m_hit_mark_valid(m_hit_mark_valid),
     .ram_read        (ram_read),
-    .ram_write       (ram_write)
+    .ram_write       (ram_write),
+    .ram_lookup      (ram_lookup),
+    .ram_loader      (ram_loader),
+    .ram_scrub       (ram_scrub),
+    .dict_wr_valid   (dict_wr_valid),
+    .dict_wr_image   (dict_wr_image),
+    .dict_wr_part    (dict_wr_part),
+    .dict_wr_data    (dict_wr_data),
+    .dict_wr_wait    (dict_wr_wait),
+    .wr_issue        (wr_issue),
+    .front_image     (front_image),
+    .front_part      (front_part),
+    .front_data      (front_data),
+    .ev_ecc_corrected(ev_ecc_corrected),
+    .ev_ecc_uncorr   (ev_ecc_uncorr),
+    .ev_log_multiple (ev_log_multiple)
 );
