@@ -35,7 +35,7 @@ Units
                        section mask
 5  ``tjw_hash``        CRC-32 and CRC-32C per token, three indices                  64 bits  6
 6  ``tjw_lane_sched``  Token queue, lane groups, credits                            none     3
-7  ``tjw_dict_lookup`` Dictionary memories, parity, AND, level encoders             none     3
+7  ``tjw_dict_lookup`` Dictionary memories, decoders, AND, level encoders, scrubber none     3
 8  ``tjw_score``       Codebooks, multipliers, adder trees, accumulators            274 bits 4
 9  ``tjw_decision``    Thresholds, arg-max, verdict FIFO                            none     2 + 2
 10 ``tjw_ctrl``        Registers, loader, commit, reference counts, counters, irq   none     --
@@ -45,7 +45,7 @@ The latencies add up to 44 cycles against the 48-cycle target. The plan gave
 the framer 6 cycles, but a framer that meets 384 MHz needs 12 (see below),
 and the normalizer and tokenizer each take one cycle more than planned to
 register their context data. The dictionary lookup and the decision unit
-give back three cycles: the lookup checks parity, ANDs the words and encodes
+give back three cycles: the lookup decodes and ANDs the words and encodes
 the levels in the cycle after the read (the macros' read data arrives about
 0.2 ns after the clock), and the decision unit picks the winner in the same
 cycle as the pairwise compares. The normalizer sends
@@ -187,7 +187,9 @@ Lane group (lane scheduler to lookup to scoring)
 Lookup result (lookup to scoring)
     The lane group delayed by the lookup latency, and per lane a hit record:
     bits 4v+3 (hit) and 4v+2:4v (level) for vector v = 0 to 8,
-    ``TJW_HIT_PARITY`` and ``TJW_HIT_IMAGE``. A NO_DICT lane is all zero.
+    per partition a corrected and an uncorrectable bit (``TJW_HIT_CORRECTED``,
+    ``TJW_HIT_UNCORRECTABLE``), and ``TJW_HIT_IMAGE``. A NO_DICT lane is all
+    zero.
 
 Score records (scoring to decision)
     Up to two per cycle, ``sr_valid`` dense, ``sr0`` before ``sr1``. Layout
@@ -337,6 +339,38 @@ Every ``ev_`` signal is registered at its source and describes one cycle's
 events. The control unit counts the bit vectors by population count, sets
 the interrupt causes from them, and applies the log rules to the candidate.
 
+Inside the lookup, each lane reads its memories in the cycle after a group
+arrives and decodes the three words of the group's image in the next cycle,
+with three ``tjw_ecc_decode`` instances behind the image select. The same
+decoders serve the scrubber, so a scrub read needs no decoder of its own.
+The scrubber decides on a slot in a cycle in which ``s_grp_valid`` is low,
+and every lane registers the slot (read, write enable per partition, image
+and address) next to its loader write register, so both reach the memories
+in the following cycle. The log candidate is picked from the decoder
+outputs in the decode cycle and registered with the events.
+
+When a loader write is presented in the cycle in which the scrubber claims
+a slot on the same image, the write goes into a one-entry holding register
+instead of the lanes' write registers, and ``dict_wr_wait`` is high in the
+next cycle, in which the held write goes out. The scrubber claims no slot on
+the held write's image in that cycle, so no write is held twice. One entry
+is enough because the loader presents nothing while ``dict_wr_wait`` is
+high.
+
+A visit moves through five phases: idle, first read in flight, waiting for
+the write slot, waiting for the re-read slot, and re-read in flight. Read
+results return two cycles after the slot. At the first read's results the
+scrubber keeps, per partition, the corrected codeword of the lowest lane
+that decodes in a reference register, and the copies that were not clean as
+write enables. The write slot drives the reference register to the
+memories' write data. A loader write to the visit's image that goes to the
+lanes after the first read's slot marks the visit as dropped, or ends it at
+once when it is waiting for a slot. The due timer is loaded with one less
+than INTERVAL at every slot and when ``ENABLE`` rises. A counter of due
+cycles without a slot raises ``scrub_hold`` in the 63rd, so the lane
+scheduler leaves out the group of the 65th and the scrubber takes that
+cycle.
+
 RAMs
 ----
 
@@ -348,7 +382,7 @@ flops.
 ==================== ======================== ========= =========================
 RAM                  Words x bits (full size) Instances Macros at full size
 ==================== ======================== ========= =========================
-Dictionary partition 2,048 x 73               48        2 x fakeram7_2048x39 each
+Dictionary partition 2,048 x 80               48        3 x fakeram7_2048x39 each
 Framer slice         2 banks of 2,048 x 189   1         2 x 5
 Score slice          2 banks of 2,048 x 274   1         2 x 8
 Hash, tokenizer,     2 banks of 2,048 x 64,   1 each    2 x 2, 2 x 1 and 2 x 1
@@ -357,7 +391,7 @@ normalizer slices    22 and 15
 
 With ``COPY_PINS`` set, each macro gets its own copy of the gates ahead of
 its address, enable and write-enable pins. The context slices set it, and
-the dictionary partitions, with two macros each, do not.
+the dictionary partitions, with three macros each (144 in all), do not.
 
 Counters
 --------
