@@ -1,13 +1,16 @@
 // Dictionary loader on s_axi_dict. Each burst is judged once, when its
 // address is accepted, and then streams one beat per cycle: partition words
-// go to every lane of the lookup when their high half arrives, and codebook
-// vectors go to scoring as they arrive. A refused or malformed burst still
-// takes all its beats, writes nothing and is answered with SLVERR.
+// are encoded and go to every lane of the lookup when their high half
+// arrives, and codebook vectors go to scoring as they arrive. A refused or
+// malformed burst still takes all its beats, writes nothing and is answered
+// with SLVERR. A word the lookup makes wait stays presented, and the beats
+// behind it back up into wready.
 
 `include "tjw_defs.vh"
 
 module tjw_ctrl_loader #(
     parameter DICT_ADDR_WIDTH = 11,
+    parameter LANES           = 8,
     parameter DICT_ID_WIDTH   = 4
 ) (
     input wire clk,
@@ -30,18 +33,25 @@ module tjw_ctrl_loader #(
     output wire [DICT_ID_WIDTH-1:0] s_axi_dict_bid,
     output wire [              1:0] s_axi_dict_bresp,
 
-    input  wire [1:0] image_writable,
-    input  wire       address_hold,
-    input  wire       parity_inject,
-    output wire       idle,
-    output wire       busy,
-    output wire       refused,
+    input  wire [                  1:0] image_writable,
+    input  wire                         address_hold,
+    input  wire                         inject_enable,
+    input  wire                         inject_double,
+    input  wire [`TJW_INJECT_POS_W-1:0] inject_first,
+    input  wire [`TJW_INJECT_POS_W-1:0] inject_second,
+    input  wire [            LANES-1:0] inject_lanes,
+    output wire                         idle,
+    output wire                         busy,
+    output wire                         refused,
 
     output wire                       dict_wr_valid,
     output wire                       dict_wr_image,
     output wire [                1:0] dict_wr_part,
     output wire [DICT_ADDR_WIDTH-1:0] dict_wr_addr,
-    output wire [`TJW_WORD_PAR_W-1:0] dict_wr_data,
+    output wire [    `TJW_CODE_W-1:0] dict_wr_data,
+    output wire [    `TJW_CODE_W-1:0] dict_wr_flip,
+    output wire [          LANES-1:0] dict_wr_flip_lanes,
+    input  wire                       dict_wr_wait,
     output wire                       cb_wr_valid,
     output wire                       cb_wr_image,
     output wire [                3:0] cb_wr_vector,
@@ -89,8 +99,9 @@ module tjw_ctrl_loader #(
   reg burst_ok_reg;
 
   reg [2:0] resp_count_reg;
+  reg beat_room_reg;
 
-  wire w_ready = rst_n && burst_valid_reg && resp_count_reg != RESP_DEPTH;
+  wire w_ready = rst_n && burst_valid_reg && resp_count_reg != RESP_DEPTH && beat_room_reg;
   wire w_fire = s_axi_dict_wvalid && w_ready;
   wire burst_last = burst_left_reg == 8'd0;
   wire beat_good = burst_ok_reg && s_axi_dict_wstrb == FULL_STROBE && s_axi_dict_wlast == burst_last;
@@ -179,41 +190,89 @@ module tjw_ctrl_loader #(
     end
   end
 
-  // Beat register
-  reg                   beat_valid_reg;
-  reg [BEAT_ADDR_W-1:0] beat_addr_reg;
-  reg [           63:0] beat_data_reg;
+  // Beat queue, the head in beat_*_reg. Its room flag is a register so that
+  // wready stays a flop output, which takes the second entry: a beat can
+  // arrive in the cycle in which the head learns that it must wait.
+  reg                    beat_valid_reg;
+  reg  [BEAT_ADDR_W-1:0] beat_addr_reg;
+  reg  [           63:0] beat_data_reg;
+  reg                    spare_valid_reg;
+  reg  [BEAT_ADDR_W-1:0] spare_addr_reg;
+  reg  [           63:0] spare_data_reg;
+
+  reg                    dict_wr_pending_reg;
+
+  wire                   beat_push = w_fire && beat_good;
+  wire                   output_free = !dict_wr_pending_reg || !dict_wr_wait;
+  wire                   beat_pop = beat_valid_reg && output_free;
+  wire [            1:0] beat_count = {1'b0, beat_valid_reg} + {1'b0, spare_valid_reg};
+  wire [            1:0] beat_count_next = beat_count + {1'b0, beat_push} - {1'b0, beat_pop};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      beat_valid_reg <= 1'b0;
+      beat_valid_reg  <= 1'b0;
+      spare_valid_reg <= 1'b0;
+      beat_room_reg   <= 1'b1;
     end else begin
-      beat_valid_reg <= w_fire && beat_good;
+      beat_valid_reg  <= beat_count_next != 2'd0;
+      spare_valid_reg <= beat_count_next == 2'd2;
+      beat_room_reg   <= beat_count_next != 2'd2;
     end
   end
 
   always @(posedge clk) begin
-    if (w_fire) begin
+    if (beat_pop && spare_valid_reg) begin
+      beat_addr_reg <= spare_addr_reg;
+      beat_data_reg <= spare_data_reg;
+    end else if (beat_push && (!beat_valid_reg || beat_pop)) begin
       beat_addr_reg <= burst_addr_reg;
       beat_data_reg <= s_axi_dict_wdata;
     end
+    if (beat_push && beat_valid_reg && !beat_pop) begin
+      spare_addr_reg <= burst_addr_reg;
+      spare_data_reg <= s_axi_dict_wdata;
+    end
   end
 
-  // Word assembly and parity
-  wire                       beat_image = beat_addr_reg[14];
-  wire [                1:0] beat_region = beat_addr_reg[13:12];
-  wire                       beat_high = beat_addr_reg[0];
-  wire                       beat_codebook = beat_region == CODEBOOK_REGION;
+  // Word assembly and encoding
+  wire                    beat_image = beat_addr_reg[14];
+  wire [             1:0] beat_region = beat_addr_reg[13:12];
+  wire                    beat_high = beat_addr_reg[0];
+  wire                    beat_codebook = beat_region == CODEBOOK_REGION;
 
-  reg  [               63:0] low_half_reg;
-  wire [    `TJW_WORD_W-1:0] word = {beat_data_reg[7:0], low_half_reg};
-  wire                       word_parity = (^word) ^ parity_inject;
+  reg  [            63:0] low_half_reg;
+  wire [ `TJW_WORD_W-1:0] word = {beat_data_reg[7:0], low_half_reg};
+  wire [`TJW_CHECK_W-1:0] word_check;
 
-  reg                        dict_wr_valid_reg;
+  tjw_ecc_encode u_encode (
+      .data (word),
+      .check(word_check)
+  );
+
+  // Injected flips. Positions of 80 and up match no bit, and equal
+  // positions cancel in the XOR.
+  wire [`TJW_CODE_W-1:0] inject_flip;
+
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < `TJW_CODE_W; bit_index = bit_index + 1) begin : g_flip
+      localparam [`TJW_INJECT_POS_W-1:0] POSITION = bit_index;
+      assign inject_flip[bit_index] = inject_enable &&
+          ((inject_first == POSITION) ^ (inject_double && inject_second == POSITION));
+    end
+  endgenerate
+
+  // Output registers. A dictionary word stays presented while the lookup
+  // asks it to wait, and the queue behind it stops.
+  wire                       word_load = beat_pop && !beat_codebook && beat_high;
+  wire                       codebook_load = beat_pop && beat_codebook;
+
   reg                        dict_wr_image_reg;
   reg  [                1:0] dict_wr_part_reg;
   reg  [DICT_ADDR_WIDTH-1:0] dict_wr_addr_reg;
-  reg  [`TJW_WORD_PAR_W-1:0] dict_wr_data_reg;
+  reg  [    `TJW_CODE_W-1:0] dict_wr_data_reg;
+  reg  [    `TJW_CODE_W-1:0] dict_wr_flip_reg;
+  reg  [          LANES-1:0] dict_wr_flip_lanes_reg;
   reg                        cb_wr_valid_reg;
   reg                        cb_wr_image_reg;
   reg  [                3:0] cb_wr_vector_reg;
@@ -221,25 +280,29 @@ module tjw_ctrl_loader #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      dict_wr_valid_reg <= 1'b0;
-      cb_wr_valid_reg   <= 1'b0;
+      dict_wr_pending_reg <= 1'b0;
+      cb_wr_valid_reg     <= 1'b0;
     end else begin
-      dict_wr_valid_reg <= beat_valid_reg && !beat_codebook && beat_high;
-      cb_wr_valid_reg   <= beat_valid_reg && beat_codebook;
+      dict_wr_pending_reg <= word_load || (dict_wr_pending_reg && dict_wr_wait);
+      cb_wr_valid_reg     <= codebook_load;
     end
   end
 
   always @(posedge clk) begin
-    if (beat_valid_reg && !beat_codebook && !beat_high) begin
+    if (beat_pop && !beat_codebook && !beat_high) begin
       low_half_reg <= beat_data_reg;
     end
-    dict_wr_image_reg <= beat_image;
-    dict_wr_part_reg  <= beat_region;
-    dict_wr_addr_reg  <= beat_addr_reg[DICT_ADDR_WIDTH:1];
-    dict_wr_data_reg  <= {word_parity, word};
-    cb_wr_image_reg   <= beat_image;
-    cb_wr_vector_reg  <= beat_addr_reg[3:0];
-    cb_wr_data_reg    <= beat_data_reg;
+    if (word_load) begin
+      dict_wr_image_reg      <= beat_image;
+      dict_wr_part_reg       <= beat_region;
+      dict_wr_addr_reg       <= beat_addr_reg[DICT_ADDR_WIDTH:1];
+      dict_wr_data_reg       <= {word_check, word};
+      dict_wr_flip_reg       <= inject_flip;
+      dict_wr_flip_lanes_reg <= inject_enable ? inject_lanes : {LANES{1'b0}};
+    end
+    cb_wr_image_reg  <= beat_image;
+    cb_wr_vector_reg <= beat_addr_reg[3:0];
+    cb_wr_data_reg   <= beat_data_reg;
   end
 
   // Outputs
@@ -249,15 +312,17 @@ module tjw_ctrl_loader #(
   assign {s_axi_dict_bid, s_axi_dict_bresp} = resp_entry_reg[resp_read_reg];
 
   assign idle = !queue_valid_reg[0] && !burst_valid_reg && !beat_valid_reg &&
-                !dict_wr_valid_reg && !cb_wr_valid_reg;
+                !dict_wr_pending_reg && !cb_wr_valid_reg;
   assign busy = !idle || b_valid;
   assign refused = refused_reg;
 
-  assign dict_wr_valid = dict_wr_valid_reg;
+  assign dict_wr_valid = dict_wr_pending_reg && !dict_wr_wait;
   assign dict_wr_image = dict_wr_image_reg;
   assign dict_wr_part = dict_wr_part_reg;
   assign dict_wr_addr = dict_wr_addr_reg;
   assign dict_wr_data = dict_wr_data_reg;
+  assign dict_wr_flip = dict_wr_flip_reg;
+  assign dict_wr_flip_lanes = dict_wr_flip_lanes_reg;
   assign cb_wr_valid = cb_wr_valid_reg;
   assign cb_wr_image = cb_wr_image_reg;
   assign cb_wr_vector = cb_wr_vector_reg;
