@@ -12,6 +12,7 @@ module tjw_ctrl #(
     parameter FLOW_ID_WIDTH   = 12,
     /* verilator lint_on UNUSEDPARAM */
     parameter DICT_ADDR_WIDTH = 11,
+    parameter LANES           = 8,
     parameter DICT_ID_WIDTH   = 4
 ) (
     input wire clk,
@@ -80,11 +81,23 @@ module tjw_ctrl #(
     output wire                       dict_wr_image,
     output wire [                1:0] dict_wr_part,
     output wire [DICT_ADDR_WIDTH-1:0] dict_wr_addr,
-    output wire [`TJW_WORD_PAR_W-1:0] dict_wr_data,
+    output wire [    `TJW_CODE_W-1:0] dict_wr_data,
+    output wire [    `TJW_CODE_W-1:0] dict_wr_flip,
+    output wire [          LANES-1:0] dict_wr_flip_lanes,
+    input  wire                       dict_wr_wait,
+    input  wire                       dict_wr_idle,
     output wire                       cb_wr_valid,
     output wire                       cb_wr_image,
     output wire [                3:0] cb_wr_vector,
     output wire [      `TJW_CB_W-1:0] cb_wr_data,
+
+    // Scrubber
+    output wire [                      1:0] dict_valid,
+    output wire                             cfg_scrub_enable,
+    output wire [`TJW_SCRUB_INTERVAL_W-1:0] cfg_scrub_interval,
+    input  wire [      DICT_ADDR_WIDTH-1:0] scrub_status_addr,
+    input  wire                             scrub_status_image,
+    input  wire                             scrub_status_visit,
 
     // Events
     input wire [`TJW_BYTE_COUNT_W-1:0] ev_bytes,
@@ -101,7 +114,18 @@ module tjw_ctrl #(
     input wire                         ev_verdict,
     input wire [                  2:0] ev_verdict_class,
     input wire                         ev_verdict_attack,
-    input wire [      `TJW_FLAG_W-1:0] ev_verdict_flags
+    input wire [      `TJW_FLAG_W-1:0] ev_verdict_flags,
+    input wire [          3*LANES-1:0] ev_ecc_corrected,
+    input wire [          3*LANES-1:0] ev_ecc_uncorr,
+    input wire [          3*LANES-1:0] ev_scrub_corrected,
+    input wire [          3*LANES-1:0] ev_scrub_written,
+    input wire [          3*LANES-1:0] ev_scrub_persist,
+    input wire [                  2:0] ev_scrub_uncorr,
+    input wire                         ev_scrub_pass,
+    input wire                         ev_scrub_hold,
+    input wire                         ev_log_valid,
+    input wire                         ev_log_multiple,
+    input wire [       `TJW_LOG_W-1:0] ev_log_entry
 );
 
   // Register word addresses (byte address bits 11:2)
@@ -118,9 +142,15 @@ module tjw_ctrl #(
   localparam [9:0] REG_IRQ_ENABLE = 10'h00D;
   localparam [9:0] REG_SECTION_MASK = 10'h010;
   localparam [9:0] REG_MIN_TOKEN_LEN = 10'h011;
+  localparam [9:0] REG_SCRUB_CTRL = 10'h014;
+  localparam [9:0] REG_SCRUB_STATUS = 10'h015;
+  localparam [9:0] REG_ECC_INJECT = 10'h016;
+  localparam [9:0] REG_ECC_LOG = 10'h017;
   localparam [6:0] THRESH_PAGE = 7'h04;
   localparam [1:0] DELIM_PAGE = 2'b01;
-  localparam [3:0] COUNTER_PAGE = 4'b1000;
+  localparam [2:0] COUNTER_PAGE = 3'b100;
+  // Two words per counter, from word 0x200 on
+  localparam [6:0] COUNTER_LAST_WORD = 2 * `TJW_COUNTERS - 1;
 
   localparam [31:0] BLOCK_ID = 32'h544A_5701;
   localparam [31:0] NO_ACTIVE_IMAGE = 32'h8000_0000;
@@ -129,6 +159,7 @@ module tjw_ctrl #(
   localparam [4:0] DELIM_ALL = 5'h1F;
   localparam [4:0] SECTION_MASK_RESET = 5'h1F;
   localparam [15:0] MIN_TOKEN_LEN_RESET = 16'd1;
+  localparam [31:0] ECC_INJECT_MASK = 32'h80FF_FF7F;
   localparam REFCOUNT_W = 16;
 
   // After a switch we keep new bursts out for this many cycles. The framer
@@ -148,11 +179,12 @@ module tjw_ctrl #(
       case (word)
         REG_ID, REG_CONTROL, REG_STATUS, REG_DICT_COMMIT, REG_DICT_ACTIVE, REG_DICT_RELEASE,
         REG_DICT_VALID, REG_DICT_REFCOUNT0, REG_DICT_REFCOUNT1, REG_IRQ_STATUS, REG_IRQ_ENABLE,
-        REG_SECTION_MASK, REG_MIN_TOKEN_LEN:
+        REG_SECTION_MASK, REG_MIN_TOKEN_LEN, REG_SCRUB_CTRL, REG_SCRUB_STATUS, REG_ECC_INJECT,
+        REG_ECC_LOG:
         is_mapped = 1'b1;
         default:
         is_mapped = word[9:3] == THRESH_PAGE || word[9:8] == DELIM_PAGE ||
-                    word[9:6] == COUNTER_PAGE;
+                    (word[9:7] == COUNTER_PAGE && word[6:0] <= COUNTER_LAST_WORD);
       endcase
     end
   endfunction
@@ -220,13 +252,15 @@ module tjw_ctrl #(
   end
 
   // Configuration registers
-  reg [`TJW_DELIM_TABLE_W-1:0] delim_reg;
-  reg [       `TJW_MASK_W-1:0] section_mask_reg;
-  reg [  `TJW_TOKEN_LEN_W-1:0] min_len_reg;
-  reg [     `TJW_SCORES_W-1:0] thresh_reg;
-  reg                          parity_inject_reg;
-  reg                          counter_clear_reg;
-  reg [        `TJW_IRQ_W-1:0] irq_enable_reg;
+  reg [   `TJW_DELIM_TABLE_W-1:0] delim_reg;
+  reg [          `TJW_MASK_W-1:0] section_mask_reg;
+  reg [     `TJW_TOKEN_LEN_W-1:0] min_len_reg;
+  reg [        `TJW_SCORES_W-1:0] thresh_reg;
+  reg                             counter_clear_reg;
+  reg [           `TJW_IRQ_W-1:0] irq_enable_reg;
+  reg                             scrub_enable_reg;
+  reg [`TJW_SCRUB_INTERVAL_W-1:0] scrub_interval_reg;
+  reg [                     31:0] ecc_inject_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -248,17 +282,23 @@ module tjw_ctrl #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      section_mask_reg  <= SECTION_MASK_RESET;
-      min_len_reg       <= MIN_TOKEN_LEN_RESET;
-      parity_inject_reg <= 1'b0;
-      counter_clear_reg <= 1'b0;
-      irq_enable_reg    <= {`TJW_IRQ_W{1'b0}};
+      section_mask_reg   <= SECTION_MASK_RESET;
+      min_len_reg        <= MIN_TOKEN_LEN_RESET;
+      counter_clear_reg  <= 1'b0;
+      irq_enable_reg     <= {`TJW_IRQ_W{1'b0}};
+      scrub_enable_reg   <= 1'b1;
+      scrub_interval_reg <= `TJW_SCRUB_INTERVAL_RESET;
+      ecc_inject_reg     <= 32'd0;
     end else begin
       counter_clear_reg <= write_go && aw_word_reg == REG_CONTROL && w_data_reg[1];
       if (write_go) begin
         case (aw_word_reg)
-          REG_CONTROL:       parity_inject_reg <= w_data_reg[0];
           REG_IRQ_ENABLE:    irq_enable_reg <= w_data_reg[`TJW_IRQ_W-1:0];
+          REG_SCRUB_CTRL: begin
+            scrub_enable_reg   <= w_data_reg[0];
+            scrub_interval_reg <= w_data_reg[31:16];
+          end
+          REG_ECC_INJECT:    ecc_inject_reg <= w_data_reg & ECC_INJECT_MASK;
           REG_SECTION_MASK:  section_mask_reg <= w_data_reg[`TJW_MASK_W-1:0];
           REG_MIN_TOKEN_LEN: min_len_reg <= w_data_reg[`TJW_TOKEN_LEN_W-1:0];
           default: begin
@@ -283,7 +323,7 @@ module tjw_ctrl #(
   wire loader_idle;
   wire loader_busy;
   wire loader_refused;
-  wire commit_go = commit_pending_reg && loader_idle;
+  wire commit_go = commit_pending_reg && loader_idle && dict_wr_idle;
 
   wire [1:0] image_writable = {
     !image1_valid_reg || (!(active_valid_reg && active_image_reg) && refcount1_reg == 0),
@@ -358,6 +398,42 @@ module tjw_ctrl #(
     end
   end
 
+  // Error log. A clear and a new error in one cycle leave the new error in
+  // the cleared entry, so the rules below see the entry as already cleared.
+  reg log_valid_reg;
+  reg log_overflow_reg;
+  reg [`TJW_LOG_W-1:0] log_entry_reg;
+
+  wire log_clear = write_go && aw_word_reg == REG_ECC_LOG && w_data_reg[0];
+  wire log_held = log_valid_reg && !log_clear;
+  wire log_overflow_held = log_overflow_reg && !log_clear;
+  wire log_held_uncorrectable = log_entry_reg[`TJW_LOG_KIND] == `TJW_ECC_KIND_UNCORRECTABLE;
+  wire log_candidate_uncorrectable = ev_log_entry[`TJW_LOG_KIND] == `TJW_ECC_KIND_UNCORRECTABLE;
+  wire log_takeover = log_candidate_uncorrectable && !log_held_uncorrectable;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      log_valid_reg    <= 1'b0;
+      log_overflow_reg <= 1'b0;
+      log_entry_reg    <= {`TJW_LOG_W{1'b0}};
+    end else if (ev_log_valid) begin
+      log_valid_reg <= 1'b1;
+      if (!log_held) begin
+        log_overflow_reg <= log_overflow_held || ev_log_multiple;
+        log_entry_reg    <= ev_log_entry;
+      end else begin
+        log_overflow_reg <= 1'b1;
+        if (log_takeover) begin
+          log_entry_reg <= ev_log_entry;
+        end
+      end
+    end else if (log_clear) begin
+      log_valid_reg    <= 1'b0;
+      log_overflow_reg <= 1'b0;
+      log_entry_reg    <= {`TJW_LOG_W{1'b0}};
+    end
+  end
+
   // Read pipeline
   reg                      read_busy_reg;
   reg                      read_select_reg;
@@ -390,9 +466,10 @@ module tjw_ctrl #(
   always @(*) begin
     case (ar_word_reg)
       REG_ID: register_value = BLOCK_ID;
-      REG_CONTROL: register_value = {31'd0, parity_inject_reg};
       REG_STATUS:
-      register_value = {29'd0, loader_busy, release_busy || release_start_reg, commit_pending_reg};
+      register_value = {
+        29'd0, loader_busy || !dict_wr_idle, release_busy || release_start_reg, commit_pending_reg
+      };
       REG_DICT_ACTIVE:
       register_value = active_valid_reg ? {31'd0, active_image_reg} : NO_ACTIVE_IMAGE;
       REG_DICT_VALID: register_value = {30'd0, image1_valid_reg, image0_valid_reg};
@@ -402,6 +479,17 @@ module tjw_ctrl #(
       REG_IRQ_ENABLE: register_value = {{(32 - `TJW_IRQ_W) {1'b0}}, irq_enable_reg};
       REG_SECTION_MASK: register_value = {{(32 - `TJW_MASK_W) {1'b0}}, section_mask_reg};
       REG_MIN_TOKEN_LEN: register_value = {{(32 - `TJW_TOKEN_LEN_W) {1'b0}}, min_len_reg};
+      REG_SCRUB_CTRL: register_value = {scrub_interval_reg, 15'd0, scrub_enable_reg};
+      REG_SCRUB_STATUS:
+      register_value = {
+        14'd0,
+        scrub_status_visit,
+        scrub_status_image,
+        {(16 - DICT_ADDR_WIDTH) {1'b0}},
+        scrub_status_addr
+      };
+      REG_ECC_INJECT: register_value = ecc_inject_reg;
+      REG_ECC_LOG: register_value = {2'd0, log_entry_reg, log_overflow_reg, log_valid_reg};
       default: begin
         if (ar_word_reg[9:3] == THRESH_PAGE) begin
           register_value = thresh_reg[32*ar_word_reg[2:0]+:32];
@@ -423,7 +511,7 @@ module tjw_ctrl #(
       if (s_axil_arvalid && ar_ready) begin
         read_busy_reg <= 1'b1;
         ar_word_reg   <= s_axil_araddr[11:2];
-        read_pick_reg <= {{(`TJW_COUNTERS - 1) {1'b0}}, 1'b1} << s_axil_araddr[7:3];
+        read_pick_reg <= {{(`TJW_COUNTERS - 1) {1'b0}}, 1'b1} << s_axil_araddr[8:3];
       end else if (rvalid_reg && s_axil_rready) begin
         read_busy_reg <= 1'b0;
       end
@@ -451,7 +539,7 @@ module tjw_ctrl #(
       read_carry_reg     <= counter_carry;
       if (ar_word_reg[9:8] == DELIM_PAGE) begin
         read_source_reg <= SOURCE_DELIM;
-      end else if (ar_word_reg[9:6] == COUNTER_PAGE) begin
+      end else if (ar_word_reg[9:7] == COUNTER_PAGE) begin
         read_source_reg <= SOURCE_COUNTER;
       end else begin
         read_source_reg <= SOURCE_REGISTER;
@@ -505,13 +593,14 @@ module tjw_ctrl #(
     irq_set[`TJW_IRQ_FRAMING] = ev_repair;
     irq_set[`TJW_IRQ_DICT_REFUSED] = loader_refused;
     irq_set[`TJW_IRQ_REG_ERROR] = write_error || read_error;
-    irq_set[`TJW_IRQ_PARITY] = ev_verdict && ev_verdict_flags[`TJW_FLAG_PARITY];
+    irq_set[`TJW_IRQ_ECC_UNCORRECTABLE] = |ev_ecc_uncorr || |ev_scrub_uncorr;
     irq_set[`TJW_IRQ_SATURATED] = ev_verdict && ev_verdict_flags[`TJW_FLAG_SATURATED];
     irq_set[`TJW_IRQ_MALFORMED] = ev_verdict && (ev_verdict_flags[`TJW_FLAG_MALFORMED_LINE] ||
                                                  ev_verdict_flags[`TJW_FLAG_MALFORMED_CHUNK] ||
                                                  ev_verdict_flags[`TJW_FLAG_MALFORMED_LENGTH]);
     irq_set[`TJW_IRQ_COMMIT_DONE] = commit_done_reg;
     irq_set[`TJW_IRQ_RELEASE_DONE] = release_busy_prev_reg && !release_busy;
+    irq_set[`TJW_IRQ_ECC_CORRECTED] = |ev_ecc_corrected || |ev_scrub_corrected || |ev_scrub_persist;
   end
 
   always @(posedge clk) begin
@@ -523,7 +612,9 @@ module tjw_ctrl #(
   end
 
   // Counters
-  tjw_ctrl_counters u_counters (
+  tjw_ctrl_counters #(
+      .LANES(LANES)
+  ) u_counters (
       .clk              (clk),
       .rst_n            (rst_n),
       .clear            (counter_clear_reg),
@@ -544,6 +635,13 @@ module tjw_ctrl #(
       .ev_verdict_flags (ev_verdict_flags),
       .ev_dict_refused  (loader_refused),
       .ev_reg_errors    ({1'b0, write_error} + {1'b0, read_error}),
+      .ev_ecc_corrected (ev_ecc_corrected),
+      .ev_ecc_uncorr    (ev_ecc_uncorr),
+      .ev_scrub_written (ev_scrub_written),
+      .ev_scrub_persist (ev_scrub_persist),
+      .ev_scrub_uncorr  (ev_scrub_uncorr),
+      .ev_scrub_pass    (ev_scrub_pass),
+      .ev_scrub_hold    (ev_scrub_hold),
       .read_pick        (read_pick_reg),
       .read_low         (counter_low),
       .read_high        (counter_high),
@@ -553,6 +651,7 @@ module tjw_ctrl #(
   // Dictionary loader
   tjw_ctrl_loader #(
       .DICT_ADDR_WIDTH(DICT_ADDR_WIDTH),
+      .LANES          (LANES),
       .DICT_ID_WIDTH  (DICT_ID_WIDTH)
   ) u_loader (
       .clk               (clk),
@@ -575,7 +674,11 @@ module tjw_ctrl #(
       .s_axi_dict_bresp  (s_axi_dict_bresp),
       .image_writable    (image_writable),
       .address_hold      (address_hold),
-      .parity_inject     (parity_inject_reg),
+      .inject_enable     (ecc_inject_reg[31]),
+      .inject_double     (ecc_inject_reg[15]),
+      .inject_first      (ecc_inject_reg[6:0]),
+      .inject_second     (ecc_inject_reg[14:8]),
+      .inject_lanes      (ecc_inject_reg[16+:LANES]),
       .idle              (loader_idle),
       .busy              (loader_busy),
       .refused           (loader_refused),
@@ -584,6 +687,9 @@ module tjw_ctrl #(
       .dict_wr_part      (dict_wr_part),
       .dict_wr_addr      (dict_wr_addr),
       .dict_wr_data      (dict_wr_data),
+      .dict_wr_flip      (dict_wr_flip),
+      .dict_wr_flip_lanes(dict_wr_flip_lanes),
+      .dict_wr_wait      (dict_wr_wait),
       .cb_wr_valid       (cb_wr_valid),
       .cb_wr_image       (cb_wr_image),
       .cb_wr_vector      (cb_wr_vector),
@@ -610,5 +716,9 @@ module tjw_ctrl #(
   assign dict_active_valid = active_valid_reg;
   assign dict_active_image = active_image_reg;
   assign release_start = release_start_reg;
+
+  assign dict_valid = {image1_valid_reg, image0_valid_reg};
+  assign cfg_scrub_enable = scrub_enable_reg;
+  assign cfg_scrub_interval = scrub_interval_reg;
 
 endmodule
