@@ -2,7 +2,9 @@
 
 `include "tjw_defs.vh"
 
-module tjw_ctrl_counters (
+module tjw_ctrl_counters #(
+    parameter LANES = 8
+) (
     input  wire                         clk,
     input  wire                         rst_n,
     input  wire                         clear,
@@ -23,6 +25,13 @@ module tjw_ctrl_counters (
     input  wire [      `TJW_FLAG_W-1:0] ev_verdict_flags,
     input  wire                         ev_dict_refused,
     input  wire [                  1:0] ev_reg_errors,
+    input  wire [          3*LANES-1:0] ev_ecc_corrected,
+    input  wire [          3*LANES-1:0] ev_ecc_uncorr,
+    input  wire [          3*LANES-1:0] ev_scrub_written,
+    input  wire [          3*LANES-1:0] ev_scrub_persist,
+    input  wire [                  2:0] ev_scrub_uncorr,
+    input  wire                         ev_scrub_pass,
+    input  wire                         ev_scrub_hold,
     input  wire [    `TJW_COUNTERS-1:0] read_pick,
     output wire [                 31:0] read_low,
     output wire [                 31:0] read_high,
@@ -32,6 +41,43 @@ module tjw_ctrl_counters (
   localparam STEP_W = `TJW_BYTE_COUNT_W;
 
   integer k;
+
+  // Word events: a count per lane, then their sum. The events come from
+  // registers in the lookup, so the lane counts take a cycle of their own
+  // and the sum fits in front of the step register.
+  localparam WORD_EVENTS = 4;
+  localparam LANE_COUNT_W = 2;
+
+  wire [WORD_EVENTS*3*LANES-1:0] word_events = {
+    ev_scrub_persist, ev_scrub_written, ev_ecc_uncorr, ev_ecc_corrected
+  };
+  reg [LANE_COUNT_W-1:0] lane_count_reg[0:WORD_EVENTS*LANES-1];
+  reg [STEP_W-1:0] word_step[0:WORD_EVENTS-1];
+  integer lane;
+  integer event_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (lane = 0; lane < WORD_EVENTS * LANES; lane = lane + 1) begin
+        lane_count_reg[lane] <= {LANE_COUNT_W{1'b0}};
+      end
+    end else begin
+      for (lane = 0; lane < WORD_EVENTS * LANES; lane = lane + 1) begin
+        lane_count_reg[lane] <= {1'b0, word_events[3*lane]} + {1'b0, word_events[3*lane+1]} +
+            {1'b0, word_events[3*lane+2]};
+      end
+    end
+  end
+
+  always @(*) begin
+    for (event_index = 0; event_index < WORD_EVENTS; event_index = event_index + 1) begin
+      word_step[event_index] = {STEP_W{1'b0}};
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        word_step[event_index] = word_step[event_index] +
+            {{(STEP_W - LANE_COUNT_W) {1'b0}}, lane_count_reg[event_index*LANES+lane]};
+      end
+    end
+  end
 
   // Increment per counter, registered
   reg [STEP_W-1:0] step_reg[0:`TJW_COUNTERS-1];
@@ -50,21 +96,31 @@ module tjw_ctrl_counters (
       for (k = 0; k < `TJW_FLAG_W; k = k + 1) begin
         step_reg[`TJW_CNT_FLAG0+k] <= {{(STEP_W - 1) {1'b0}}, ev_verdict && ev_verdict_flags[k]};
       end
-      step_reg[`TJW_CNT_IMPLICIT_OPEN]  <= {{(STEP_W - 1) {1'b0}}, ev_implicit_open};
+      step_reg[`TJW_CNT_IMPLICIT_OPEN] <= {{(STEP_W - 1) {1'b0}}, ev_implicit_open};
       step_reg[`TJW_CNT_FRAMING_REPAIR] <= {{(STEP_W - 1) {1'b0}}, ev_repair};
-      step_reg[`TJW_CNT_DISCARD_BYTES]  <= ev_discard_bytes;
-      step_reg[`TJW_CNT_DICT_REFUSED]   <= {{(STEP_W - 1) {1'b0}}, ev_dict_refused};
-      step_reg[`TJW_CNT_REG_ERROR]      <= {{(STEP_W - 2) {1'b0}}, ev_reg_errors};
-      step_reg[`TJW_CNT_BYTES]          <= ev_bytes;
-      step_reg[`TJW_CNT_REQUESTS]       <= {{(STEP_W - 1) {1'b0}}, ev_verdict};
-      step_reg[`TJW_CNT_TOKENS]         <= {{(STEP_W - 4) {1'b0}}, ev_tokens};
-      step_reg[`TJW_CNT_INPUT_STALL]    <= {{(STEP_W - 1) {1'b0}}, ev_input_stall};
-      step_reg[`TJW_CNT_SLOW_FRAMER]    <= {{(STEP_W - 1) {1'b0}}, ev_slow_framer};
+      step_reg[`TJW_CNT_DISCARD_BYTES] <= ev_discard_bytes;
+      step_reg[`TJW_CNT_DICT_REFUSED] <= {{(STEP_W - 1) {1'b0}}, ev_dict_refused};
+      step_reg[`TJW_CNT_REG_ERROR] <= {{(STEP_W - 2) {1'b0}}, ev_reg_errors};
+      step_reg[`TJW_CNT_BYTES] <= ev_bytes;
+      step_reg[`TJW_CNT_REQUESTS] <= {{(STEP_W - 1) {1'b0}}, ev_verdict};
+      step_reg[`TJW_CNT_TOKENS] <= {{(STEP_W - 4) {1'b0}}, ev_tokens};
+      step_reg[`TJW_CNT_INPUT_STALL] <= {{(STEP_W - 1) {1'b0}}, ev_input_stall};
+      step_reg[`TJW_CNT_SLOW_FRAMER] <= {{(STEP_W - 1) {1'b0}}, ev_slow_framer};
       step_reg[`TJW_CNT_SLOW_TOKENIZER] <= {{(STEP_W - 1) {1'b0}}, ev_slow_tokenizer};
-      step_reg[`TJW_CNT_SLOW_LANES]     <= {{(STEP_W - 1) {1'b0}}, ev_slow_lanes};
-      step_reg[`TJW_CNT_SLOW_INGRESS]   <= {{(STEP_W - 1) {1'b0}}, ev_slow_ingress};
-      step_reg[`TJW_CNT_SLICE_WAIT]     <= {{(STEP_W - 1) {1'b0}}, |ev_slice_wait};
-      step_reg[`TJW_CNT_ATTACK]         <= {{(STEP_W - 1) {1'b0}}, ev_verdict && ev_verdict_attack};
+      step_reg[`TJW_CNT_SLOW_LANES] <= {{(STEP_W - 1) {1'b0}}, ev_slow_lanes};
+      step_reg[`TJW_CNT_SLOW_INGRESS] <= {{(STEP_W - 1) {1'b0}}, ev_slow_ingress};
+      step_reg[`TJW_CNT_SLICE_WAIT] <= {{(STEP_W - 1) {1'b0}}, |ev_slice_wait};
+      step_reg[`TJW_CNT_ATTACK] <= {{(STEP_W - 1) {1'b0}}, ev_verdict && ev_verdict_attack};
+      step_reg[`TJW_CNT_ECC_CORRECTED] <= word_step[0];
+      step_reg[`TJW_CNT_ECC_UNCORRECTABLE] <= word_step[1];
+      step_reg[`TJW_CNT_SCRUB_WRITTEN] <= word_step[2];
+      step_reg[`TJW_CNT_SCRUB_PERSISTENT] <= word_step[3];
+      step_reg[`TJW_CNT_SCRUB_UNCORRECTABLE] <= {
+        {(STEP_W - 2) {1'b0}},
+        {1'b0, ev_scrub_uncorr[0]} + {1'b0, ev_scrub_uncorr[1]} + {1'b0, ev_scrub_uncorr[2]}
+      };
+      step_reg[`TJW_CNT_SCRUB_PASSES] <= {{(STEP_W - 1) {1'b0}}, ev_scrub_pass};
+      step_reg[`TJW_CNT_SCRUB_HOLDS] <= {{(STEP_W - 1) {1'b0}}, ev_scrub_hold};
     end
   end
 
