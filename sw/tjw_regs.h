@@ -17,6 +17,10 @@
 #define TJW_REG_IRQ_ENABLE     0x034u
 #define TJW_REG_SECTION_MASK   0x040u
 #define TJW_REG_MIN_TOKEN_LEN  0x044u
+#define TJW_REG_SCRUB_CTRL     0x050u
+#define TJW_REG_SCRUB_STATUS   0x054u
+#define TJW_REG_ECC_INJECT     0x058u
+#define TJW_REG_ECC_LOG        0x05Cu
 #define TJW_REG_THRESH(c)      (0x080u + 4u * (unsigned)(c))
 #define TJW_REG_DELIM_CLASS(b) (0x400u + 4u * (unsigned)(b))
 #define TJW_REG_COUNTER_LO(k)  (0x800u + 8u * (unsigned)(k))
@@ -24,13 +28,12 @@
 
 #define TJW_CLASSES       8u
 #define TJW_DELIM_ENTRIES 256u
-#define TJW_COUNTERS      32u
+#define TJW_COUNTERS      39u
 
 /* ID */
 #define TJW_ID_VALUE 0x544A5701u
 
-/* CONTROL */
-#define TJW_CONTROL_PARITY_INJECT 0x1u
+/* CONTROL, bit 0 reserved */
 #define TJW_CONTROL_COUNTER_CLEAR 0x2u
 
 /* STATUS */
@@ -56,16 +59,52 @@
 
 #define TJW_MIN_TOKEN_LEN_MASK 0xFFFFu
 
+/* SCRUB_CTRL */
+#define TJW_SCRUB_CTRL_ENABLE         0x1u
+#define TJW_SCRUB_CTRL_INTERVAL_SHIFT 16u
+#define TJW_SCRUB_CTRL_INTERVAL_MASK  0xFFFF0000u
+#define TJW_SCRUB_CTRL_INTERVAL(n)    (((unsigned)(n) & 0xFFFFu) << 16)
+#define TJW_SCRUB_CTRL_RESET          0x10000001u
+
+/* SCRUB_STATUS */
+#define TJW_SCRUB_STATUS_ADDRESS_MASK 0x7FFu
+#define TJW_SCRUB_STATUS_IMAGE        (1u << 16)
+#define TJW_SCRUB_STATUS_VISIT        (1u << 17)
+
+/* ECC_INJECT */
+#define TJW_ECC_INJECT_FIRST(pos)     ((unsigned)(pos) & 0x7Fu)
+#define TJW_ECC_INJECT_SECOND(pos)    (((unsigned)(pos) & 0x7Fu) << 8)
+#define TJW_ECC_INJECT_DOUBLE         (1u << 15)
+#define TJW_ECC_INJECT_LANES(mask)    (((unsigned)(mask) & 0xFFu) << 16)
+#define TJW_ECC_INJECT_ENABLE         (1u << 31)
+
+/* ECC_LOG, write TJW_ECC_LOG_VALID to clear the entry */
+#define TJW_ECC_LOG_VALID             (1u << 0)
+#define TJW_ECC_LOG_OVERFLOW          (1u << 1)
+#define TJW_ECC_LOG_KIND(v)           (((unsigned)(v) >> 2) & 0x3u)
+#define TJW_ECC_LOG_SOURCE(v)         (((unsigned)(v) >> 4) & 0x1u)
+#define TJW_ECC_LOG_LANE(v)           (((unsigned)(v) >> 5) & 0x7u)
+#define TJW_ECC_LOG_IMAGE(v)          (((unsigned)(v) >> 8) & 0x1u)
+#define TJW_ECC_LOG_PART(v)           (((unsigned)(v) >> 9) & 0x3u)
+#define TJW_ECC_LOG_ADDRESS(v)        (((unsigned)(v) >> 11) & 0x7FFu)
+#define TJW_ECC_LOG_SYNDROME(v)       (((unsigned)(v) >> 22) & 0xFFu)
+#define TJW_ECC_KIND_CORRECTED        1u
+#define TJW_ECC_KIND_PERSISTENT       2u
+#define TJW_ECC_KIND_UNCORR           3u
+#define TJW_ECC_SOURCE_LOOKUP         0u
+#define TJW_ECC_SOURCE_SCRUB          1u
+
 /* Interrupt causes, IRQ_STATUS and IRQ_ENABLE */
 #define TJW_IRQ_FRAMING      (1u << 0)
 #define TJW_IRQ_DICT_REFUSED (1u << 1)
 #define TJW_IRQ_REG_ERROR    (1u << 2)
-#define TJW_IRQ_PARITY       (1u << 3)
+#define TJW_IRQ_ECC_UNCORR   (1u << 3)
 #define TJW_IRQ_SATURATED    (1u << 4)
 #define TJW_IRQ_MALFORMED    (1u << 5)
 #define TJW_IRQ_COMMIT_DONE  (1u << 6)
 #define TJW_IRQ_RELEASE_DONE (1u << 7)
-#define TJW_IRQ_ALL          0xFFu
+#define TJW_IRQ_ECC_CORR     (1u << 8)
+#define TJW_IRQ_ALL          0x1FFu
 
 /* Counter indices */
 #define TJW_CNT_VERDICTS(c)        (0u + (unsigned)(c))
@@ -85,6 +124,13 @@
 #define TJW_CNT_SLOW_INGRESS       29u
 #define TJW_CNT_SLICE_WAITS        30u
 #define TJW_CNT_ATTACKS            31u
+#define TJW_CNT_ECC_CORRECTED      32u
+#define TJW_CNT_ECC_UNCORR         33u
+#define TJW_CNT_SCRUB_WRITTEN      34u
+#define TJW_CNT_SCRUB_PERSIST      35u
+#define TJW_CNT_SCRUB_UNCORR       36u
+#define TJW_CNT_SCRUB_PASSES       37u
+#define TJW_CNT_SCRUB_HOLDS        38u
 
 /* Classes */
 #define TJW_CLASS_VALID     0u
@@ -103,7 +149,7 @@
 #define TJW_FLAG_MALFORMED_LINE   (1u << 3)
 #define TJW_FLAG_MALFORMED_CHUNK  (1u << 4)
 #define TJW_FLAG_MALFORMED_LENGTH (1u << 5)
-#define TJW_FLAG_PARITY           (1u << 6)
+#define TJW_FLAG_DICT_ERROR       (1u << 6)
 #define TJW_FLAG_SATURATED        (1u << 7)
 #define TJW_FLAG_NO_DICT          (1u << 8)
 
