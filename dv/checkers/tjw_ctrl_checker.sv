@@ -1,7 +1,10 @@
-// Bound assertions for tjw_ctrl: bus handshakes, reference counts and loader safety
+// Bound assertions for tjw_ctrl: bus handshakes, reference counts, loader safety and the error log
+
+`include "tjw_defs.vh"
 
 module tjw_ctrl_checker #(
-    parameter DICT_ID_WIDTH = 4
+    parameter DICT_ID_WIDTH = 4,
+    parameter LANES         = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -48,6 +51,7 @@ module tjw_ctrl_checker #(
     input logic        img_release_image,
     input logic        dict_wr_valid,
     input logic        dict_wr_image,
+    input logic        dict_wr_wait,
     input logic        cb_wr_valid,
     input logic        cb_wr_image,
     input logic [15:0] refcount0,
@@ -61,7 +65,27 @@ module tjw_ctrl_checker #(
     input logic [31:0] read_high,
     input logic [ 2:0] read_carry,
     input logic [31:0] rdata,
-    input logic [31:0] counter_latch
+    input logic [31:0] counter_latch,
+
+    input logic                  ev_log_valid,
+    input logic                  ev_log_multiple,
+    input logic [`TJW_LOG_W-1:0] ev_log_entry,
+    input logic                  log_clear,
+    input logic                  log_valid,
+    input logic                  log_overflow,
+    input logic [`TJW_LOG_W-1:0] log_entry,
+
+    input logic [3*LANES-1:0] ev_ecc_corrected,
+    input logic [3*LANES-1:0] ev_ecc_uncorr,
+    input logic [3*LANES-1:0] ev_scrub_written,
+    input logic [3*LANES-1:0] ev_scrub_persist,
+    input logic [        5:0] step_ecc_corrected,
+    input logic [        5:0] step_ecc_uncorr,
+    input logic [        5:0] step_scrub_written,
+    input logic [        5:0] step_scrub_persist,
+    input logic [        5:0] step_scrub_uncorr,
+    input logic [        5:0] step_scrub_passes,
+    input logic [        5:0] step_scrub_holds
 );
 
   // Reset
@@ -213,6 +237,89 @@ module tjw_ctrl_checker #(
       codebook_image_count == 0)
   else $error("codebook write to image %0d while active or referenced", cb_wr_image);
 
+  // The lookup takes every write presented while its wait is low, and none other
+  a_no_write_while_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) dict_wr_valid |-> !dict_wr_wait)
+  else $error("dictionary write presented while the lookup waits");
+
+  // Error log
+  wire log_held = log_valid && !log_clear;
+  wire held_uncorrectable = log_entry[`TJW_LOG_KIND] == `TJW_ECC_KIND_UNCORRECTABLE;
+  wire candidate_uncorrectable = ev_log_entry[`TJW_LOG_KIND] == `TJW_ECC_KIND_UNCORRECTABLE;
+
+  a_log_empty_takes_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_log_valid && !log_held |=> log_valid && log_entry == $past(
+      ev_log_entry
+  ) && log_overflow == $past(
+      ev_log_multiple
+  ))
+  else $error("empty error log did not take the candidate");
+
+  a_log_uncorrectable_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_log_valid && candidate_uncorrectable && !(log_held && held_uncorrectable) |=>
+      log_valid && log_entry == $past(
+      ev_log_entry
+  ))
+  else $error("uncorrectable error not in the log entry");
+
+  a_log_second_error_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_log_valid && log_held |=> log_valid && log_overflow)
+  else $error("error on a full log without OVERFLOW");
+
+  a_log_kept_unless_uncorrectable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_held && !(ev_log_valid && candidate_uncorrectable && !held_uncorrectable) |=>
+      $stable(
+      log_entry
+  ))
+  else $error("log entry changed without a clear or an uncorrectable takeover");
+
+  a_log_valid_until_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) log_valid && !log_clear |=> log_valid)
+  else $error("log VALID dropped without a clear");
+
+  a_log_overflow_until_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) log_overflow && !log_clear |=> log_overflow)
+  else $error("log OVERFLOW dropped without a clear");
+
+  // Counter steps. Word events reach the step two cycles after they happen,
+  // through the per-lane counts.
+  localparam int WORD_MAX = 3 * LANES;
+
+  a_step_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_ecc_corrected <= WORD_MAX && step_ecc_uncorr <= WORD_MAX &&
+      step_scrub_written <= WORD_MAX && step_scrub_persist <= WORD_MAX &&
+      step_scrub_uncorr <= 3 && step_scrub_passes <= 1 && step_scrub_holds <= 1)
+  else $error("counter step out of range");
+
+  logic [1:0] run_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg <= 2'd0;
+    end else if (run_reg != 2'd3) begin
+      run_reg <= run_reg + 2'd1;
+    end
+  end
+
+  a_word_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_reg == 2'd3 |->
+      step_ecc_corrected == $countones(
+      $past(ev_ecc_corrected, 2)
+  ) && step_ecc_uncorr == $countones(
+      $past(ev_ecc_uncorr, 2)
+  ) && step_scrub_written == $countones(
+      $past(ev_scrub_written, 2)
+  ) && step_scrub_persist == $countones(
+      $past(ev_scrub_persist, 2)
+  ))
+  else $error("word event step differs from the events' population count");
+
   // Counter reads: the low word and the latched high word together give
   // the 64-bit value seen at the read, pending carries included
   wire [63:0] counter_value = {read_high, read_low} +
@@ -252,7 +359,8 @@ module tjw_ctrl_checker #(
 endmodule
 
 bind tjw_ctrl tjw_ctrl_checker #(
-    .DICT_ID_WIDTH(DICT_ID_WIDTH)
+    .DICT_ID_WIDTH(DICT_ID_WIDTH),
+    .LANES        (LANES)
 ) u_tjw_ctrl_checker (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -296,6 +404,7 @@ bind tjw_ctrl tjw_ctrl_checker #(
     .img_release_image (img_release_image),
     .dict_wr_valid     (dict_wr_valid),
     .dict_wr_image     (dict_wr_image),
+    .dict_wr_wait      (dict_wr_wait),
     .cb_wr_valid       (cb_wr_valid),
     .cb_wr_image       (cb_wr_image),
     .refcount0         (refcount0_reg),
@@ -308,5 +417,23 @@ bind tjw_ctrl tjw_ctrl_checker #(
     .read_high         (read_high_reg),
     .read_carry        (read_carry_reg),
     .rdata             (rdata_reg),
-    .counter_latch     (counter_latch_reg)
+    .counter_latch     (counter_latch_reg),
+    .ev_log_valid      (ev_log_valid),
+    .ev_log_multiple   (ev_log_multiple),
+    .ev_log_entry      (ev_log_entry),
+    .log_clear         (log_clear),
+    .log_valid         (log_valid_reg),
+    .log_overflow      (log_overflow_reg),
+    .log_entry         (log_entry_reg),
+    .ev_ecc_corrected  (ev_ecc_corrected),
+    .ev_ecc_uncorr     (ev_ecc_uncorr),
+    .ev_scrub_written  (ev_scrub_written),
+    .ev_scrub_persist  (ev_scrub_persist),
+    .step_ecc_corrected(u_counters.step_reg[`TJW_CNT_ECC_CORRECTED]),
+    .step_ecc_uncorr   (u_counters.step_reg[`TJW_CNT_ECC_UNCORRECTABLE]),
+    .step_scrub_written(u_counters.step_reg[`TJW_CNT_SCRUB_WRITTEN]),
+    .step_scrub_persist(u_counters.step_reg[`TJW_CNT_SCRUB_PERSISTENT]),
+    .step_scrub_uncorr (u_counters.step_reg[`TJW_CNT_SCRUB_UNCORRECTABLE]),
+    .step_scrub_passes (u_counters.step_reg[`TJW_CNT_SCRUB_PASSES]),
+    .step_scrub_holds  (u_counters.step_reg[`TJW_CNT_SCRUB_HOLDS])
 );

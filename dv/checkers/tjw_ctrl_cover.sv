@@ -1,7 +1,10 @@
-// Cover points on commits, release sweeps and register traffic of the control unit
+// Cover points on commits, release sweeps, register traffic, the error log and ECC events of the control unit
+
+`include "tjw_defs.vh"
 
 module tjw_ctrl_cover #(
-    parameter FLOW_ID_WIDTH = 12
+    parameter FLOW_ID_WIDTH = 12,
+    parameter LANES         = 8
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -26,7 +29,30 @@ module tjw_ctrl_cover #(
     input logic        img_acquire_image,
     input logic        img_release,
     input logic        img_release_image,
-    input logic        release_busy
+    input logic        release_busy,
+
+    input logic                   dict_wr_valid,
+    input logic [`TJW_CODE_W-1:0] dict_wr_flip,
+    input logic [      LANES-1:0] dict_wr_flip_lanes,
+    input logic                   ev_log_valid,
+    input logic                   ev_log_multiple,
+    input logic [ `TJW_LOG_W-1:0] ev_log_entry,
+    input logic                   log_clear,
+    input logic                   log_valid,
+    input logic [ `TJW_LOG_W-1:0] log_entry,
+    input logic [ `TJW_IRQ_W-1:0] irq_set,
+    input logic [    3*LANES-1:0] ev_ecc_uncorr,
+    input logic [    3*LANES-1:0] ev_ecc_corrected,
+    input logic [    3*LANES-1:0] ev_scrub_corrected,
+    input logic [    3*LANES-1:0] ev_scrub_persist,
+    input logic [            2:0] ev_scrub_uncorr,
+    input logic [            5:0] step_ecc_corrected,
+    input logic [            5:0] step_ecc_uncorr,
+    input logic [            5:0] step_scrub_written,
+    input logic [            5:0] step_scrub_persist,
+    input logic [            5:0] step_scrub_uncorr,
+    input logic [            5:0] step_scrub_passes,
+    input logic [            5:0] step_scrub_holds
 );
 
   localparam FLOWS = 1 << FLOW_ID_WIDTH;
@@ -173,33 +199,136 @@ module tjw_ctrl_cover #(
   cover property (@(posedge clk) disable iff (!rst_n)
       s_axi_dict_bvalid && s_axi_dict_bready && s_axi_dict_bresp == 2'b10);
 
+  // Injection
+  c_inject_single :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dict_wr_valid && dict_wr_flip_lanes != 0 && $countones(
+      dict_wr_flip
+  ) == 1);
+
+  c_inject_double :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dict_wr_valid && dict_wr_flip_lanes != 0 && $countones(
+      dict_wr_flip
+  ) == 2);
+
+  // Error log
+  wire log_held = log_valid && !log_clear;
+  wire held_uncorrectable = log_entry[`TJW_LOG_KIND] == `TJW_ECC_KIND_UNCORRECTABLE;
+  wire candidate_uncorrectable = ev_log_entry[`TJW_LOG_KIND] == `TJW_ECC_KIND_UNCORRECTABLE;
+
+  c_log_first_error :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_log_valid && !log_valid);
+
+  c_log_takeover :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ev_log_valid && log_held && candidate_uncorrectable && !held_uncorrectable);
+
+  c_log_overflow_full :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_log_valid && log_held);
+
+  c_log_overflow_multiple :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_log_valid && !log_held && ev_log_multiple);
+
+  c_log_clear_with_error :
+  cover property (@(posedge clk) disable iff (!rst_n) log_clear && log_valid && ev_log_valid);
+
+  // New counters
+  c_count_ecc_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n) step_ecc_corrected != 0);
+
+  c_count_ecc_corrected_several :
+  cover property (@(posedge clk) disable iff (!rst_n) step_ecc_corrected > 1);
+
+  c_count_ecc_uncorr :
+  cover property (@(posedge clk) disable iff (!rst_n) step_ecc_uncorr != 0);
+
+  c_count_scrub_written :
+  cover property (@(posedge clk) disable iff (!rst_n) step_scrub_written != 0);
+
+  c_count_scrub_persist :
+  cover property (@(posedge clk) disable iff (!rst_n) step_scrub_persist != 0);
+
+  c_count_scrub_uncorr :
+  cover property (@(posedge clk) disable iff (!rst_n) step_scrub_uncorr != 0);
+
+  c_count_scrub_passes :
+  cover property (@(posedge clk) disable iff (!rst_n) step_scrub_passes != 0);
+
+  c_count_scrub_holds :
+  cover property (@(posedge clk) disable iff (!rst_n) step_scrub_holds != 0);
+
+  // ECC interrupt causes, by source
+  c_irq_ecc_uncorr_lookup :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      irq_set[`TJW_IRQ_ECC_UNCORRECTABLE] && ev_ecc_uncorr != 0);
+
+  c_irq_ecc_uncorr_scrub :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      irq_set[`TJW_IRQ_ECC_UNCORRECTABLE] && ev_scrub_uncorr != 0);
+
+  c_irq_ecc_corr_lookup :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      irq_set[`TJW_IRQ_ECC_CORRECTED] && ev_ecc_corrected != 0);
+
+  c_irq_ecc_corr_scrub :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      irq_set[`TJW_IRQ_ECC_CORRECTED] && ev_scrub_corrected != 0);
+
+  c_irq_ecc_corr_persist :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      irq_set[`TJW_IRQ_ECC_CORRECTED] && ev_scrub_persist != 0);
+
 endmodule
 
 bind tjw_ctrl tjw_ctrl_cover #(
-    .FLOW_ID_WIDTH(FLOW_ID_WIDTH)
+    .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
+    .LANES        (LANES)
 ) u_ctrl_cover (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .s_axil_awvalid   (s_axil_awvalid),
-    .s_axil_awready   (s_axil_awready),
-    .s_axil_awaddr    (s_axil_awaddr),
-    .s_axil_wvalid    (s_axil_wvalid),
-    .s_axil_wready    (s_axil_wready),
-    .s_axil_wdata     (s_axil_wdata),
-    .s_axil_arvalid   (s_axil_arvalid),
-    .s_axil_arready   (s_axil_arready),
-    .s_axil_araddr    (s_axil_araddr),
-    .s_axil_rvalid    (s_axil_rvalid),
-    .s_axil_rready    (s_axil_rready),
-    .s_axil_rdata     (s_axil_rdata),
-    .s_axi_dict_bvalid(s_axi_dict_bvalid),
-    .s_axi_dict_bready(s_axi_dict_bready),
-    .s_axi_dict_bresp (s_axi_dict_bresp),
-    .dict_active_valid(dict_active_valid),
-    .dict_active_image(dict_active_image),
-    .img_acquire      (img_acquire),
-    .img_acquire_image(img_acquire_image),
-    .img_release      (img_release),
-    .img_release_image(img_release_image),
-    .release_busy     (release_busy)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_axil_awvalid    (s_axil_awvalid),
+    .s_axil_awready    (s_axil_awready),
+    .s_axil_awaddr     (s_axil_awaddr),
+    .s_axil_wvalid     (s_axil_wvalid),
+    .s_axil_wready     (s_axil_wready),
+    .s_axil_wdata      (s_axil_wdata),
+    .s_axil_arvalid    (s_axil_arvalid),
+    .s_axil_arready    (s_axil_arready),
+    .s_axil_araddr     (s_axil_araddr),
+    .s_axil_rvalid     (s_axil_rvalid),
+    .s_axil_rready     (s_axil_rready),
+    .s_axil_rdata      (s_axil_rdata),
+    .s_axi_dict_bvalid (s_axi_dict_bvalid),
+    .s_axi_dict_bready (s_axi_dict_bready),
+    .s_axi_dict_bresp  (s_axi_dict_bresp),
+    .dict_active_valid (dict_active_valid),
+    .dict_active_image (dict_active_image),
+    .img_acquire       (img_acquire),
+    .img_acquire_image (img_acquire_image),
+    .img_release       (img_release),
+    .img_release_image (img_release_image),
+    .release_busy      (release_busy),
+    .dict_wr_valid     (dict_wr_valid),
+    .dict_wr_flip      (dict_wr_flip),
+    .dict_wr_flip_lanes(dict_wr_flip_lanes),
+    .ev_log_valid      (ev_log_valid),
+    .ev_log_multiple   (ev_log_multiple),
+    .ev_log_entry      (ev_log_entry),
+    .log_clear         (log_clear),
+    .log_valid         (log_valid_reg),
+    .log_entry         (log_entry_reg),
+    .irq_set           (irq_set),
+    .ev_ecc_uncorr     (ev_ecc_uncorr),
+    .ev_ecc_corrected  (ev_ecc_corrected),
+    .ev_scrub_corrected(ev_scrub_corrected),
+    .ev_scrub_persist  (ev_scrub_persist),
+    .ev_scrub_uncorr   (ev_scrub_uncorr),
+    .step_ecc_corrected(u_counters.step_reg[`TJW_CNT_ECC_CORRECTED]),
+    .step_ecc_uncorr   (u_counters.step_reg[`TJW_CNT_ECC_UNCORRECTABLE]),
+    .step_scrub_written(u_counters.step_reg[`TJW_CNT_SCRUB_WRITTEN]),
+    .step_scrub_persist(u_counters.step_reg[`TJW_CNT_SCRUB_PERSISTENT]),
+    .step_scrub_uncorr (u_counters.step_reg[`TJW_CNT_SCRUB_UNCORRECTABLE]),
+    .step_scrub_passes (u_counters.step_reg[`TJW_CNT_SCRUB_PASSES]),
+    .step_scrub_holds  (u_counters.step_reg[`TJW_CNT_SCRUB_HOLDS])
 );
