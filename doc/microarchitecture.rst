@@ -337,6 +337,19 @@ Every ``ev_`` signal is registered at its source and describes one cycle's
 events. The control unit counts the bit vectors by population count, sets
 the interrupt causes from them, and applies the log rules to the candidate.
 
+The loader encodes a partition word when its high half leaves the beat
+queue, and registers the codeword with its flip pattern and lane mask. A
+word that meets ``dict_wr_wait`` stays in that output register and the queue
+behind it stops. The queue has two entries and keeps its room in a register,
+so ``s_axi_dict_wready`` stays a flop output and drops one cycle after the
+queue fills. Codebook beats wait in the same queue, so nothing is reordered.
+A commit takes effect once the loader is empty and ``dict_wr_idle`` is high,
+and ``STATUS.LOADER_BUSY`` reads 1 until both hold. The error log applies a
+clear before the cycle's candidate, so an error in the cycle of the clear
+lands in the emptied entry. Its valid bit, overflow bit and entry change on
+one clock edge, and a register read samples them in one cycle, so a read
+sees the old or the new entry whole.
+
 RAMs
 ----
 
@@ -362,7 +375,7 @@ the dictionary partitions, with two macros each, do not.
 Counters
 --------
 
-The 32 event counters are 64 bits wide, held as a low and a high 32-bit
+The 39 event counters are 64 bits wide, held as a low and a high 32-bit
 register. Each counter adds in four 16-bit pieces. A piece's carry reaches
 the next piece one cycle later through a carry register, so no carry chain
 is longer than 16 bits. The value of a counter is therefore its two words
@@ -370,9 +383,16 @@ plus up to three pending carries (into bits 16, 32 and 48). The largest
 step is 63 per cycle, so the lowest piece never carries in two cycles
 running, but the read path doesn't rely on that.
 
+Every counter adds a registered step. The four word counters
+(``ECC_CORRECTED``, ``ECC_UNCORR``, ``SCRUB_WRITTEN`` and ``SCRUB_PERSIST``)
+count the set bits of a ``3 * LANES`` bit event vector, up to 24 per cycle.
+A first register holds a 2-bit count per lane, and the sum of the lane
+counts is the step, so these events reach their counters one cycle later
+than others and the population count stays off the counter's add path.
+
 A counter read captures both words and the pending carries of the counter
 in one cycle. The counter is picked by a one-hot register that is set when
-the read address is taken, so the 32-way select is plain AND-OR logic with
+the read address is taken, so the 39-way select is plain AND-OR logic with
 no address decode in front of it. The low word is returned with the carry
 into bit 16 added. A low word read also loads the high word latch, with the
 other carries and the low word's wrap added. The latch finishes its upper half one cycle
