@@ -1,8 +1,9 @@
 // Control and status: the AXI4-Lite register block, image state and commit,
-// with the dictionary loader and event counters as submodules. Register
-// writes and reads are handled one at a time, and a read takes three cycles
-// so that the delimiter table and counter selects get a cycle each. A commit
-// waits until the loader has drained, then switches the active image.
+// the ECC error log, with the dictionary loader and event counters as
+// submodules. Register writes and reads are handled one at a time, and a read
+// takes three cycles so that the delimiter table and counter selects get a
+// cycle each. A commit waits until the loader and the lookup's write path
+// have drained, then switches the active image.
 
 `include "tjw_defs.vh"
 
