@@ -35,7 +35,7 @@ Units
                        section mask
 5  ``tjw_hash``        CRC-32 and CRC-32C per token, three indices                  64 bits  6
 6  ``tjw_lane_sched``  Token queue, lane groups, credits                            none     3
-7  ``tjw_dict_lookup`` Dictionary memories, parity, AND, level encoders             none     3
+7  ``tjw_dict_lookup`` Dictionary memories, decoders, AND, level encoders, scrubber none     3
 8  ``tjw_score``       Codebooks, multipliers, adder trees, accumulators            274 bits 4
 9  ``tjw_decision``    Thresholds, arg-max, verdict FIFO                            none     2 + 2
 10 ``tjw_ctrl``        Registers, loader, commit, reference counts, counters, irq   none     --
@@ -45,7 +45,7 @@ The latencies add up to 44 cycles against the 48-cycle target. The plan gave
 the framer 6 cycles, but a framer that meets 384 MHz needs 12 (see below),
 and the normalizer and tokenizer each take one cycle more than planned to
 register their context data. The dictionary lookup and the decision unit
-give back three cycles: the lookup checks parity, ANDs the words and encodes
+give back three cycles: the lookup decodes and ANDs the words and encodes
 the levels in the cycle after the read (the macros' read data arrives about
 0.2 ns after the clock), and the decision unit picks the winner in the same
 cycle as the pairwise compares. The normalizer sends
@@ -345,6 +345,51 @@ Every ``ev_`` signal is registered at its source and describes one cycle's
 events. The control unit counts the bit vectors by population count, sets
 the interrupt causes from them, and applies the log rules to the candidate.
 
+Inside the lookup, each lane reads its memories in the cycle after a group
+arrives and decodes the three words of the group's image in the next cycle,
+with three ``tjw_ecc_decode`` instances behind the image select. The same
+decoders serve the scrubber, so a scrub read needs no decoder of its own.
+The scrubber decides on a slot in a cycle in which ``s_grp_valid`` is low,
+and every lane registers the slot (read, write enable per partition, image
+and address) next to its loader write register, so both reach the memories
+in the following cycle. The log candidate is picked from the decoder
+outputs in the decode cycle and registered with the events.
+
+When a loader write is presented in the cycle in which the scrubber claims
+a slot on the same image, the write goes into a one-entry holding register
+instead of the lanes' write registers, and ``dict_wr_wait`` is high in the
+next cycle, in which the held write goes out. The scrubber claims no slot on
+the held write's image in that cycle, so no write is held twice. One entry
+is enough because the loader presents nothing while ``dict_wr_wait`` is
+high.
+
+A visit moves through five phases: idle, first read in flight, waiting for
+the write slot, waiting for the re-read slot, and re-read in flight. Read
+results return two cycles after the slot. At the first read's results the
+scrubber keeps, per partition, the corrected codeword of the lowest lane
+that decodes in a reference register, and the copies that were not clean as
+write enables. The write slot drives the reference register to the
+memories' write data. A loader write to the visit's image that goes to the
+lanes after the first read's slot marks the visit as dropped, or ends it at
+once when it is waiting for a slot. The due timer is loaded with one less
+than INTERVAL at every slot and when ``ENABLE`` rises. A counter of due
+cycles without a slot raises ``scrub_hold`` in the 63rd, so the lane
+scheduler leaves out the group of the 65th and the scrubber takes that
+cycle.
+
+The loader encodes a partition word when its high half leaves the beat
+queue, and registers the codeword with its flip pattern and lane mask. A
+word that meets ``dict_wr_wait`` stays in that output register and the queue
+behind it stops. The queue has two entries and keeps its room in a register,
+so ``s_axi_dict_wready`` stays a flop output and drops one cycle after the
+queue fills. Codebook beats wait in the same queue, so nothing is reordered.
+A commit takes effect once the loader is empty and ``dict_wr_idle`` is high,
+and ``STATUS.LOADER_BUSY`` reads 1 until both hold. The error log applies a
+clear before the cycle's candidate, so an error in the cycle of the clear
+lands in the emptied entry. Its valid bit, overflow bit and entry change on
+one clock edge, and a register read samples them in one cycle, so a read
+sees the old or the new entry whole.
+
 RAMs
 ----
 
@@ -356,7 +401,7 @@ flops.
 ==================== ======================== ========= =========================
 RAM                  Words x bits (full size) Instances Macros at full size
 ==================== ======================== ========= =========================
-Dictionary partition 2,048 x 73               48        2 x fakeram7_2048x39 each
+Dictionary partition 2,048 x 80               48        3 x fakeram7_2048x39 each
 Framer slice         2 banks of 2,048 x 189   1         2 x 5
 Score slice          2 banks of 2,048 x 274   1         2 x 8
 Hash, tokenizer,     2 banks of 2,048 x 64,   1 each    2 x 2, 2 x 1 and 2 x 1
@@ -365,12 +410,12 @@ normalizer slices    22 and 15
 
 With ``COPY_PINS`` set, each macro gets its own copy of the gates ahead of
 its address, enable and write-enable pins. The context slices set it, and
-the dictionary partitions, with two macros each, do not.
+the dictionary partitions, with three macros each (144 in all), do not.
 
 Counters
 --------
 
-The 32 event counters are 64 bits wide, held as a low and a high 32-bit
+The 39 event counters are 64 bits wide, held as a low and a high 32-bit
 register. Each counter adds in four 16-bit pieces. A piece's carry reaches
 the next piece one cycle later through a carry register, so no carry chain
 is longer than 16 bits. The value of a counter is therefore its two words
@@ -378,9 +423,16 @@ plus up to three pending carries (into bits 16, 32 and 48). The largest
 step is 63 per cycle, so the lowest piece never carries in two cycles
 running, but the read path doesn't rely on that.
 
+Every counter adds a registered step. The four word counters
+(``ECC_CORRECTED``, ``ECC_UNCORR``, ``SCRUB_WRITTEN`` and ``SCRUB_PERSIST``)
+count the set bits of a ``3 * LANES`` bit event vector, up to 24 per cycle.
+A first register holds a 2-bit count per lane, and the sum of the lane
+counts is the step, so these events reach their counters one cycle later
+than others and the population count stays off the counter's add path.
+
 A counter read captures both words and the pending carries of the counter
 in one cycle. The counter is picked by a one-hot register that is set when
-the read address is taken, so the 32-way select is plain AND-OR logic with
+the read address is taken, so the 39-way select is plain AND-OR logic with
 no address decode in front of it. The low word is returned with the carry
 into bit 16 added. A low word read also loads the high word latch, with the
 other carries and the low word's wrap added. The latch finishes its upper half one cycle
