@@ -1,9 +1,10 @@
 # Lane scheduler at four flows and two lanes. The counts task proves by
 # induction that nothing is created or lost, credits never go negative,
-# segment starts are two cycles apart, waiting items leave within three cycles
-# and a group without a start keeps the flow. The order task proves by
-# induction that a watched item leaves at its own place with its kind and
-# payload, and a segment with its flow.
+# segment starts are two cycles apart, no group follows a scrub hold, waiting
+# items leave within three cycles that are not held, and a group without a
+# start keeps the flow. The order task proves by induction that a watched
+# item leaves at its own place with its kind and payload, and a segment with
+# its flow. The scrub hold is a free input of both.
 # The file paths are relative, so run sby from this folder.
 
 [tasks]
