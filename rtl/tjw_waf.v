@@ -205,7 +205,7 @@ module tjw_waf #(
   wire                                    dict_wr_idle;
   wire [                             1:0] dict_valid;
   wire                                    cfg_scrub_enable;
-  wire [                            15:0] cfg_scrub_interval;
+  wire [       `TJW_SCRUB_INTERVAL_W-1:0] cfg_scrub_interval;
   wire                                    cb_wr_valid;
   wire                                    cb_wr_image;
   wire [                             3:0] cb_wr_vector;
