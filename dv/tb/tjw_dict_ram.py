@@ -37,9 +37,15 @@ class DictRam:
             self.model.set_copy(lane, image, part, index, codeword)
 
     def flip(self, lane, image, part, index, *positions, model=True):
-        """Flip codeword bits of one copy, as read now; returns the new codeword."""
-        codeword = self.read(lane, image, part, index)
-        assert codeword is not None, f"copy {(lane, image, part, index)} holds unknown bits"
+        """Flip codeword bits of the model's copy and deposit the result; returns it.
+
+        Without a model the copy is taken from the memory as read now.
+        """
+        if self.model is not None:
+            codeword = self.model.copy(lane, image, part, index)
+        else:
+            codeword = self.read(lane, image, part, index)
+            assert codeword is not None, f"copy {(lane, image, part, index)} holds unknown bits"
         for position in positions:
             codeword ^= 1 << position
         self.deposit(lane, image, part, index, codeword, model=model)

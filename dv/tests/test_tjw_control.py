@@ -283,7 +283,8 @@ async def test_refused_dictionary_writes(dut):
 
 
 @cocotb.test()
-async def test_parity_injection(dut):
+async def test_ecc_double_injection(dut):
+    """Every fifth burst stored with a double error in every lane: DICT_ERROR and zero words."""
     env = TjwEnv(dut, seed=58)
     await env.start()
     image = traffic.random_image(11, env.dict_addr_width)
@@ -291,12 +292,16 @@ async def test_parity_injection(dut):
     for number, (address, chunk) in enumerate(chunks):
         inject = number % 5 == 2
         if inject:
-            await env.reg_write(regs.CONTROL, regs.CONTROL_PARITY_INJECT)
+            first = env.rng.randrange(80)
+            second = (first + env.rng.randrange(1, 80)) % 80
+            await env.reg_write(regs.ECC_INJECT, regs.ecc_inject(first, second, double=True))
         await env.dict_write(address, chunk)
         if inject:
-            await env.reg_write(regs.CONTROL, 0)
+            # An answered burst may still be on its way to the memories
+            await env.poll(regs.STATUS, regs.STATUS_LOADER_BUSY, 0)
+            await env.reg_write(regs.ECC_INJECT, 0)
     await env.commit(1)
-    await env.reg_write(regs.IRQ_ENABLE, regs.IRQ_PARITY)
+    await env.reg_write(regs.IRQ_ENABLE, regs.IRQ_ECC_UNCORR)
     segments = {flow: env.flow_segments(flow, http.random_request(env.rng), close=True)
                 for flow in range(0x900, 0x920)}
     env.send(traffic.interleave(segments, env.rng))
@@ -304,6 +309,8 @@ async def test_parity_injection(dut):
     await env.check_counters()
     await env.reg_read(regs.IRQ_STATUS)
     env.check()
+    flagged = sum(1 for _, verdict in env.scoreboard.received if verdict.flags & regs.DICT_ERROR)
+    assert flagged, "no request read an uncorrectable word"
 
 
 @cocotb.test()
