@@ -118,8 +118,22 @@ them, samples the ``over_four`` or ``over_sixteen`` bin.
      - A stage stores the flow it looked up in the cycle before (back-to-back segments of one flow)
    * - ``tjw_ctx_slice_cover.c_same_bank_reads``
      - Lookups on one bank in two cycles running, with a store waiting
-   * - ``tjw_waf_cover.c_flag_truncated``, ``c_flag_aborted``, ``c_flag_expired``, ``c_flag_malformed_line``, ``c_flag_malformed_chunk``, ``c_flag_malformed_length``, ``c_flag_parity``, ``c_flag_saturated``, ``c_flag_no_dict``
+   * - ``tjw_waf_cover.c_flag_truncated``, ``c_flag_aborted``, ``c_flag_expired``, ``c_flag_malformed_line``, ``c_flag_malformed_chunk``, ``c_flag_malformed_length``, ``c_flag_dict_error``, ``c_flag_saturated``, ``c_flag_no_dict``
      - A verdict leaves on ``m_axis_verdict`` with that flag
+   * - ``tjw_dict_lookup_checker.c_lookup_clean``
+     - Lane 0 of a lane group reads three clean words
+   * - ``tjw_dict_lookup_checker.c_lookup_corrected``, ``c_lookup_uncorrectable``
+     - A lookup reads a corrected word, or an uncorrectable one
+   * - ``tjw_ctrl_cover.c_inject_single``, ``c_inject_double``
+     - A loader write reaches the memories with one or two codeword bits flipped in some lanes
+   * - ``tjw_ctrl_cover.c_count_ecc_corrected_several``
+     - ``ECC_CORRECTED`` steps by more than one in a cycle
+   * - ``tjw_ctrl_cover.c_log_first_error``
+     - An error is written into an empty ``ECC_LOG``
+   * - ``tjw_ctrl_cover.c_log_takeover``
+     - An uncorrectable candidate replaces a held corrected or persistent entry
+   * - ``tjw_ctrl_cover.c_log_overflow_full``, ``c_log_overflow_multiple``
+     - An error meets a held entry, or an empty entry takes one of several errors of a cycle
    * - ``tjw_waf_cover.cg_attack_class.cp_class.xss``, ``sql_injection``, ``ldap_injection``, ``xpath_injection``, ``path_traversal``, ``command_execution``, ``ssi``
      - A verdict with ATTACK leaves, one bin for each class 1 to 7
    * - ``tjw_waf_cover.c_verdict_valid_class``
@@ -186,8 +200,8 @@ therefore hit or miss these points by accident.
 
 The older checkers keep cover properties of their own: the decision FIFO
 full and the verdict port stalled (``tjw_decision_checker``), a lookup
-against a full write buffer (``tjw_ctx_slice_checker``), a hit with bad
-parity (``tjw_dict_lookup_checker``), two records in a cycle and a saturated
+against a full write buffer (``tjw_ctx_slice_checker``), a hit with an
+uncorrectable word (``tjw_dict_lookup_checker``), two records in a cycle and a saturated
 score (``tjw_score_checker``), a segment end followed at once by the next
 segment (``tjw_normalizer_checker``) and two beats of one segment back to
 back (``tjw_tokenizer_checker``).
@@ -301,9 +315,18 @@ Features
    * - CRC-32, CRC-32C and partition indices
      - unit/hash ``test_random_tokens``, ``test_tjw_smoke.test_trained_dictionary``
      - none
-   * - Parity on write, ``PARITY_INJECT``, PARITY
-     - ``test_tjw_control.test_parity_injection``
-     - ``tjw_waf_cover.c_flag_parity``
+   * - Check bits on write, ``ECC_INJECT`` double errors in every lane, DICT_ERROR
+     - ``test_tjw_control.test_ecc_double_injection``
+     - ``tjw_waf_cover.c_flag_dict_error``, ``tjw_ctrl_cover.c_inject_double``
+   * - A single error at each of the 80 codeword positions, in every partition, in lane 0 or other lanes only: corrected verdict, ``ECC_CORRECTED``, log entry and syndrome
+     - ``test_tjw_ecc.test_single_error_positions``
+     - ``tjw_dict_lookup_checker.c_lookup_corrected``, ``c_lookup_clean``, ``tjw_ctrl_cover.c_inject_single``
+   * - Double errors, check-bit pairs, equal positions and a position of 80 or more: DICT_ERROR, zero word, ``ECC_UNCORR``, log entry
+     - ``test_tjw_ecc.test_double_errors``
+     - ``tjw_dict_lookup_checker.c_lookup_uncorrectable``, ``tjw_waf_cover.c_flag_dict_error``
+   * - Error log: a corrected entry held, taken over by an uncorrectable one, ``OVERFLOW``, clear, both kinds in one lookup and in one request
+     - ``test_tjw_ecc.test_log_priority_and_overflow``
+     - ``tjw_ctrl_cover.c_log_first_error``, ``c_log_takeover``, ``c_log_overflow_full``, ``c_log_overflow_multiple``
    * - Bloom-filter AND, levels, codebook products
      - ``test_tjw_smoke.test_trained_dictionary``, ``test_tjw_targets.test_accuracy``
      - ``tjw_waf_cover.cg_attack_class``
@@ -395,6 +418,9 @@ Where operations meet
    * - Verdict port stalled
      - ``test_tjw_review.test_verdict_port_stalls``
      - ``tjw_waf_cover.c_verdict_backpressure``, ``tjw_waf_cover.c_backpressure_reaches_input``
+   * - Errors in several lanes and all three partitions of one address, read by one request's eight lookups of one token
+     - ``test_tjw_ecc.test_errors_in_several_lanes``
+     - ``tjw_ctrl_cover.c_count_ecc_corrected_several``, ``tjw_dict_lookup_checker.c_log_multiple``
 
 Corner cases
 ------------
