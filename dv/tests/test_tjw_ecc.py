@@ -7,6 +7,7 @@ so its lookup reads lane 0.
 """
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 import tjw_ecc as ecc
 import tjw_regs as regs
@@ -24,6 +25,7 @@ class EccBench:
         self.ram = DictRam(dut, self.env.model)
         self.flow = 0x100
         self.data = None
+        self.widest = 0
 
     async def start(self, image_seed):
         env = self.env
@@ -187,14 +189,27 @@ async def test_errors_in_several_lanes(dut):
     await bench.lookup(quiet)
     assert await bench.log() == 0
 
-    # Eight lookups of one address in one request, so several lanes read it at once
+    # Eight lookups of one address in one request, so several lanes may read it at once
+    watch = cocotb.start_soon(widest_step(dut, bench))
     verdict, = await bench.lookup(*[token] * 8)
+    watch.cancel()
+    env.log.info("at most %d corrected words in one cycle", bench.widest)
     fields = regs.ecc_log_fields(await bench.log())
     assert fields["overflow"] and fields["kind"] == regs.LOG_UNCORRECTABLE and fields["lane"] == 0
     assert env.model.counters[regs.CNT_ECC_CORRECTED] == 18 and env.model.counters[regs.CNT_ECC_UNCORR] == 9
     for part in range(3):
         bench.compare_copies(part, indices[part])
     await bench.finish()
+
+
+async def widest_step(dut, bench):
+    """Largest number of corrected-word events in one cycle."""
+    events = dut.u_dict_lookup.ev_ecc_corrected
+    while True:
+        await RisingEdge(dut.clk)
+        value = events.value
+        if value.is_resolvable:
+            bench.widest = max(bench.widest, bin(int(value)).count("1"))
 
 
 @cocotb.test()
@@ -248,3 +263,33 @@ async def test_log_priority_and_overflow(dut):
     await env.reg_write(regs.ECC_LOG, regs.LOG_VALID)
     await bench.log()
     await bench.finish()
+
+
+@cocotb.test()
+async def test_stuck_bit_backdoor(dut):
+    """A stuck bit in one lane's copy survives a loader write, and the other lanes get the codeword."""
+    bench = EccBench(dut, seed=95)
+    env = bench.env
+    await env.start()
+    await env.reg_write(regs.SCRUB_CTRL, regs.scrub_ctrl(False, 1))
+    word = env.rng.getrandbits(72)
+    index = env.rng.randrange(1 << env.dict_addr_width)
+    codeword = ecc.encode(word)
+    bit = next(position for position in range(80) if not codeword >> position & 1)
+    bench.ram.stick(2, 1, 1, index, bit, 1)
+    await env.wait_cycles(2)
+    forced = bench.ram.forced
+    offset = regs.PARTITION_STRIDE + 16 * index
+    data = word.to_bytes(9, "little") + bytes(7)
+    await env.dict_write(regs.image_base(1) + offset, data)
+    await env.poll(regs.STATUS, regs.STATUS_LOADER_BUSY, 0)
+    await env.wait_cycles(2)
+    bench.ram.sync_model()
+    assert env.model.copy(2, 1, 1, index) == codeword | 1 << bit
+    for lane in range(8):
+        text = bench.ram.compare(lane, 1, 1, index)
+        if text:
+            env.scoreboard.error(text)
+    assert bench.ram.forced > forced, "the stuck bit was not forced back after the write"
+    bench.ram.unstick_all()
+    env.check()
