@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and who worked concrete cases through it. A
 second reading of the plan added five cases, and one more was found while the
-control unit was designed. Each row below is a case that
+control unit was designed. The dictionary's error-correcting code and
+scrubber were planned later and reviewed the same way, which added the last
+five rows. Each row below is a case that
 broke the plan as it stood, with the change that was made and the run that
 now covers it. Test names are cocotb tests under ``dv/tests`` (run by
 ``make test``) unless a proof is named.
@@ -128,3 +130,59 @@ now covers it. Test names are cocotb tests under ``dv/tests`` (run by
      - ``test_commit_under_load``, bound control checker assertions on the
        reference delay and on writes to referenced images, and the framer
        checker's comparison of the step's count with the walk's starts
+   * - Lane 5, partition 1, address 0x123 holds a data bit stuck at 1. Every
+       scrub read finds the copy correctable and the write-back can't fix
+       it, so a scrubber that moves on only after a clean read stays at that
+       address. No other word is scrubbed again, the correction count and
+       interrupt never stop, and a forced hold every 65 cycles costs about
+       1.5% of lane group cycles.
+     - serious
+     - A visit reads, writes back and reads once more. A copy that is still
+       not clean is a persistent fault, counted and logged once, and the
+       walk moves on. Every slot after a visit's first waits for the next
+       interval.
+     - ``test_stuck_bit_under_load`` (the testbench deposits the bad bit
+       back into the lane's memory array after every write), scrubber
+       checker assertion on hold spacing
+   * - The corrected-error interrupt is off. A lookup corrects a word, which
+       takes the log, and software never clears it. Later the scrubber finds
+       an uncorrectable word in image 1 and ``irq`` rises, but the log still
+       shows the corrected word, so software can't tell which image to
+       reload. The same happens within one cycle when a lower lane holds the
+       corrected word.
+     - moderate
+     - An uncorrectable error takes the entry over a held corrected or
+       persistent one. Within a cycle the most severe kind wins, then the
+       lookup, then the lowest lane and partition. A sticky overflow bit
+       says an error was lost.
+     - ``test_log_priority_and_overflow``, control checker assertions on the
+       log rules
+   * - Image 1 is valid and inactive and is reloaded at full rate while
+       traffic leaves no natural slots. Every forced slot for image 1 meets a
+       loader write, which the scrubber must not touch, so holds come every
+       65 cycles for the whole load and scrubbing of the active image
+       stalls.
+     - moderate
+     - In a slot that the scrubber uses for image i, a loader write to image
+       i waits one cycle, and ``s_axi_dict`` back-pressures for it.
+     - ``test_reload_inactive_image_at_full_load``, the scrubber proof of
+       port exclusion (``make formal``)
+   * - A token reads corrected words in partitions 0 and 2, and a counter
+       defined in words counts 1 from a per-lane bit. An address with one
+       uncorrectable copy and correctable copies in two other lanes is read
+       again until clean, counting and interrupting for the bad copy on
+       every read.
+     - moderate
+     - The hit record carries a corrected and an uncorrectable bit per lane
+       and partition, counted by population count. Lanes hold copies, so the
+       scrubber repairs any copy from the lowest lane that decodes, and a
+       partition is uncorrectable only when no copy decodes. It is counted
+       and logged once, on the visit's first read.
+     - ``test_errors_in_several_lanes``, ``test_repair_single_and_double_under_load``
+   * - The plan quoted a 44-cycle path while its unit budgets add to 39, and
+       gave the number of unused macro bits per partition wrongly.
+     - moderate
+     - The built path is 44 cycles with the worst measured at 46 of 48, and
+       a partition is three 39-bit macros with 37 bits unused.
+     - ``test_accept_rate_and_latency_default_interval`` and
+       ``test_accept_rate_and_latency_short_interval``
