@@ -109,11 +109,13 @@ bytes, each stage a flat xor tree per position rather than a byte-by-byte
 chain. The masks that drop the bytes before a token start are computed one
 stage early from the start bits, and so are the start bits that those masks
 would gate, so no gate behind a start bit's fan-out sits in front of the xor
-trees. The stage enable is computed from a count of the output buffer's
-entries kept in the engine, not from the buffer's ready. That ready is gated
-by ``rst_n``, which arrives late, and the enable fans out to every stage
-register. The stages may therefore move during reset, which does no harm
-because every valid and control register is reset in that cycle.
+trees. The stage enable is computed from the output buffer's registered
+ready as it is before the ``rst_n`` gate (``s_ready_ungated`` of
+``tjw_skid``), not from the gated ``s_ready``. ``rst_n`` arrives late, and
+the enable fans out to every stage register. The stages may therefore move
+during reset, which does no harm because every valid and control register is
+reset in that cycle. The framer's pack stage takes its output buffer's ready
+in the same way.
 
 Streams
 -------

@@ -566,37 +566,23 @@ module tjw_framer #(
   };
   wire [OUT_W-1:0] m_beat;
 
-  // The buffer's input ready is low in reset, and reset arrives late. The
-  // pipeline behind it runs from a copy of its registered ready instead,
-  // which is its skid entry being empty.
-  reg out_skid_reg;
-  // Only the checker reads the buffer's own ready
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire out_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      out_skid_reg <= 1'b0;
-    end else begin
-      out_skid_reg <= m_byte_valid && !m_byte_ready && (out_skid_reg || pack_valid);
-    end
-  end
-
-  assign pack_out_ready = !out_skid_reg;
-
+  // The pack stage takes the buffer's ready before its rst_n gate, because
+  // reset arrives late and that ready reaches back through the walk stages.
+  /* verilator lint_off PINCONNECTEMPTY */
   tjw_skid #(
       .WIDTH(OUT_W)
   ) u_out (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(pack_valid),
-      .s_ready(out_ready),
-      .s_data (out_beat),
-      .m_valid(m_byte_valid),
-      .m_ready(m_byte_ready),
-      .m_data (m_beat)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_valid        (pack_valid),
+      .s_ready        (),
+      .s_ready_ungated(pack_out_ready),
+      .s_data         (out_beat),
+      .m_valid        (m_byte_valid),
+      .m_ready        (m_byte_ready),
+      .m_data         (m_beat)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign {m_byte_data, m_byte_keep, m_byte_section, m_byte_plus, m_byte_image, m_byte_no_dict,
           m_byte_mark_valid, m_byte_mark, m_byte_flow, m_byte_first, m_byte_last, m_byte_init,

@@ -311,7 +311,6 @@ module tjw_hash #(
 
   wire [       BEAT_W-1:0] beat3 = stage_beat[3];
   wire                     lookup_needed = stage_valid[3] && beat3[FIRST_BIT] && !beat3[INIT_BIT];
-  wire                     out_ready;
   wire                     out_room;
 
   // The lookup waits for the output so that it always moves on with the
@@ -525,25 +524,6 @@ module tjw_hash #(
     end
   endgenerate
 
-  // Output buffer room. We count the buffer's entries here rather than use
-  // its ready, which is gated by rst_n and would put the reset input's delay
-  // in front of every stage enable. Outside reset the two are equal. In reset
-  // the stages may move, which is harmless because every control register
-  // they feed is reset in that cycle.
-  reg  [1:0] out_count_reg;
-  wire       out_push = stage_valid[6] && advance && out_ready;
-  wire       out_pop = m_rec_valid && m_rec_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      out_count_reg <= 2'd0;
-    end else begin
-      out_count_reg <= out_count_reg + {1'b0, out_push} - {1'b0, out_pop};
-    end
-  end
-
-  assign out_room = out_count_reg != 2'd2;
-
   // Output buffer
   wire [OUT_W-1:0] out_data = {
     beat6[CLOSE_BIT],
@@ -558,18 +538,25 @@ module tjw_hash #(
   };
   wire [OUT_W-1:0] rec_data;
 
+  // The stage enables take the buffer's ready before its rst_n gate, to keep
+  // the late reset input off every stage register. The stages may then move
+  // in reset, which does no harm because every control register they feed
+  // is reset in that cycle.
+  /* verilator lint_off PINCONNECTEMPTY */
   tjw_skid #(
       .WIDTH(OUT_W)
   ) u_out (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(stage_valid[6] && advance),
-      .s_ready(out_ready),
-      .s_data (out_data),
-      .m_valid(m_rec_valid),
-      .m_ready(m_rec_ready),
-      .m_data (rec_data)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_valid        (stage_valid[6] && advance),
+      .s_ready        (),
+      .s_ready_ungated(out_room),
+      .s_data         (out_data),
+      .m_valid        (m_rec_valid),
+      .m_ready        (m_rec_ready),
+      .m_data         (rec_data)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign {
     m_rec_close,

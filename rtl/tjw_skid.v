@@ -8,6 +8,7 @@ module tjw_skid #(
     input  wire             rst_n,
     input  wire             s_valid,
     output wire             s_ready,
+    output wire             s_ready_ungated,
     input  wire [WIDTH-1:0] s_data,
     output wire             m_valid,
     input  wire             m_ready,
@@ -54,6 +55,12 @@ module tjw_skid #(
   // cycle after it
   assign s_ready = rst_n && ready_reg;
   assign m_valid = rst_n && out_valid_reg;
-  assign m_data  = out_data_reg;
+  assign m_data = out_data_reg;
+
+  // The registered ready without the reset gate, for the enables of the
+  // stages that feed us. It leaves rst_n's late arrival off those paths and
+  // equals s_ready outside reset. It is not low in reset, so it never drives
+  // a port.
+  assign s_ready_ungated = ready_reg;
 
 endmodule

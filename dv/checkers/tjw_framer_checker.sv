@@ -35,11 +35,7 @@ module tjw_framer_checker #(
     input wire [`TJW_BEAT_BYTES-1:0] walk_ends,
     input wire [               15:0] walk_reqnum,
     input wire                       walk_close,
-    input wire [`TJW_BEAT_BYTES-1:0] walk_starts,
-
-    // Copy of the output buffer's ready
-    input wire out_ready,
-    input wire out_ready_copy
+    input wire [`TJW_BEAT_BYTES-1:0] walk_starts
 );
 
   wire out_fire = m_byte_valid && m_byte_ready;
@@ -162,12 +158,6 @@ module tjw_framer_checker #(
     end
   endgenerate
 
-  property p_ready_copy;
-    @(posedge clk) rst_n |-> out_ready == out_ready_copy;
-  endproperty
-  a_ready_copy :
-  assert property (p_ready_copy);
-
   // The state step and the byte walk must leave each beat in the same phase,
   // with the same request number, muting and image.
   function automatic [3:0] walk_phase(input [4:0] kind);
@@ -263,7 +253,5 @@ bind tjw_framer tjw_framer_checker #(
     .walk_ends        (rank_end_count),
     .walk_reqnum      (final_side[15:0]),
     .walk_close       (final_close),
-    .walk_starts      (rank_start),
-    .out_ready        (out_ready),
-    .out_ready_copy   (pack_out_ready)
+    .walk_starts      (rank_start)
 );

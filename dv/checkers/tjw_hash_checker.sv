@@ -21,8 +21,6 @@ module tjw_hash_checker #(
     input logic                       spare_valid_reg,
     input logic                       store_pending_reg,
     input logic                       advance,
-    input logic                       out_room,
-    input logic                       out_ready,
     input logic                       lookup_valid,
     input logic                       lookup_ready
 );
@@ -69,12 +67,6 @@ module tjw_hash_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) spare_valid_reg |-> head_valid_reg)
   else $error("spare entry valid with an empty head");
 
-  // The stage enables use the output buffer's count in place of its ready.
-  // The two differ in reset, so the check takes the sampled rst_n.
-  a_out_room_is_ready :
-  assert property (@(posedge clk) rst_n |-> out_room == out_ready)
-  else $error("output buffer count disagrees with its ready");
-
   // Slice
   a_lookup_before_advance :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_valid && !lookup_ready |-> !advance)
@@ -105,8 +97,6 @@ bind tjw_hash tjw_hash_checker #(
     .spare_valid_reg  (spare_valid_reg),
     .store_pending_reg(store_pending_reg),
     .advance          (advance),
-    .out_room         (out_room),
-    .out_ready        (out_ready),
     .lookup_valid     (lookup_valid),
     .lookup_ready     (lookup_ready)
 );
