@@ -176,8 +176,6 @@ module tjw_framer_checker #(
   endfunction
 
   reg [`TJW_FR_STATE_W-1:0] step_queue[$];
-  reg [5:0] starts_queue[$];
-  reg [5:0] starts_next;
   reg [`TJW_FR_STATE_W-1:0] step_next;
   reg [3:0] phase_seen;
   reg [15:0] reqnum_seen;
@@ -186,7 +184,6 @@ module tjw_framer_checker #(
   always @(posedge clk) begin
     if (!rst_n) begin
       step_queue.delete();
-      starts_queue.delete();
     end else begin
       if (walk_done && step_queue.size() > 0) begin
         step_next = step_queue.pop_front();
@@ -205,21 +202,49 @@ module tjw_framer_checker #(
               phase_seen, reqnum_seen, walk_state[10]);
         end
       end
-
-      // Image references acquired at the step against the walk's request starts
-      if (walk_done && starts_queue.size() > 0) begin
-        starts_next = starts_queue.pop_front();
-        if (starts_next != $countones(walk_starts)) begin
-          $error("framer step acquired %0d references, walk started %0d requests", starts_next,
-                 $countones(walk_starts));
-        end
-      end
       if (step_done) begin
         step_queue.push_back(step_state);
-        starts_queue.push_back(step_active ? step_starts : 6'd0);
       end
     end
   end
+
+  // Image references taken at the step, held until their beat leaves the walk
+  localparam ACQUIRE_DEPTH = 8;
+  localparam ACQUIRE_PTR_W = $clog2(ACQUIRE_DEPTH);
+
+  reg [5:0] acquired_reg[ACQUIRE_DEPTH];
+  reg [ACQUIRE_PTR_W:0] acquired_write_reg;
+  reg [ACQUIRE_PTR_W:0] acquired_read_reg;
+
+  wire [ACQUIRE_PTR_W:0] acquired_pending = acquired_write_reg - acquired_read_reg;
+  wire [5:0] acquired_head = acquired_reg[acquired_read_reg[ACQUIRE_PTR_W-1:0]];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acquired_write_reg <= '0;
+      acquired_read_reg  <= '0;
+    end else begin
+      if (step_done) begin
+        acquired_reg[acquired_write_reg[ACQUIRE_PTR_W-1:0]] <= step_active ? step_starts : 6'd0;
+        acquired_write_reg <= acquired_write_reg + 1'b1;
+      end
+      if (walk_done) begin
+        acquired_read_reg <= acquired_read_reg + 1'b1;
+      end
+    end
+  end
+
+  // The walk stages hold at most four beats behind the step
+  a_acquire_pending_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) acquired_pending <= 4)
+  else $error("%0d beats between the framer step and the end of the walk", acquired_pending);
+
+  a_acquire_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_done |-> acquired_pending != 0 && acquired_head == $countones(walk_starts))
+  else
+    $error("framer step acquired %0d references, walk started %0d requests", acquired_head,
+           $countones(walk_starts));
 
 endmodule
 
