@@ -32,51 +32,34 @@ unit_parameters() {
   done
 }
 
-# Routed netlist against the RTL. eqcheck refuses inputs in its working folder, so they go one folder below.
-prove_unit() {
-  local unit=$1 work=$2
-  local eq=$work/eq
-  local parameters=() lib_options=() quoted=()
-  rm -rf "$eq"
-  mkdir -p "$eq/in"
-  for setting in $(unit_parameters "$unit"); do
+# Parameter and library options of a unit's proofs, into the caller's parameters and lib_options
+proof_options() {
+  local setting lib
+  for setting in $(unit_parameters "$1"); do
     parameters+=(-G "$setting")
   done
   for lib in "${libs[@]}"; do
     lib_options+=(--lib "$lib")
-    quoted+=("'$lib'")
   done
+}
+
+# Routed netlist against the RTL. eqcheck refuses inputs in its working folder, so they go one folder below.
+prove_unit() {
+  local unit=$1 work=$2
+  local eq=$work/eq
+  local parameters=() lib_options=()
+  rm -rf "$eq"
+  mkdir -p "$eq/in"
+  proof_options "$unit"
   (cd "$root" && gatesyn ref --top "tjw_$unit" "${lib_options[@]}" -I rtl -D TJW_ASAP7_MACROS=1 \
     "${parameters[@]}" --findings "$eq/in/ref.found" -o "$eq/in/ref.v" \
     -F rtl/tjw_common.f -F "rtl/tjw_$unit.f") > "$eq/ref.log" 2>&1 || return 4
   cp "$work/results/asap7/$unit/base/6_final.v" "$eq/in/routed.v" || return 5
   cp -r "$work/syn/stages" "$eq/in/stages"
 
-  # An x of the RTL (a read past the end of a vector, say) may take any value in the netlist
-  local golden_x=free
-  if grep -qE '^(x|undriven|full_case|parallel_case) ' "$eq/in/ref.found"; then
-    golden_x=dont_care
-  fi
-
-  local IFS=,
-  cat > "$eq/job.yaml" <<JOB
-input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/routed.v', 'in/ref.v.boxes']
-verilog_design1_top: 'tjw_$unit'
-verilog_design2_top: 'tjw_$unit'
-liberty_files: [${quoted[*]}]
-mode: replace
-golden_x: $golden_x
-coarse_cells: true
-clock: ['clk']
-hints: ['in/stages']
-ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']
-budget_wall_s: ${PNR_PROOF_SECONDS:-1800}
-threads: $cores
-report_json: report.json
-log_file: eqcheck.log
-JOB
+  python3 "$tools/eq_job.py" "$eq/job.yaml" --design in/ref.v,in/ref.v.boxes --design in/routed.v,in/ref.v.boxes \
+    --top "tjw_$unit" --top "tjw_$unit" "${lib_options[@]}" --findings "$eq/in/ref.found" --coarse-cells \
+    --clock clk --hints in/stages --routed --budget "${PNR_PROOF_SECONDS:-1800}" --threads "$cores" || return 6
   (cd "$eq" && eqcheck --config job.yaml) > "$eq/run.log" 2>&1
 }
 
@@ -139,37 +122,16 @@ kept_modules() {
 prove_by_modules() {
   local unit=$1 work=$2
   local eq=$work/eq
-  local parameters=() lib_options=() quoted=()
+  local parameters=() lib_options=()
   rm -rf "$eq"
   mkdir -p "$eq/routed/in"
-  for setting in $(unit_parameters "$unit"); do
-    parameters+=(-G "$setting")
-  done
-  for lib in "${libs[@]}"; do
-    lib_options+=(--lib "$lib")
-    quoted+=("'$lib'")
-  done
+  proof_options "$unit"
   cp "$work/syn/tjw_$unit.v" "$eq/routed/in/synth.v"
   cp "$work/results/asap7/$unit/base/6_final.v" "$eq/routed/in/routed.v" || return 5
   cp -r "$work/syn/stages" "$eq/routed/in/stages"
-  local IFS=,
-  cat > "$eq/routed/job.yaml" <<JOB
-input_paths:
-  - ['in/synth.v']
-  - ['in/routed.v']
-verilog_design1_top: 'tjw_$unit'
-verilog_design2_top: 'tjw_$unit'
-liberty_files: [${quoted[*]}]
-mode: replace
-clock: ['clk']
-hints: ['in/stages']
-ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']
-budget_wall_s: ${PNR_PROOF_SECONDS:-1800}
-threads: $cores
-report_json: report.json
-log_file: eqcheck.log
-JOB
-  unset IFS
+  python3 "$tools/eq_job.py" "$eq/routed/job.yaml" --design in/synth.v --design in/routed.v \
+    --top "tjw_$unit" --top "tjw_$unit" "${lib_options[@]}" --clock clk --hints in/stages --routed \
+    --budget "${PNR_PROOF_SECONDS:-1800}" --threads "$cores" || return 6
   (cd "$eq/routed" && eqcheck --config job.yaml) > "$eq/routed/run.log" 2>&1
   local routed=$?
   echo "$unit: routed against synthesized netlist, exit $routed"

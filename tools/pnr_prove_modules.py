@@ -8,6 +8,8 @@ import sys
 import time
 from pathlib import Path
 
+from eq_job import golden_x, job_text
+
 MODULE = re.compile(r"^module\s+(\\\S+|\w+)\s*\((.*?)\);(.*?)^endmodule", re.M | re.S)
 INSTANCE = re.compile(r"^\s*(\\\S+|\w+)\s+(\\\S+|\w+)\s*\(", re.M)
 BOX_NOTE = re.compile(r"^// (\S+): (\w+) #\((.*)\)$", re.M)
@@ -83,26 +85,10 @@ def prove(args, libs, eq, rtl_top, parameters, module, kept, bases):
     text = re.sub(r"^module\s+(\\\S+\s|\w+)", "module candidate", text, count=1)
     (eq / "in" / "net.v").write_text(text + "\n")
 
-    golden_x = "free"
-    if re.search(r"^(x|undriven|full_case|parallel_case) ", (eq / "in" / "ref.found").read_text(), re.M):
-        golden_x = "dont_care"
-    clock = "clock: ['clk']\n" if re.search(r"\bclk\b", module.group(2)) else ""
-    quoted = ", ".join(f"'{lib}'" for lib in libs)
-    (eq / "job.yaml").write_text(
-        "input_paths:\n"
-        "  - ['in/ref.v', 'in/ref.v.boxes']\n"
-        "  - ['in/net.v', 'in/ref.v.boxes']\n"
-        f"verilog_design1_top: '{rtl_top}'\n"
-        "verilog_design2_top: 'candidate'\n"
-        f"liberty_files: [{quoted}]\n"
-        "mode: replace\n"
-        f"golden_x: {golden_x}\n"
-        "coarse_cells: true\n"
-        f"{clock}"
-        f"budget_wall_s: {args.budget}\n"
-        f"threads: {args.threads}\n"
-        "report_json: report.json\n"
-        "log_file: eqcheck.log\n")
+    clock = "clk" if re.search(r"\bclk\b", module.group(2)) else None
+    (eq / "job.yaml").write_text(job_text([["in/ref.v", "in/ref.v.boxes"], ["in/net.v", "in/ref.v.boxes"]],
+                                          [rtl_top, "candidate"], libs, args.budget, args.threads,
+                                          x_mode=golden_x(eq / "in" / "ref.found"), coarse=True, clock=clock))
     start = time.time()
     with open(eq / "run.log", "w") as log:
         code = subprocess.run(["eqcheck", "--config", "job.yaml"], cwd=eq, stdout=log,
