@@ -30,58 +30,25 @@ module score_miter #(
   wire [SR_W-1:0] sr0[0:1];
   wire [SR_W-1:0] sr1[0:1];
 
+  // Both copies take every input by name, and each its own outputs
   gold_score #(
       .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
       .LANES        (LANES)
   ) u_gold (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_hit_valid      (s_hit_valid),
-      .s_hit_lane_valid (s_hit_lane_valid),
-      .s_hit_lane       (s_hit_lane),
-      .s_hit_mark_valid (s_hit_mark_valid),
-      .s_hit_mark       (s_hit_mark),
-      .s_hit_start      (s_hit_start),
-      .s_hit_flow       (s_hit_flow),
-      .s_hit_init       (s_hit_init),
-      .s_hit_switch     (s_hit_switch),
-      .s_hit_switch_pos (s_hit_switch_pos),
-      .s_hit_switch_flow(s_hit_switch_flow),
-      .s_hit_switch_init(s_hit_switch_init),
-      .cb_wr_valid      (cb_wr_valid),
-      .cb_wr_image      (cb_wr_image),
-      .cb_wr_vector     (cb_wr_vector),
-      .cb_wr_data       (cb_wr_data),
-      .m_sr_valid       (sr_valid[0]),
-      .m_sr0            (sr0[0]),
-      .m_sr1            (sr1[0])
+      .*,
+      .m_sr_valid(sr_valid[0]),
+      .m_sr0     (sr0[0]),
+      .m_sr1     (sr1[0])
   );
 
   gate_score #(
       .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
       .LANES        (LANES)
   ) u_gate (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_hit_valid      (s_hit_valid),
-      .s_hit_lane_valid (s_hit_lane_valid),
-      .s_hit_lane       (s_hit_lane),
-      .s_hit_mark_valid (s_hit_mark_valid),
-      .s_hit_mark       (s_hit_mark),
-      .s_hit_start      (s_hit_start),
-      .s_hit_flow       (s_hit_flow),
-      .s_hit_init       (s_hit_init),
-      .s_hit_switch     (s_hit_switch),
-      .s_hit_switch_pos (s_hit_switch_pos),
-      .s_hit_switch_flow(s_hit_switch_flow),
-      .s_hit_switch_init(s_hit_switch_init),
-      .cb_wr_valid      (cb_wr_valid),
-      .cb_wr_image      (cb_wr_image),
-      .cb_wr_vector     (cb_wr_vector),
-      .cb_wr_data       (cb_wr_data),
-      .m_sr_valid       (sr_valid[1]),
-      .m_sr0            (sr0[1]),
-      .m_sr1            (sr1[1])
+      .*,
+      .m_sr_valid(sr_valid[1]),
+      .m_sr0     (sr0[1]),
+      .m_sr1     (sr1[1])
   );
 
   // Reset in the first cycle
