@@ -33,10 +33,11 @@ one bin per value. Verilator counts plain bins and crosses but ignores
 bins from the coverage data and fails on any bin left at zero.
 
 A split beat cannot be seen in one output beat, because a beat leaves with
-at most four markers (framer) or sixteen token ends (tokenizer). The cover
-checker counts the beats of each segment on the way in and out, and a
-segment that leaves in more beats than it came in, with a full beat among
-them, samples the ``over_four`` or ``over_sixteen`` bin.
+at most four markers (framer) or sixteen token ends (tokenizer). Both cover
+checkers count the beats of each segment on the way in and out with
+``tjw_split_beats``, and a segment that leaves in more beats than it came
+in, with a full beat among them, samples the ``over_four`` or
+``over_sixteen`` bin one cycle after its last beat.
 
 .. list-table::
    :header-rows: 1

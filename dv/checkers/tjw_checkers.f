@@ -11,6 +11,7 @@ tjw_normalizer_checker.sv
 tjw_score_checker.sv
 tjw_tokenizer_checker.sv
 tjw_waf_checker.sv
+tjw_split_beats.sv
 tjw_ctrl_cover.sv
 tjw_ctx_slice_cover.sv
 tjw_framer_cover.sv

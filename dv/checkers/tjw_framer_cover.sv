@@ -89,44 +89,23 @@ module tjw_framer_cover #(
   cg_request_ends request_ends = new();
   cg_section_change section_change = new();
 
-  // Beats in and out per segment, to spot a split beat
-  int in_beats_reg;
-  int out_beats_reg;
-  int segment_beats[$];
-  logic full_beat_seen_reg;
-  int ends;
+  // Request ends per beat, and beats with more than four split by the framer
+  logic split;
+
+  tjw_split_beats u_split (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_fire (in_fire),
+      .in_last (s_seg_last),
+      .out_fire(out_fire),
+      .out_last(m_byte_last),
+      .out_full($countones(m_byte_mark_valid) == MARKERS),
+      .split   (split)
+  );
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      in_beats_reg = 0;
-      out_beats_reg = 0;
-      full_beat_seen_reg = 1'b0;
-      segment_beats.delete();
-    end else begin
-      if (in_fire) begin
-        if (s_seg_last) begin
-          segment_beats.push_back(in_beats_reg + 1);
-          in_beats_reg = 0;
-        end else begin
-          in_beats_reg = in_beats_reg + 1;
-        end
-      end
-      if (out_fire) begin
-        ends = $countones(m_byte_mark_valid);
-        request_ends.sample(ends);
-        if (ends == MARKERS) full_beat_seen_reg = 1'b1;
-        if (m_byte_last) begin
-          if (segment_beats.size() > 0 && out_beats_reg + 1 > segment_beats.pop_front() &&
-              full_beat_seen_reg) begin
-            request_ends.sample(SPLIT);
-          end
-          out_beats_reg = 0;
-          full_beat_seen_reg = 1'b0;
-        end else begin
-          out_beats_reg = out_beats_reg + 1;
-        end
-      end
-    end
+    if (rst_n && out_fire) request_ends.sample($countones(m_byte_mark_valid));
+    if (rst_n && split) request_ends.sample(SPLIT);
   end
 
   // Last kept byte of each flow's open request

@@ -36,50 +36,35 @@ module tjw_tokenizer_cover #(
 
   cg_token_ends token_ends = new();
 
-  // Beats in and out per segment, to spot a split beat
-  int in_beats_reg;
-  int out_beats_reg;
-  int segment_beats[$];
-  logic full_beat_seen_reg;
-  int ends;
-  logic [TE_W-1:0] token_end;
+  // Token ends per beat, and beats with more than sixteen split by the tokenizer
+  logic split;
 
+  tjw_split_beats u_split (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_fire (in_fire),
+      .in_last (s_norm_last),
+      .out_fire(out_fire),
+      .out_last(m_tok_last),
+      .out_full($countones(m_tok_end_valid) == SLOTS),
+      .split   (split)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n && out_fire) token_ends.sample($countones(m_tok_end_valid));
+    if (rst_n && split) token_ends.sample(SPLIT);
+  end
+
+  // Tokens of saturated length
+  logic [TE_W-1:0] token_end;
   logic long_token_reg;
 
   always @(posedge clk) begin
     long_token_reg = 1'b0;
-    if (!rst_n) begin
-      in_beats_reg = 0;
-      out_beats_reg = 0;
-      full_beat_seen_reg = 1'b0;
-      segment_beats.delete();
-    end else begin
-      if (in_fire) begin
-        if (s_norm_last) begin
-          segment_beats.push_back(in_beats_reg + 1);
-          in_beats_reg = 0;
-        end else begin
-          in_beats_reg = in_beats_reg + 1;
-        end
-      end
-      if (out_fire) begin
-        ends = $countones(m_tok_end_valid);
-        token_ends.sample(ends);
-        if (ends == SLOTS) full_beat_seen_reg = 1'b1;
-        for (int slot = 0; slot < SLOTS; slot++) begin
-          token_end = m_tok_end[slot*TE_W+:TE_W];
-          if (m_tok_end_valid[slot] && token_end[`TJW_TE_LEN] == 16'hFFFF) long_token_reg = 1'b1;
-        end
-        if (m_tok_last) begin
-          if (segment_beats.size() > 0 && out_beats_reg + 1 > segment_beats.pop_front() &&
-              full_beat_seen_reg) begin
-            token_ends.sample(SPLIT);
-          end
-          out_beats_reg = 0;
-          full_beat_seen_reg = 1'b0;
-        end else begin
-          out_beats_reg = out_beats_reg + 1;
-        end
+    if (rst_n && out_fire) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        token_end = m_tok_end[slot*TE_W+:TE_W];
+        if (m_tok_end_valid[slot] && token_end[`TJW_TE_LEN] == 16'hFFFF) long_token_reg = 1'b1;
       end
     end
   end
