@@ -490,9 +490,10 @@ Load, reset and boundary tests
      - Test
      - Cover point
    * - A commit under the first target's load at 4,096 flows, with requests
-       starting between the ``DICT_COMMIT`` write and the change of
-       ``DICT_ACTIVE`` (either image accepted for those, switch once in
-       acceptance order, beats accepted on at least 99% of cycles)
+       starting from 11 beats before the ``DICT_COMMIT`` write until
+       ``DICT_ACTIVE`` first reads the new image (either image accepted for
+       those, switch once in acceptance order, beats accepted on at least 99%
+       of cycles)
      - ``test_tjw_load.test_commit_under_load``
      - ``tjw_ctrl_cover.c_commit_with_open_requests``
    * - A release sweep that expires requests under the first target's load,
@@ -526,6 +527,16 @@ Load, reset and boundary tests
    * - A request cut inside an escape, after ``%`` and after ``%4``
      - ``test_tjw_corners.test_escape_cut_by_request_end``
      - ``tjw_normalizer_cover.c_escape_cut_by_request_end``
+
+In the commit test under load, a request takes the image that is active at
+the framer's state step, so only a request whose first byte is still
+between ``s_axis_seg`` and the step when the commit takes effect can hold
+the new image before ``DICT_ACTIVE`` shows it. At most 11 beats wait there:
+two in the ingress input buffer, two in its output buffer, the framer's input
+register and its spare, the four table stages and the step. The test
+therefore opens its window of either image 11 accepted beats before it
+issues the ``DICT_COMMIT`` write, and every request that starts earlier must
+hold the old image.
 
 Bound checkers
 --------------

@@ -8,9 +8,10 @@ import tjw_traffic as traffic
 from tjw_env import TjwEnv
 from test_tjw_targets import ACCEPT_TARGET, FlowStreams, bounded_request
 
-# Cycles between the window's opening and the commit write. A request whose first byte was
-# taken shortly before the write may still be framed after the commit took effect.
-WINDOW_MARGIN = 48
+# Beats taken between the window's opening and the commit write. At most this many beats wait
+# between s_axis_seg and the framer's state step, where a request samples the active image, so
+# a request that started before them was framed before the write.
+WINDOW_BEATS = 11
 WARM_UP_BEATS = 2000
 SEGMENT_BYTES = (64, 1460)
 
@@ -406,7 +407,9 @@ async def test_commit_under_load(dut):
     load_cycles = env.cycle - span.cycle
     commit_start = env.cycle
     window = env.open_window(1)
-    await env.wait_cycles(WINDOW_MARGIN)
+    window_start = env.accepted_beats
+    while env.accepted_beats < window_start + WINDOW_BEATS:
+        await env.wait_cycles(1)
     await env.reg_write(regs.DICT_COMMIT, 1, expect_resp=regs.OKAY, model=False)
     write_cycle = env.cycle
     for _ in range(200):
