@@ -206,14 +206,15 @@ module tjw_decision #(
   tjw_skid #(
       .WIDTH(VERDICT_W)
   ) u_output (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(valid2_reg),
-      .s_ready(skid_ready),
-      .s_data (verdict2_reg),
-      .m_valid(m_axis_verdict_tvalid),
-      .m_ready(m_axis_verdict_tready),
-      .m_data (m_axis_verdict_tdata)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_valid        (valid2_reg),
+      .s_ready        (skid_ready),
+      .s_data         (verdict2_reg),
+      .m_valid        (m_axis_verdict_tvalid),
+      .m_ready        (m_axis_verdict_tready),
+      .m_data         (m_axis_verdict_tdata),
+      .s_ready_ungated()
   );
 
   assign advance = skid_ready;

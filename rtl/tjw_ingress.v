@@ -163,14 +163,15 @@ module tjw_ingress #(
   tjw_skid #(
       .WIDTH(OUT_W)
   ) u_out_skid (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(emit),
-      .s_ready(out_ready),
-      .s_data (out_beat),
-      .m_valid(seg_valid),
-      .m_ready(m_seg_ready),
-      .m_data (seg_beat)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_valid        (emit),
+      .s_ready        (out_ready),
+      .s_data         (out_beat),
+      .m_valid        (seg_valid),
+      .m_ready        (m_seg_ready),
+      .m_data         (seg_beat),
+      .s_ready_ungated()
   );
 
   // Valid is gated with rst_n as well, so that nothing leaves in the first

@@ -159,7 +159,8 @@ module tjw_normalizer #(
       }),
       .m_valid(in_valid),
       .m_ready(in_ready),
-      .m_data(in_bus)
+      .m_data(in_bus),
+      .s_ready_ungated()
   );
 
   assign {in_data, in_alive, in_kind, in_dead, in_stay, in_take, in_section, in_image, in_no_dict,

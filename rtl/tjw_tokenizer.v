@@ -104,7 +104,8 @@ module tjw_tokenizer #(
       }),
       .m_valid(in_valid),
       .m_ready(in_ready),
-      .m_data(in_bus)
+      .m_data(in_bus),
+      .s_ready_ungated()
   );
 
   assign {in_data, in_keep, in_section, in_image, in_no_dict, in_mark_valid, in_mark, in_flow,
