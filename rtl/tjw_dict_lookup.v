@@ -444,25 +444,31 @@ module tjw_dict_lookup #(
   );
 
   // Lookup log candidate: the lowest uncorrectable copy, else the lowest corrected
-  reg     [1:0] lookup_kind;
-  reg     [2:0] lookup_lane;
-  reg     [1:0] lookup_part;
-  reg           lookup_image;
+  reg     [           1:0] lookup_kind;
+  reg     [           2:0] lookup_lane;
+  reg     [           1:0] lookup_part;
+  reg                      lookup_image;
+  reg     [SYNDROME_W-1:0] lookup_syndrome;
+  reg     [    ADDR_W-1:0] lookup_addr;
 
-  integer       lane_index;
-  integer       part_index;
+  integer                  lane_index;
+  integer                  part_index;
 
   always @* begin
-    lookup_kind  = `TJW_ECC_KIND_CORRECTED;
-    lookup_lane  = 3'd0;
-    lookup_part  = 2'd0;
+    lookup_kind = `TJW_ECC_KIND_CORRECTED;
+    lookup_lane = 3'd0;
+    lookup_part = 2'd0;
     lookup_image = 1'b0;
+    lookup_syndrome = {SYNDROME_W{1'b0}};
+    lookup_addr = {ADDR_W{1'b0}};
     for (lane_index = LANES - 1; lane_index >= 0; lane_index = lane_index - 1) begin
       for (part_index = PARTS - 1; part_index >= 0; part_index = part_index - 1) begin
         if (copy_corrected[PARTS*lane_index+part_index]) begin
-          lookup_lane  = lane_index[2:0];
-          lookup_part  = part_index[1:0];
+          lookup_lane = lane_index[2:0];
+          lookup_part = part_index[1:0];
           lookup_image = lane_image[lane_index];
+          lookup_syndrome = copy_syndrome[(PARTS*lane_index+part_index)*SYNDROME_W+:SYNDROME_W];
+          lookup_addr = copy_addr[(PARTS*lane_index+part_index)*ADDR_W+:ADDR_W];
         end
       end
     end
@@ -470,10 +476,12 @@ module tjw_dict_lookup #(
       for (lane_index = LANES - 1; lane_index >= 0; lane_index = lane_index - 1) begin
         for (part_index = PARTS - 1; part_index >= 0; part_index = part_index - 1) begin
           if (copy_uncorrectable[PARTS*lane_index+part_index]) begin
-            lookup_kind  = `TJW_ECC_KIND_UNCORRECTABLE;
-            lookup_lane  = lane_index[2:0];
-            lookup_part  = part_index[1:0];
+            lookup_kind = `TJW_ECC_KIND_UNCORRECTABLE;
+            lookup_lane = lane_index[2:0];
+            lookup_part = part_index[1:0];
             lookup_image = lane_image[lane_index];
+            lookup_syndrome = copy_syndrome[(PARTS*lane_index+part_index)*SYNDROME_W+:SYNDROME_W];
+            lookup_addr = copy_addr[(PARTS*lane_index+part_index)*ADDR_W+:ADDR_W];
           end
         end
       end
@@ -483,8 +491,6 @@ module tjw_dict_lookup #(
   wire [COPIES-1:0] lookup_errors = copy_corrected | copy_uncorrectable;
   wire lookup_valid = |lookup_errors;
   wire lookup_multiple = |(lookup_errors & (lookup_errors - 1'b1));
-  wire [4:0] lookup_copy = {2'd0, lookup_lane} * 5'd3 + {3'd0, lookup_part};
-  wire [ADDR_W-1:0] lookup_addr = copy_addr[lookup_copy*ADDR_W+:ADDR_W];
 
   wire [`TJW_LOG_W-1:0] lookup_entry;
 
@@ -493,7 +499,7 @@ module tjw_dict_lookup #(
   assign lookup_entry[`TJW_LOG_LANE] = lookup_lane;
   assign lookup_entry[`TJW_LOG_IMAGE] = lookup_image;
   assign lookup_entry[`TJW_LOG_PART] = lookup_part;
-  assign lookup_entry[`TJW_LOG_SYNDROME] = copy_syndrome[lookup_copy*SYNDROME_W+:SYNDROME_W];
+  assign lookup_entry[`TJW_LOG_SYNDROME] = lookup_syndrome;
 
   generate
     if (ADDR_W < `TJW_ECC_ADDR_W) begin : g_addr_pad

@@ -256,16 +256,19 @@ module tjw_dict_scrub #(
   reg [1:0] log_kind;
   reg [2:0] log_lane;
   reg [1:0] log_part;
+  reg [SYNDROME_W-1:0] log_syndrome;
 
   always @* begin
     log_kind = `TJW_ECC_KIND_CORRECTED;
     log_lane = 3'd0;
     log_part = 2'd0;
+    log_syndrome = {SYNDROME_W{1'b0}};
     for (lane = LANES - 1; lane >= 0; lane = lane - 1) begin
       for (part = PARTS - 1; part >= 0; part = part - 1) begin
         if (repair[PARTS*lane+part] || persist[PARTS*lane+part]) begin
           log_lane = lane[2:0];
           log_part = part[1:0];
+          log_syndrome = copy_syndrome[(PARTS*lane+part)*SYNDROME_W+:SYNDROME_W];
         end
       end
     end
@@ -277,13 +280,12 @@ module tjw_dict_scrub #(
         log_kind = `TJW_ECC_KIND_UNCORRECTABLE;
         log_lane = 3'd0;
         log_part = part[1:0];
+        log_syndrome = copy_syndrome[part*SYNDROME_W+:SYNDROME_W];
       end
     end
   end
 
   wire [COPIES+PARTS-1:0] errors = {lost, repair | persist};
-  wire [4:0] log_copy = {2'd0, log_lane} * 5'd3 + {3'd0, log_part};
-  wire [SYNDROME_W-1:0] log_syndrome = copy_syndrome[log_copy*SYNDROME_W+:SYNDROME_W];
 
   assign log_valid = |errors;
   assign log_multiple = |(errors & (errors - 1'b1));
