@@ -23,7 +23,8 @@ module tjw_normalizer_checker #(
     input logic                              m_norm_first,
     input logic                              m_norm_last,
     input logic                              m_norm_init,
-    input logic                              m_norm_close
+    input logic                              m_norm_close,
+    input logic [            `TJW_POS_W-1:0] repack_res_count
 );
 
   localparam MARKERS = `TJW_MARKERS;
@@ -79,6 +80,11 @@ module tjw_normalizer_checker #(
   a_mark_positions :
   assert property (@(posedge clk) disable iff (!rst_n) m_norm_valid |-> marks_ordered);
 
+  // The repacker appends a chunk of up to 34 bytes to its residual and cuts at most two
+  // beats, so its 65-lane pool only holds the sum while the residual stays under one beat.
+  a_residual_under_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) repack_res_count < `TJW_BEAT_BYTES);
+
   // Input framing
   logic in_open_reg;
 
@@ -124,5 +130,6 @@ bind tjw_normalizer tjw_normalizer_checker #(
     .m_norm_first     (m_norm_first),
     .m_norm_last      (m_norm_last),
     .m_norm_init      (m_norm_init),
-    .m_norm_close     (m_norm_close)
+    .m_norm_close     (m_norm_close),
+    .repack_res_count (u_repack.res_count_reg)
 );
