@@ -4,10 +4,10 @@ Tejat-WAF test plan
 We check the block against the Python reference model (``dv/model``). The
 cocotb tests in ``dv/tests`` drive the top level, compare every verdict and
 register read with the model, and run on the simulator (``make test``) and
-on Verilator for coverage (``make coverage``). The framer, hash engine and
-lane scheduler also have unit testbenches in ``dv/unit``. Bound checkers in
-``dv/checkers`` hold the assertions on the streams between units and the
-cover points of this plan. Three properties are proved with SymbiYosys
+on Verilator for coverage (``make coverage``). The framer, normalizer, hash
+engine and lane scheduler also have unit testbenches in ``dv/unit``. Bound
+checkers in ``dv/checkers`` hold the assertions on the streams between units
+and the cover points of this plan. Four properties are proved with SymbiYosys
 (``make formal``), and planted faults (``make mutants``) show that the tests
 notice a broken line.
 
@@ -278,10 +278,10 @@ Features
      - ``test_tjw_flows.test_random_mix``
      - ``tjw_normalizer_cover.c_plus_in_query``, ``c_plus_in_form_body``
    * - Bytewise percent-decoding
-     - ``test_tjw_dense.test_dense_escapes``, ``test_tjw_review.test_non_utf8_escapes``
+     - ``test_tjw_dense.test_dense_escapes``, ``test_tjw_review.test_non_utf8_escapes``, unit/normalizer ``test_random_beats``
      - ``tjw_normalizer_cover.c_escape_in_one_beat``
    * - Escapes across beats and segments
-     - ``test_tjw_flows.test_split_escape``, ``test_tjw_coverage.test_held_escape_fills_two_beats``
+     - ``test_tjw_flows.test_split_escape``, ``test_tjw_coverage.test_held_escape_fills_two_beats``, unit/normalizer ``test_eleven_escapes``
      - ``tjw_normalizer_cover.cg_escape_cut``
    * - An escape cut by a run end stays literal
      - ``test_tjw_flows.test_random_mix``
@@ -526,6 +526,39 @@ Load, reset and boundary tests
      - ``test_tjw_corners.test_escape_cut_by_request_end``
      - ``tjw_normalizer_cover.c_escape_cut_by_request_end``
 
+Normalizer unit testbench
+-------------------------
+
+unit/normalizer drives the normalizer's byte beats directly, so it can send
+beats that are hard to get from the framer: holes and DROP bytes anywhere,
+up to four request ends at any position, runs of any section with escapes,
+plus signs and arbitrary bytes, and random image tags. Each beat is run
+through the model's normalization as it is built. The output may cut a
+segment into beats in any way, so we compare every output segment with the
+model as one stream of bytes (value, section, image tag) and request ends
+(position and fields), and check the flow, ``first``, ``last``, ``init`` and
+``close`` of each beat. Output ready is random or held low for long
+stretches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_random_beats``
+     - Six flows, beats of every mix, random valid and ready
+   * - ``test_full_rate``
+     - Back-to-back beats and segments of two flows on one slice bank, output always ready
+   * - ``test_marker_beyond_two_beats``
+     - A residual of 31 bytes, then a 34-byte chunk (two held escape bytes that stay literal and 32 letters) with a request end after its last byte, which lands two beats and one byte into the repacker's pool (planted fault m08)
+   * - ``test_eleven_escapes``
+     - A held escape completed by a beat of ten more escapes and one byte, which then has eleven escapes ahead of it (m09), within a segment and across segments of other flows
+   * - ``test_output_stalls``
+     - Output stalled for 40 cycles at a time behind beats of mostly removed bytes and many request ends
+   * - ``test_reset_mid_traffic``
+     - Reset with beats in flight, then every flow starts fresh
+
 Bound checkers
 --------------
 
@@ -540,7 +573,7 @@ Bound checkers
    * - ``tjw_framer_checker``
      - Held output, one first and one last per segment, markers dense, sorted and within the beat, sections of kept bytes, the state step against the byte walk
    * - ``tjw_normalizer_checker``
-     - Held output, thermometer keep, markers dense and placed, segment framing, no invented segment, marker order
+     - Held output, thermometer keep, markers dense and placed, segment framing, no invented segment, marker order, the repacker's residual under 32 bytes
    * - ``tjw_tokenizer_checker``
      - Held output, token beat format, ends and markers in order, one flow per segment, markers passed unchanged
    * - ``tjw_hash_checker``
@@ -581,6 +614,9 @@ Formal proofs
    * - ``formal/decision``
      - Verdicts leave in record order through the FIFO and the output path
      - abc pdr, unbounded, four flows, four-record FIFO
+   * - ``formal/normalizer_repack``
+     - The repacker's residual always holds fewer than 32 bytes, with every input free. Its cover task reaches a 34-byte chunk taken onto a residual of 31 bytes, and a request end past two cut beats
+     - abc pdr, unbounded, four flows
 
 Planted faults
 --------------
@@ -590,8 +626,8 @@ RTL line, with the test that should catch it. ``make mutants`` applies each
 one to a copy of ``rtl/`` and runs that test. ``dv/mutants/proved.txt`` lists the faults proved equal to the design by
 the scripts in ``dv/mutants/proofs`` (m01 at four flows, m27 and m28), which
 ``make mutants`` runs in place of a simulation. ``dv/mutants/survivors.txt``
-lists the faults that no test catches yet and no proof settles (m08, m09,
-m10, m11 and m22), each with what was tried. No fault is waived.
+lists the faults that no test catches yet and no proof settles (m10, m11
+and m22), each with what was tried. No fault is waived.
 
 .. list-table::
    :header-rows: 1
@@ -608,7 +644,7 @@ m10, m11 and m22), each with what was tried. No fault is waived.
      - unit/framer
    * - normalizer
      - m07 to m09
-     - ``test_tjw_flows``
+     - ``test_tjw_flows`` (m07), unit/normalizer (m08, m09)
    * - tokenizer
      - m10 to m12
      - ``test_tjw_flows``, ``test_tjw_targets``
