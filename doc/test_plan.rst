@@ -552,6 +552,72 @@ Load, reset and boundary tests
      - ``test_tjw_corners.test_escape_cut_by_request_end``
      - ``tjw_normalizer_cover.c_escape_cut_by_request_end``
 
+Scrubber
+--------
+
+The scrubber's tests are in ``test_tjw_scrub`` and run with ``make test``.
+Each one starts from a random state, loads image 0 into every lane through
+the testbench back door (the codebook through ``s_axi_dict``) and commits it,
+and then corrupts chosen copies through the same back door. The scrubber's
+model (``dv/model/tjw_scrub.py``) takes the lane copies of an address and
+gives the outcome of a visit: the reference of each partition, the copies
+logged and written, the persistent faults after the re-read, the counter
+steps and the log events in order. A pass walks every address of the valid
+images in the scrubber's order. The tests compare the model's pass with the
+events at the lookup's ``ev_scrub_*`` ports, with the scrubber counters, with
+``ECC_LOG`` and with the copies read back through the back door. Verdicts
+are checked against the reference model as in every other test, and the
+traffic of a test keeps away from any word that a lane cannot decode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Test
+     - Cover point
+   * - Under the first target's load at ``INTERVAL`` 1: single errors in
+       every lane of a word that every request reads, a double error in one
+       lane's copy (repaired from another lane) and a partition that no lane
+       decodes. One pass writes nine copies, counts one uncorrectable
+       partition, and ``ECC_CORRECTED`` stops growing afterwards. The
+       uncorrectable partition takes over ``ECC_LOG``.
+     - ``test_tjw_scrub.test_repair_single_and_double_under_load``
+     - ``tjw_dict_scrub_checker.c_scrub_corrected``, ``c_scrub_uncorrectable``, ``c_scrub_multiple``, ``tjw_ctrl_cover.c_log_takeover``
+   * - A bit of one lane's copy held at the wrong value by the testbench
+       (design review row 9): one persistent fault per pass, counted and
+       offered to the log with the re-read's syndrome, the pass completes,
+       and beats are accepted on at least 99% of the pass's cycles
+     - ``test_tjw_scrub.test_stuck_bit_under_load``
+     - ``tjw_dict_scrub_checker.c_scrub_persistent``, ``c_check_after_write``, ``tjw_ctrl_cover.c_count_scrub_persist``
+   * - Reload of the inactive image under full load at ``INTERVAL`` 0
+       (design review row 11), with errors in the old words ahead of the
+       walk: beats accepted on at least 99% of the reload's cycles, at most
+       one hold per 65 cycles, the load completes, visits dropped by loader
+       writes, and every copy holds the new word afterwards
+     - ``test_tjw_scrub.test_reload_inactive_image_at_full_load``
+     - ``tjw_dict_scrub_checker.c_write_back_dropped``, ``c_forced_hold``, ``tjw_lane_sched_cover.c_scrub_hold_group_ready``
+   * - Only image 0 valid: ``SCRUB_STATUS.IMAGE`` and the status port never
+       show image 1, and two passes complete
+     - ``test_tjw_scrub.test_image_never_committed_is_skipped``
+     - ``tjw_dict_scrub_checker.c_image_skipped``, ``c_pass_completed``
+   * - A commit of image 1 and a release sweep that expires 32 requests, in
+       the middle of a pass: the walk follows the model's order, image 1 is
+       visited from the address after the commit, and the next pass covers
+       all 4,096 places
+     - ``test_tjw_scrub.test_commit_and_release_during_pass``
+     - ``tjw_dict_scrub_checker.c_scrub_clean``, ``c_pass_completed``
+   * - Reset 2 to 9 cycles after a visit's first read found a bad copy, at
+       ``INTERVAL`` 8, so before and at its write-back, with a beat in the
+       first cycle after reset: the copy is either the bad one or repaired,
+       counters and ``SCRUB_STATUS`` read 0, and the next pass repairs it
+     - ``test_tjw_scrub.test_reset_during_visit_and_write_back``
+     - ``tjw_waf_cover.c_beat_after_reset``, ``tjw_dict_scrub_checker.c_scrub_corrected``
+   * - The first and third targets at ``INTERVAL`` 4,096 (the reset value)
+       and 1, the second and fourth at ``INTERVAL`` 1
+     - ``test_tjw_scrub.test_accept_rate_and_latency_default_interval``, ``test_accept_rate_and_latency_short_interval``, ``test_one_character_tokens_short_interval``, ``test_accuracy_short_interval``
+     - ``tjw_ctrl_cover.c_count_scrub_holds``
+
 Bound checkers
 --------------
 
