@@ -203,18 +203,18 @@ def test_walk_idle_without_valid_image():
     assert (walk.address, walk.image) == (0, 0)
 
 
-def test_commit_during_pass_visits_from_next_address():
+def test_commit_during_pass_visits_from_the_walks_place():
     walk = Walk(4)
     assert visits_of(walk, (True, False), 2) == [(0, 0, False), (1, 0, False)]
-    assert visits_of(walk, (True, True), 6) == [(2, 0, False), (2, 1, False), (3, 0, False), (3, 1, True),
-                                              (0, 0, False), (0, 1, False)]
+    assert visits_of(walk, (True, True), 6) == [(1, 1, False), (2, 0, False), (2, 1, False), (3, 0, False),
+                                              (3, 1, True), (0, 0, False)]
 
 
 def test_commit_of_image_one_at_last_address():
+    # A visit to the last address completes the pass when image 1 is not valid yet
     walk = Walk(2)
-    walk.next_visit((True, False))
-    assert walk.next_visit((True, True)) == (1, 0, False)
-    assert walk.next_visit((True, True)) == (1, 1, True)
+    assert visits_of(walk, (True, False), 2) == [(0, 0, False), (1, 0, True)]
+    assert visits_of(walk, (True, True), 4) == [(0, 0, False), (0, 1, False), (1, 0, False), (1, 1, True)]
 
 
 def test_first_commit_of_image_one():

@@ -155,18 +155,20 @@ class Walk:
 
     def next_visit(self, valid):
         """(address, image, completes a pass) of the next visit, or None while no image is
-        valid. The place then moves on past the images that are not valid at this moment,
-        so an image committed later is visited from the next address on."""
+        valid. An image is skipped when its valid bit is clear as the walk reaches it, so an
+        image committed during a pass is visited from the walk's place on."""
         if not any(valid):
             return None
         address, image = self.address, self.image
         while not valid[image]:
             address, image = (address, 1) if image == 0 else ((address + 1) % self.words, 0)
-        if image == 0 and valid[1]:
+        completes = address == self.words - 1 and (image == 1 or not valid[1])
+        if completes:
+            self.address, self.image = 0, 0
+        elif image == 0:
             self.address, self.image = address, 1
-            return address, image, False
-        completes = address == self.words - 1
-        self.address, self.image = (0 if completes else address + 1), 0
+        else:
+            self.address, self.image = address + 1, 0
         return address, image, completes
 
 
