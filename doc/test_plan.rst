@@ -603,8 +603,8 @@ traffic of a test keeps away from any word that a lane cannot decode.
      - ``tjw_dict_scrub_checker.c_image_skipped``, ``c_pass_completed``
    * - A commit of image 1 and a release sweep that expires 32 requests, in
        the middle of a pass: the walk follows the model's order, image 1 is
-       visited from the address after the commit, and the next pass covers
-       all 4,096 places
+       visited from the walk's place at the commit on, and the next pass
+       covers all 4,096 places
      - ``test_tjw_scrub.test_commit_and_release_during_pass``
      - ``tjw_dict_scrub_checker.c_scrub_clean``, ``c_pass_completed``
    * - Reset 2 to 9 cycles after a visit's first read found a bad copy, at
