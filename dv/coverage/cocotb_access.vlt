@@ -6,3 +6,7 @@ public_flat_rw -module "tjw_waf_checker" -var "failure_count"
 // and deposits values into the counters
 public_flat_rw -module "tjw_ctrl_counters" -var "low_reg"
 public_flat_rw -module "tjw_ctrl_counters" -var "high_reg"
+// and reads the scrubber's events and the lane copies, and deposits copies
+public_flat_rw -module "tjw_dict_lookup" -var "ev_*"
+public_flat_rw -module "tjw_dict_lookup" -var "scrub_status_*"
+public_flat_rw -module "tjw_ram_sp" -var "mem"
