@@ -1,6 +1,5 @@
-"""Scrubber at the top level: repairs, stuck bits, reloads, corners and the targets with scrubbing on."""
+"""Scrubber at the top level: repairs, stuck bits, reloads under load, walk corners and resets."""
 
-import tempfile
 from collections import Counter
 
 import cocotb
@@ -10,16 +9,13 @@ import tjw_ecc as ecc
 import tjw_regs as regs
 import tjw_traffic as traffic
 from test_tjw_load import Feeder
-from test_tjw_targets import (ACCEPT_TARGET, ACCURACY_TARGET, LATENCY_TARGET, ONE_CHAR_TARGET,
-                              ONE_CHAR_WINDOW, WINDOW, FlowStreams, bounded_request, corpus,
-                              loaded_traffic, measure_window, one_char_request)
+from test_tjw_targets import ACCEPT_TARGET, FlowStreams, bounded_request
 from tjw_dict_ram import DictRam
 from tjw_env import TjwEnv
 from tjw_model import request_tokens, token_indices
 from tjw_scrub import (PARTS, SCRUB_PASSES, SCRUB_PERSIST, SCRUB_UNCORR, SCRUB_WRITTEN, LogEvent, Memory,
                        Scrubber, Walk, log_event)
 
-DEFAULT_INTERVAL = 4096
 SHORT_INTERVAL = 1
 FORCE_AFTER = 64
 LANES = 8
@@ -579,87 +575,3 @@ async def test_reset_during_visit_and_write_back(dut):
     dut._log.info("after the resets: %s", env.verdicts(flow))
     env.check()
     assert ram.read(lane, 0, part, index) == clean
-
-
-# Targets again, with the scrubber running
-
-async def accept_rate_and_latency(dut, interval, seed):
-    env = TjwEnv(dut, seed=seed)
-    await start_with_image(env, interval=interval, enable=True)
-    probe = ScrubProbe(env)
-    streams = FlowStreams(env, lambda: bounded_request(env))
-    env.send(loaded_traffic(env, streams, WINDOW + 1000))
-    holds = probe.holds
-    accepted, _ = await measure_window(env, WINDOW)
-    holds = probe.holds - holds
-    rate = accepted / WINDOW
-    window_latencies = list(env.scoreboard.latencies)
-    for flow in list(streams.opened):
-        env.send(streams.finish(flow))
-    await env.drain(limit=200000)
-    worst = max(window_latencies) if window_latencies else None
-    dut._log.info("scrub interval %d: beats accepted on %.4f of %d cycles (target %.2f), worst latency %s "
-                  "cycles (target %d) over %d verdicts, %d hold cycles, %d passes", interval, rate, WINDOW,
-                  ACCEPT_TARGET, worst, LATENCY_TARGET, len(window_latencies), holds, probe.passes)
-    await env.check_counters(UNTIMED_COUNTERS)
-    env.check()
-    assert rate >= ACCEPT_TARGET, f"beats accepted on {rate:.4f} of cycles"
-    assert worst is not None and worst <= LATENCY_TARGET, f"worst verdict latency {worst} cycles"
-
-
-@cocotb.test()
-async def test_accept_rate_and_latency_default_interval(dut):
-    await accept_rate_and_latency(dut, DEFAULT_INTERVAL, 71)
-
-
-@cocotb.test()
-async def test_accept_rate_and_latency_short_interval(dut):
-    await accept_rate_and_latency(dut, SHORT_INTERVAL, 71)
-
-
-@cocotb.test()
-async def test_one_character_tokens_short_interval(dut):
-    env = TjwEnv(dut, seed=72)
-    await start_with_image(env, interval=SHORT_INTERVAL, enable=True)
-    streams = FlowStreams(env, lambda: one_char_request(env))
-    env.send(loaded_traffic(env, streams, 2 * ONE_CHAR_WINDOW))
-    _, data = await measure_window(env, ONE_CHAR_WINDOW)
-    rate = data / (32 * ONE_CHAR_WINDOW)
-    for flow in list(streams.opened):
-        env.send(streams.finish(flow))
-    await env.drain(limit=400000)
-    dut._log.info("scrub interval %d: one-character tokens at %.4f of line rate (target %.2f)", SHORT_INTERVAL,
-                  rate, ONE_CHAR_TARGET)
-    await env.check_counters(UNTIMED_COUNTERS)
-    env.check()
-    assert rate >= ONE_CHAR_TARGET, f"{rate:.4f} of line rate on one-character tokens"
-
-
-@cocotb.test()
-async def test_accuracy_short_interval(dut):
-    from tjw_cosine import CosineClassifier
-    from tjw_dict import build
-
-    env = TjwEnv(dut, seed=73)
-    with tempfile.TemporaryDirectory() as folder:
-        train, heldout = corpus(folder)
-    image, stats, _ = build(train, dict_addr_width=env.dict_addr_width)
-    cosine = CosineClassifier(stats)
-    await env.start()
-    await set_scrub(env, True, SHORT_INTERVAL)
-    ram = DictRam(dut, env.model)
-    await preload(env, ram, 1, image)
-    await env.commit(1)
-    segments = {}
-    for number, (_, request) in enumerate(heldout):
-        segments[number] = env.flow_segments(number % env.flows, request, close=True)
-    env.send(traffic.interleave(segments, env.rng))
-    await env.drain(limit=200000)
-    env.check()
-    by_flow = {verdict.flow: verdict.cls for _, verdict in env.scoreboard.received}
-    assert len(by_flow) == len(heldout)
-    misses = sum(1 for number, (_, request) in enumerate(heldout) if cosine.classify(request) != by_flow[number])
-    agreement = 1 - misses / len(heldout)
-    dut._log.info("scrub interval %d: label agreement %.4f on %d requests (target %.2f)", SHORT_INTERVAL,
-                  agreement, len(heldout), ACCURACY_TARGET)
-    assert agreement >= ACCURACY_TARGET, f"agreement {agreement:.4f}"

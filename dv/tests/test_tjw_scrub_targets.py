@@ -1,0 +1,44 @@
+"""The first and third targets measured again with the scrubber running."""
+
+import cocotb
+
+from test_tjw_scrub import SHORT_INTERVAL, UNTIMED_COUNTERS, ScrubProbe, start_with_image
+from test_tjw_targets import (ACCEPT_TARGET, LATENCY_TARGET, WINDOW, FlowStreams, bounded_request,
+                              loaded_traffic, measure_window)
+from tjw_env import TjwEnv
+
+DEFAULT_INTERVAL = 4096
+
+
+async def accept_rate_and_latency(dut, interval, seed):
+    env = TjwEnv(dut, seed=seed)
+    await start_with_image(env, interval=interval, enable=True)
+    probe = ScrubProbe(env)
+    streams = FlowStreams(env, lambda: bounded_request(env))
+    env.send(loaded_traffic(env, streams, WINDOW + 1000))
+    holds = probe.holds
+    accepted, _ = await measure_window(env, WINDOW)
+    holds = probe.holds - holds
+    rate = accepted / WINDOW
+    window_latencies = list(env.scoreboard.latencies)
+    for flow in list(streams.opened):
+        env.send(streams.finish(flow))
+    await env.drain(limit=200000)
+    worst = max(window_latencies) if window_latencies else None
+    dut._log.info("scrub interval %d: beats accepted on %.4f of %d cycles (target %.2f), worst latency %s "
+                  "cycles (target %d) over %d verdicts, %d hold cycles, %d passes", interval, rate, WINDOW,
+                  ACCEPT_TARGET, worst, LATENCY_TARGET, len(window_latencies), holds, probe.passes)
+    await env.check_counters(UNTIMED_COUNTERS)
+    env.check()
+    assert rate >= ACCEPT_TARGET, f"beats accepted on {rate:.4f} of cycles"
+    assert worst is not None and worst <= LATENCY_TARGET, f"worst verdict latency {worst} cycles"
+
+
+@cocotb.test()
+async def test_accept_rate_and_latency_default_interval(dut):
+    await accept_rate_and_latency(dut, DEFAULT_INTERVAL, 71)
+
+
+@cocotb.test()
+async def test_accept_rate_and_latency_short_interval(dut):
+    await accept_rate_and_latency(dut, SHORT_INTERVAL, 71)
