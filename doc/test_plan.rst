@@ -555,10 +555,11 @@ Load, reset and boundary tests
 Scrubber
 --------
 
-The scrubber's tests are in ``test_tjw_scrub`` and run with ``make test``.
-Each one starts from a random state, loads image 0 into every lane through
-the testbench back door (the codebook through ``s_axi_dict``) and commits it,
-and then corrupts chosen copies through the same back door. The scrubber's
+The scrubber's tests are in ``test_tjw_scrub`` and ``test_tjw_scrub_targets``
+and run with ``make test``, from a random start state. Each test resets the
+block, writes image 0 into every lane's copy through the testbench back door
+(the codebook through ``s_axi_dict``), commits it, and then corrupts chosen
+copies through the same back door. The scrubber's
 model (``dv/model/tjw_scrub.py``) takes the lane copies of an address and
 gives the outcome of a visit: the reference of each partition, the copies
 logged and written, the persistent faults after the re-read, the counter
@@ -613,10 +614,40 @@ traffic of a test keeps away from any word that a lane cannot decode.
        counters and ``SCRUB_STATUS`` read 0, and the next pass repairs it
      - ``test_tjw_scrub.test_reset_during_visit_and_write_back``
      - ``tjw_waf_cover.c_beat_after_reset``, ``tjw_dict_scrub_checker.c_scrub_corrected``
-   * - The first and third targets at ``INTERVAL`` 4,096 (the reset value)
-       and 1, the second and fourth at ``INTERVAL`` 1
-     - ``test_tjw_scrub.test_accept_rate_and_latency_default_interval``, ``test_accept_rate_and_latency_short_interval``, ``test_one_character_tokens_short_interval``, ``test_accuracy_short_interval``
+   * - The first and third targets (beats accepted, worst verdict latency)
+       at ``INTERVAL`` 4,096, the reset value, and at ``INTERVAL`` 1
+     - ``test_tjw_scrub_targets.test_accept_rate_and_latency_default_interval``, ``test_accept_rate_and_latency_short_interval``
      - ``tjw_ctrl_cover.c_count_scrub_holds``
+
+The second and fourth targets (one-character tokens, label agreement) are
+not measured again with the scrubber running. The two scrub modules take
+about four and three minutes on the simulator, and a target run of 20,000
+cycles costs about a minute and a half.
+
+Figures from ``make test`` at seed 1 (one run each):
+
+========================================== ============= ============= ===========
+Figure                                     INTERVAL 4096 INTERVAL 1    Target
+========================================== ============= ============= ===========
+Beats accepted over 20,000 cycles          100.00%       100.00%       99% or more
+Worst verdict latency, 3,612 verdicts      46 cycles     47 cycles     48 cycles
+Hold cycles in those 20,000 cycles         0             170
+========================================== ============= ============= ===========
+
+========================================================== ===============================
+Scrub test figure                                          Value
+========================================================== ===============================
+Reload of image 1 at ``INTERVAL`` 0 under full load        12,493 cycles, beats accepted
+                                                           on 100.00%, 114 hold cycles
+                                                           (at most 193 allowed)
+Visits that found errors during the reload, and dropped    93, all 93 dropped
+Stuck bit: cycles under load until the walk passed it      6,976, beats accepted on
+                                                           100.00%, 74 hold cycles
+``ECC_CORRECTED`` before scrubbing, after the walk passed  103, 177, 177
+the hot word, and 3,000 cycles later
+Reset after a first read: offsets that left the bad copy   2 to 4 cycles bad, 5 to 9
+and offsets after which it was repaired                    repaired
+========================================================== ===============================
 
 Bound checkers
 --------------
