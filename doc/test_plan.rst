@@ -620,9 +620,9 @@ traffic of a test keeps away from any word that a lane cannot decode.
      - ``tjw_ctrl_cover.c_count_scrub_holds``
 
 The second and fourth targets (one-character tokens, label agreement) are
-not measured again with the scrubber running. The two scrub modules take
-about four and three minutes on the simulator, and a target run of 20,000
-cycles costs about a minute and a half.
+not measured again with the scrubber running, because a target run costs
+more than a minute on the simulator. The two scrub modules take about three
+minutes each.
 
 Figures from ``make test`` at seed 1 (one run each):
 

@@ -266,7 +266,7 @@ async def test_repair_single_and_double_under_load(dut):
     await probe.wait_passes(1)
     await set_scrub(env, False, SHORT_INTERVAL)
 
-    dut._log.info("ECC_CORRECTED %d before scrubbing, %d after the pass, %d 3,000 cycles later",
+    dut._log.info("ECC_CORRECTED %d before scrubbing, %d once the walk passed the words, %d 3,000 cycles later",
                   before, repaired, later)
     counters = await read_counters(env, (SCRUB_WRITTEN, SCRUB_PERSIST, SCRUB_UNCORR, SCRUB_PASSES))
     log, _ = await env.reg_read(regs.ECC_LOG, check=False)
