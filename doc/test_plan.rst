@@ -33,10 +33,11 @@ one bin per value. Verilator counts plain bins and crosses but ignores
 bins from the coverage data and fails on any bin left at zero.
 
 A split beat cannot be seen in one output beat, because a beat leaves with
-at most four markers (framer) or sixteen token ends (tokenizer). The cover
-checker counts the beats of each segment on the way in and out, and a
-segment that leaves in more beats than it came in, with a full beat among
-them, samples the ``over_four`` or ``over_sixteen`` bin.
+at most four markers (framer) or sixteen token ends (tokenizer). Both cover
+checkers count the beats of each segment on the way in and out with
+``tjw_split_beats``, and a segment that leaves in more beats than it came
+in, with a full beat among them, samples the ``over_four`` or
+``over_sixteen`` bin one cycle after its last beat.
 
 .. list-table::
    :header-rows: 1
@@ -515,9 +516,10 @@ Load, reset and boundary tests
      - Test
      - Cover point
    * - A commit under the first target's load at 4,096 flows, with requests
-       starting between the ``DICT_COMMIT`` write and the change of
-       ``DICT_ACTIVE`` (either image accepted for those, switch once in
-       acceptance order, beats accepted on at least 99% of cycles)
+       starting from 11 beats before the ``DICT_COMMIT`` write until
+       ``DICT_ACTIVE`` first reads the new image (either image accepted for
+       those, switch once in acceptance order, beats accepted on at least 99%
+       of cycles)
      - ``test_tjw_load.test_commit_under_load``
      - ``tjw_ctrl_cover.c_commit_with_open_requests``
    * - A release sweep that expires requests under the first target's load,
@@ -551,6 +553,38 @@ Load, reset and boundary tests
    * - A request cut inside an escape, after ``%`` and after ``%4``
      - ``test_tjw_corners.test_escape_cut_by_request_end``
      - ``tjw_normalizer_cover.c_escape_cut_by_request_end``
+
+Figure                                     INTERVAL 4096 INTERVAL 1    Target
+========================================== ============= ============= ===========
+Beats accepted over 20,000 cycles          100.00%       100.00%       99% or more
+Worst verdict latency, 3,612 verdicts      46 cycles     47 cycles     48 cycles
+Hold cycles in those 20,000 cycles         0             170
+========================================== ============= ============= ===========
+
+========================================================== ===============================
+Scrub test figure                                          Value
+========================================================== ===============================
+Reload of image 1 at ``INTERVAL`` 0 under full load        12,493 cycles, beats accepted
+                                                           on 100.00%, 114 hold cycles
+                                                           (at most 193 allowed)
+Visits that found errors during the reload, and dropped    93, all 93 dropped
+Stuck bit: cycles under load until the walk passed it      6,976, beats accepted on
+                                                           100.00%, 74 hold cycles
+``ECC_CORRECTED`` before scrubbing, after the walk passed  103, 177, 177
+the hot word, and 3,000 cycles later
+Reset after a first read: offsets that left the bad copy   2 to 4 cycles bad, 5 to 9
+and offsets after which it was repaired                    repaired
+========================================================== ===============================
+=======
+In the commit test under load, a request takes the image that is active at
+the framer's state step, so only a request whose first byte is still
+between ``s_axis_seg`` and the step when the commit takes effect can hold
+the new image before ``DICT_ACTIVE`` shows it. At most 11 beats wait there:
+two in the ingress input buffer, two in its output buffer, the framer's input
+register and its spare, the four table stages and the step. The test
+therefore opens its window of either image 11 accepted beats before it
+issues the ``DICT_COMMIT`` write, and every request that starts earlier must
+hold the old image.
 
 Scrubber
 --------
@@ -626,29 +660,7 @@ minutes each.
 
 Figures from ``make test`` at seed 1 (one run each):
 
-========================================== ============= ============= ===========
-Figure                                     INTERVAL 4096 INTERVAL 1    Target
-========================================== ============= ============= ===========
-Beats accepted over 20,000 cycles          100.00%       100.00%       99% or more
-Worst verdict latency, 3,612 verdicts      46 cycles     47 cycles     48 cycles
-Hold cycles in those 20,000 cycles         0             170
-========================================== ============= ============= ===========
-
-========================================================== ===============================
-Scrub test figure                                          Value
-========================================================== ===============================
-Reload of image 1 at ``INTERVAL`` 0 under full load        12,493 cycles, beats accepted
-                                                           on 100.00%, 114 hold cycles
-                                                           (at most 193 allowed)
-Visits that found errors during the reload, and dropped    93, all 93 dropped
-Stuck bit: cycles under load until the walk passed it      6,976, beats accepted on
-                                                           100.00%, 74 hold cycles
-``ECC_CORRECTED`` before scrubbing, after the walk passed  103, 177, 177
-the hot word, and 3,000 cycles later
-Reset after a first read: offsets that left the bad copy   2 to 4 cycles bad, 5 to 9
-and offsets after which it was repaired                    repaired
-========================================================== ===============================
-
+========================================== ============= ============= ====
 Bound checkers
 --------------
 
