@@ -554,28 +554,6 @@ Load, reset and boundary tests
      - ``test_tjw_corners.test_escape_cut_by_request_end``
      - ``tjw_normalizer_cover.c_escape_cut_by_request_end``
 
-Figure                                     INTERVAL 4096 INTERVAL 1    Target
-========================================== ============= ============= ===========
-Beats accepted over 20,000 cycles          100.00%       100.00%       99% or more
-Worst verdict latency, 3,612 verdicts      46 cycles     47 cycles     48 cycles
-Hold cycles in those 20,000 cycles         0             170
-========================================== ============= ============= ===========
-
-========================================================== ===============================
-Scrub test figure                                          Value
-========================================================== ===============================
-Reload of image 1 at ``INTERVAL`` 0 under full load        12,493 cycles, beats accepted
-                                                           on 100.00%, 114 hold cycles
-                                                           (at most 193 allowed)
-Visits that found errors during the reload, and dropped    93, all 93 dropped
-Stuck bit: cycles under load until the walk passed it      6,976, beats accepted on
-                                                           100.00%, 74 hold cycles
-``ECC_CORRECTED`` before scrubbing, after the walk passed  103, 177, 177
-the hot word, and 3,000 cycles later
-Reset after a first read: offsets that left the bad copy   2 to 4 cycles bad, 5 to 9
-and offsets after which it was repaired                    repaired
-========================================================== ===============================
-=======
 In the commit test under load, a request takes the image that is active at
 the framer's state step, so only a request whose first byte is still
 between ``s_axis_seg`` and the step when the commit takes effect can hold
@@ -660,7 +638,29 @@ minutes each.
 
 Figures from ``make test`` at seed 1 (one run each):
 
-========================================== ============= ============= ====
+========================================== ============= ============= ===========
+Figure                                     INTERVAL 4096 INTERVAL 1    Target
+========================================== ============= ============= ===========
+Beats accepted over 20,000 cycles          100.00%       100.00%       99% or more
+Worst verdict latency, 3,612 verdicts      46 cycles     47 cycles     48 cycles
+Hold cycles in those 20,000 cycles         0             170
+========================================== ============= ============= ===========
+
+========================================================== ===============================
+Scrub test figure                                          Value
+========================================================== ===============================
+Reload of image 1 at ``INTERVAL`` 0 under full load        12,493 cycles, beats accepted
+                                                           on 100.00%, 114 hold cycles
+                                                           (at most 193 allowed)
+Visits that found errors during the reload, and dropped    93, all 93 dropped
+Stuck bit: cycles under load until the walk passed it      6,976, beats accepted on
+                                                           100.00%, 74 hold cycles
+``ECC_CORRECTED`` before scrubbing, after the walk passed  103, 177, 177
+the hot word, and 3,000 cycles later
+Reset after a first read: offsets that left the bad copy   2 to 4 cycles bad, 5 to 9
+and offsets after which it was repaired                    repaired
+========================================================== ===============================
+
 Bound checkers
 --------------
 
