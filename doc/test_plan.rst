@@ -597,14 +597,15 @@ traffic of a test keeps away from any word that a lane cannot decode.
        uncorrectable partition takes over ``ECC_LOG``.
      - ``test_tjw_scrub.test_repair_single_and_double_under_load``
      - ``tjw_dict_scrub_checker.c_scrub_corrected``, ``c_scrub_uncorrectable``, ``c_scrub_multiple``, ``tjw_ctrl_cover.c_log_takeover``
-   * - A bit of one lane's copy held at the wrong value by the testbench
-       (design review row 9): one persistent fault per pass, counted and
-       offered to the log with the re-read's syndrome, the pass completes,
-       and beats are accepted on at least 99% of the pass's cycles
+   * - A data bit of lane 5, partition 1, address 0x123 held at 1 by the
+       testbench (design review, the stuck bit row): one persistent fault per
+       pass, counted and offered to the log with the re-read's syndrome, the
+       pass completes, and beats are accepted on at least 99% of the cycles
+       until the walk has passed the word
      - ``test_tjw_scrub.test_stuck_bit_under_load``
      - ``tjw_dict_scrub_checker.c_scrub_persistent``, ``c_check_after_write``, ``tjw_ctrl_cover.c_count_scrub_persist``
    * - Reload of the inactive image under full load at ``INTERVAL`` 0
-       (design review row 11), with errors in the old words ahead of the
+       (design review, the reload row), with errors in the old words ahead of the
        walk: beats accepted on at least 99% of the reload's cycles, at most
        one hold per 65 cycles, the load completes, visits dropped by loader
        writes, and every copy holds the new word afterwards

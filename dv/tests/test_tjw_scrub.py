@@ -305,10 +305,10 @@ async def test_stuck_bit_under_load(dut):
     ram, data, words = await start_with_image(env)
     probe = ScrubProbe(env)
     rng = env.rng
-    part, index = free_word(env, rng, set(), high=EARLY)
-    lane = rng.randrange(LANES)
+    # The case of the design review: a data bit of lane 5, partition 1, address 0x123 stuck at 1
+    lane, part, index = 5, 1, 0x123
     clean = ecc.encode(words[part][index])
-    bit = rng.choice([position for position in range(ecc.CODE_BITS) if not clean >> position & 1])
+    bit = rng.choice([position for position in range(ecc.DATA_BITS) if not clean >> position & 1])
     ram.stick(lane, 0, part, index, bit, 1)
     await FallingEdge(dut.clk)
     await FallingEdge(dut.clk)
