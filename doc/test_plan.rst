@@ -654,8 +654,8 @@ Reload of image 1 at ``INTERVAL`` 0 under full load        12,493 cycles, beats 
                                                            on 100.00%, 114 hold cycles
                                                            (at most 193 allowed)
 Visits that found errors during the reload, and dropped    93, all 93 dropped
-Stuck bit: cycles under load until the walk passed it      6,976, beats accepted on
-                                                           100.00%, 74 hold cycles
+Stuck bit: cycles under load until the walk passed it      15,600, beats accepted on
+and 2,000 cycles more                                      100.00%, 144 hold cycles
 ``ECC_CORRECTED`` before scrubbing, after the walk passed  103, 177, 177
 the hot word, and 3,000 cycles later
 Reset after a first read: offsets that left the bad copy   2 to 4 cycles bad, 5 to 9
