@@ -35,9 +35,11 @@ There is one clock, ``clk`` (384 MHz), and one synchronous active-low reset,
 ``rst_n``. The block has a single clock domain, so a reset always resets the
 whole block. Reset clears every register, counter, pending commit, release
 sweep, image valid bit and reference count, and closes every flow, all at
-the first rising edge of ``clk`` with ``rst_n`` low. Dictionary contents are
-not cleared, but after reset no image is valid, so no word is read before it
-is written again. While ``rst_n`` is low every ready output
+the first rising edge of ``clk`` with ``rst_n`` low. The codebooks are
+registers and are cleared too. The partition words in the lookup memories
+are not cleared, but after reset no image is valid, so no word is read
+before it is written again, and an image is loaded in full (words and
+codebook) before it is committed. While ``rst_n`` is low every ready output
 (``s_axis_seg_tready``, ``s_axil_awready``, ``s_axil_wready``,
 ``s_axil_arready``, ``s_axi_dict_awready``, ``s_axi_dict_wready``) and every
 valid output (``m_axis_verdict_tvalid``, ``s_axil_bvalid``, ``s_axil_rvalid``,
