@@ -77,6 +77,7 @@ module tjw_dict_scrub #(
   reg [DICT_ADDR_WIDTH-1:0] addr_reg;
   reg image_reg;
   reg [PHASE_W-1:0] phase_reg;
+  reg image1_valid_reg;
   reg [1:0] flight_reg;
   reg drop_reg;
   reg [COPIES-1:0] dirty_reg;
@@ -152,21 +153,27 @@ module tjw_dict_scrub #(
   wire               skip = cfg_scrub_enable && phase_reg == PHASE_IDLE &&
       dict_valid != 2'b00 && !dict_valid[image_reg];
   wire step = visit_end || skip;
-  wire pass_done = visit_end && addr_reg == LAST_ADDR && (image_reg || !dict_valid[1]);
+
+  // The place after image 0 depends on image 1's valid bit as the visit
+  // started, so a commit during the visit takes effect at the next address.
+  wire next_image = !image_reg && (skip || image1_valid_reg);
+  wire [DICT_ADDR_WIDTH-1:0] next_addr = next_image ? addr_reg : addr_reg + 1'b1;
+  wire pass_done = visit_end && addr_reg == LAST_ADDR && (image_reg || !image1_valid_reg);
 
   wire hold_next = pending && !slot_take && wait_reg == HOLD_AT;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      addr_reg   <= {DICT_ADDR_WIDTH{1'b0}};
-      image_reg  <= 1'b0;
-      phase_reg  <= PHASE_IDLE;
+      addr_reg <= {DICT_ADDR_WIDTH{1'b0}};
+      image_reg <= 1'b0;
+      phase_reg <= PHASE_IDLE;
+      image1_valid_reg <= 1'b0;
       flight_reg <= 2'b00;
-      drop_reg   <= 1'b0;
-      dirty_reg  <= {COPIES{1'b0}};
-      timer_reg  <= `TJW_SCRUB_INTERVAL_RESET - 1'b1;
+      drop_reg <= 1'b0;
+      dirty_reg <= {COPIES{1'b0}};
+      timer_reg <= `TJW_SCRUB_INTERVAL_RESET - 1'b1;
       enable_reg <= 1'b1;
-      wait_reg   <= {WAIT_W{1'b0}};
+      wait_reg <= {WAIT_W{1'b0}};
       scrub_hold <= 1'b0;
     end else begin
       enable_reg <= cfg_scrub_enable;
@@ -187,10 +194,11 @@ module tjw_dict_scrub #(
 
       // Walk
       if (step) begin
-        image_reg <= !image_reg;
-        if (image_reg) begin
-          addr_reg <= addr_reg + 1'b1;
-        end
+        addr_reg  <= next_addr;
+        image_reg <= next_image;
+      end
+      if (slot_take && phase_reg == PHASE_IDLE) begin
+        image1_valid_reg <= dict_valid[1];
       end
 
       // Visit
@@ -240,8 +248,8 @@ module tjw_dict_scrub #(
       ev_scrub_pass      <= 1'b0;
       ev_scrub_hold      <= 1'b0;
     end else begin
-      scrub_status_addr  <= addr_reg;
-      scrub_status_image <= image_reg;
+      scrub_status_addr  <= skip ? next_addr : addr_reg;
+      scrub_status_image <= skip ? next_image : image_reg;
       scrub_status_visit <= phase_reg != PHASE_IDLE;
       ev_scrub_corrected <= repair;
       ev_scrub_written   <= slot_write;
