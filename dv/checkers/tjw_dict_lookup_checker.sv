@@ -157,7 +157,7 @@ module tjw_dict_lookup_checker #(
     end
   endgenerate
 
-  c_parity :
+  c_uncorrectable :
   cover property (@(posedge clk) disable iff (!rst_n)
       m_hit_valid && m_hit_lane[`TJW_HIT_UNCORRECTABLE] != '0);
 
