@@ -49,7 +49,7 @@ def unit_files(unit):
 def fault_for(text):
     code = text.split("//", 1)[0]
     for old, new in OPERATORS:
-        if old == "<=" and re.search(r"^\s*\w[\w\[\]:\s]*<=", code):
+        if old == "<=" and re.search(r"^\s*\w[^=<>!;()]*<=", code):
             # a nonblocking assignment, not a comparison
             continue
         if old in code:
