@@ -586,7 +586,7 @@ needs an exact result.
 ======== ================== ====== ========== ==========================================
 Address  Name               Access Reset      Fields
 ======== ================== ====== ========== ==========================================
-0x000    ``ID``             RO     0x544A5701 Block identifier and version
+0x000    ``ID``             RO     0x544A5702 Block identifier and version
 0x004    ``CONTROL``        RW     0          Bit 1 COUNTER_CLEAR (write 1 to clear all
                                               counters, reads 0); bit 0 reserved
 0x008    ``STATUS``         RO     0          Bit 0 COMMIT_PENDING, bit 1 RELEASE_BUSY,

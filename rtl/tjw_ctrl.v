@@ -153,7 +153,7 @@ module tjw_ctrl #(
   // Two words per counter, from word 0x200 on
   localparam [6:0] COUNTER_LAST_WORD = 2 * `TJW_COUNTERS - 1;
 
-  localparam [31:0] BLOCK_ID = 32'h544A_5701;
+  localparam [31:0] BLOCK_ID = 32'h544A_5702;
   localparam [31:0] NO_ACTIVE_IMAGE = 32'h8000_0000;
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;

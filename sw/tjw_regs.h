@@ -31,7 +31,7 @@
 #define TJW_COUNTERS      39u
 
 /* ID */
-#define TJW_ID_VALUE 0x544A5701u
+#define TJW_ID_VALUE 0x544A5702u
 
 /* CONTROL, bit 0 reserved */
 #define TJW_CONTROL_COUNTER_CLEAR 0x2u

@@ -471,7 +471,7 @@ def test_segment_repairs_and_opens():
 
 def test_registers():
     model = Model()
-    assert model.reg_read(0) == (0x544A5701, OKAY)
+    assert model.reg_read(0) == (0x544A5702, OKAY)
     assert model.reg_read(DICT_ACTIVE) == (NO_IMAGE, OKAY)
     assert model.reg_read(SECTION_MASK) == (0x1F, OKAY)
     assert model.reg_read(MIN_TOKEN_LEN) == (1, OKAY)
@@ -479,7 +479,7 @@ def test_registers():
     assert model.reg_read(DELIM_CLASS + 4 * ord("!")) == (0, OKAY)
     assert model.reg_write(0x00C, 1) == SLVERR
     assert model.reg_read(0x938) == (0, SLVERR)
-    assert model.reg_write(0, 5) == OKAY and model.reg_read(0)[0] == 0x544A5701
+    assert model.reg_write(0, 5) == OKAY and model.reg_read(0)[0] == 0x544A5702
     assert model.reg_read(COUNTER + 8 * CNT_REG_ERRORS) == (2, OKAY)
     assert model.reg_read(IRQ_STATUS) == (4, OKAY)
     model.reg_write(IRQ_STATUS, 4)
