@@ -1,0 +1,724 @@
+"""Unit tests of tjw_tokenizer against the tokenizer of the reference model."""
+
+import random
+from collections import deque
+from dataclasses import dataclass
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+from tjw_framing import BODY, HDR, LINE, QUERY, SEP, URI
+from tjw_model import COUNT_MAX, DEFAULT_DELIM_CLASS, MASK_BIT, NO_DICT, Model, RequestScore
+
+BEAT_BYTES = 32
+TOKEN_ENDS = 16
+MARKERS = 4
+MK_W = 32
+TE_W = 25
+SEC_W = 3
+DELIM_W = 5
+TOKEN_SECTIONS = (LINE, URI, QUERY, HDR, BODY)
+
+# Upper-case letters never leave the normalizer and the model folds them, so
+# the stimulus leaves them out.
+ANY_VALUES = [v for v in range(0x100) if not 0x41 <= v <= 0x5A]
+TOKEN_VALUES = [v for v in ANY_VALUES if not DEFAULT_DELIM_CLASS[v]]
+DELIM_VALUES = [v for v in ANY_VALUES if DEFAULT_DELIM_CLASS[v]]
+
+
+@dataclass(frozen=True)
+class End:
+    offset: int
+    length: int
+    keep: bool
+    image: int
+    no_dict: int
+
+
+@dataclass(frozen=True)
+class Mark:
+    word: int
+
+
+class TokenModel(Model):
+    """The model's tokenizer on normalized bytes, noting the place of every token end."""
+
+    def __init__(self):
+        super().__init__()
+        self.events = []
+        self.offset = 0
+        self.kept = False
+
+    def _score(self, request, token):
+        self.kept = True
+
+    def _token_end(self, state):
+        if not state.token:
+            return
+        request = state.request
+        length = min(len(state.token), COUNT_MAX)
+        self.kept = False
+        super()._token_end(state)
+        self.events.append(End(self.offset, length, self.kept, request.image, int(request.no_dict)))
+
+    def byte(self, state, value, section):
+        """Feeds one byte and returns whether it became a token byte and a token start."""
+        self._token_byte(state, value, section)
+        taken = bool(state.token)
+        return taken, taken and len(state.token) == 1
+
+    def masked_in(self, section):
+        return bool(self.section_mask >> MASK_BIT[section] & 1)
+
+
+# Stimulus
+
+class Source:
+    """One flow's requests: the request that owns the next byte and the word of its end."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.number = rng.randrange(1 << 16)
+        self.started = False
+        self.open_request()
+
+    def open_request(self):
+        self.request = RequestScore(self.rng.randrange(2), self.rng.random() < 0.15)
+
+    def end_request(self):
+        request = self.request
+        flags = self.rng.getrandbits(8) | (NO_DICT if request.no_dict else 0)
+        word = self.number | request.image << 16 | flags << 17
+        self.number = (self.number + 1) & 0xFFFF
+        self.open_request()
+        return word
+
+
+def make_beat(source, items, marks):
+    """A normalized beat from (value, section) items and sorted marker positions."""
+    assert len(items) <= BEAT_BYTES and len(marks) <= MARKERS
+    assert all(0 <= p <= len(items) for p in marks) and marks == sorted(marks)
+    lanes = []
+    words = []
+    for lane in range(len(items) + 1):
+        for position in marks:
+            if position == lane:
+                words.append((position, source.end_request()))
+        if lane < len(items):
+            value, section = items[lane]
+            lanes.append((value, section, source.request))
+    return {"bytes": lanes, "marks": words}
+
+
+def token_value(rng):
+    return rng.choice(TOKEN_VALUES)
+
+
+def request_items(rng, length, delim_share=0.2, any_value=False):
+    """Runs of bytes in random sections, SEP included."""
+    items = []
+    while len(items) < length:
+        section = rng.choice(TOKEN_SECTIONS + (SEP,))
+        run = rng.choice([1, 1, 2, 3, rng.randint(1, 12), rng.randint(1, 60)])
+        for _ in range(run):
+            if any_value:
+                value = rng.choice(ANY_VALUES)
+            elif rng.random() < delim_share:
+                value = rng.choice(DELIM_VALUES)
+            else:
+                value = token_value(rng)
+            items.append((value, section))
+    return items[:length]
+
+
+def random_stream(rng, requests, any_value=False, max_length=120):
+    """A flow's bytes and the stream offsets of its request ends."""
+    items = []
+    ends = []
+    for _ in range(requests):
+        length = rng.choice([0, 1, 2, rng.randint(1, 20), rng.randint(1, max_length)])
+        items += request_items(rng, length, rng.choice([0.0, 0.1, 0.3, 0.6]), any_value)
+        ends.append(len(items))
+    return items, ends
+
+
+def cut_beats(rng, source, items, ends, empty_rate=0.05):
+    """Cuts a stream into beats of 0 to 32 bytes. An end on a cut goes either side."""
+    beats = []
+    start = 0
+    next_end = 0
+    while start < len(items) or next_end < len(ends):
+        if rng.random() < empty_rate:
+            size = 0
+        else:
+            size = rng.choice([BEAT_BYTES, BEAT_BYTES, rng.randint(1, BEAT_BYTES)])
+        size = min(size, len(items) - start)
+        stop = start + size
+        taken = []
+        j = next_end
+        while j < len(ends) and ends[j] <= stop and len(taken) < MARKERS:
+            if ends[j] == stop and stop < len(items) and rng.random() < 0.4:
+                break
+            taken.append(ends[j] - start)
+            j += 1
+        if j < len(ends) and ends[j] < stop:
+            # A fifth end inside the beat: cut the beat there
+            size = ends[j] - start
+            taken = [p for p in taken if p <= size]
+            j = next_end + len(taken)
+        beats.append(make_beat(source, items[start:start + size], taken))
+        start += size
+        next_end = j
+    return beats
+
+
+def segments_of(rng, beats, max_beats=5):
+    segments = []
+    while beats:
+        count = rng.randint(1, max_beats)
+        segments.append(beats[:count])
+        beats = beats[count:]
+    return segments
+
+
+def dense_items(rng, count, first_section=None, sections=TOKEN_SECTIONS):
+    """One-byte tokens with a change of section at every lane."""
+    items = []
+    previous = first_section
+    for _ in range(count):
+        section = rng.choice([s for s in sections if s != previous])
+        items.append((token_value(rng), section))
+        previous = section
+    return items
+
+
+def random_delim_table(rng):
+    style = rng.choice(["default", "random", "sparse", "dense"])
+    table = list(DEFAULT_DELIM_CLASS)
+    if style == "random":
+        table = [rng.getrandbits(DELIM_W) for _ in range(256)]
+    elif style == "sparse":
+        for _ in range(40):
+            table[rng.randrange(256)] ^= 1 << rng.randrange(DELIM_W)
+    elif style == "dense":
+        table = [rng.choice([0, 0x1F, rng.getrandbits(DELIM_W)]) for _ in range(256)]
+    return table
+
+
+# Bench
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = TokenModel()
+        self.queue = []
+        self.segments = deque()
+        self.clear()
+
+    def clear(self):
+        self.expected_events = {}
+        self.expected_bytes = {}
+        self.in_offset = {}
+        self.seen_events = {}
+        self.seen_bytes = {}
+        self.out_offset = {}
+        self.out_segment = None
+        self.out_segment_bytes = 0
+        self.segments.clear()
+        self.queue = []
+        self.errors = []
+        self.beats_in = 0
+        self.beats_out = 0
+        self.slow = 0
+        self.most_ends = 0
+
+    async def start(self):
+        self.dut.clk.value = 0
+        self.dut.rst_n.value = 0
+        self.idle_inputs()
+        self.configure(list(DEFAULT_DELIM_CLASS), 0x1F, 1)
+        self.dut.m_tok_ready.value = 0
+        await Timer(500, unit="ps")
+        # The checker takes reset as already applied at the first clock edge and checks
+        # the output valid there, which still holds its random start value. Reset clears
+        # it at that edge anyway, so we deposit the cleared value ahead of it.
+        self.dut.m_tok_valid.value = 0
+        await Timer(500, unit="ps")
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        await self.reset()
+
+    def idle_inputs(self):
+        dut = self.dut
+        dut.s_norm_valid.value = 0
+        for name in ("data", "keep", "section", "image", "no_dict", "mark_valid", "mark", "flow",
+                     "first", "last", "init", "close"):
+            getattr(dut, "s_norm_" + name).value = 0
+
+    async def reset(self, cycles=4):
+        dut = self.dut
+        dut.rst_n.value = 0
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            assert str(dut.s_norm_ready.value) == "0", "ready not low during reset"
+        dut.rst_n.value = 1
+        self.model.flows = {}
+        await Timer(1, "ps")
+
+    def configure(self, table, mask, min_len):
+        """Only between runs, while the tokenizer is empty."""
+        self.model.delim_class = list(table)
+        self.model.section_mask = mask
+        self.model.min_token_len = min_len
+        self.dut.cfg_delim.value = sum(value << (DELIM_W * b) for b, value in enumerate(table))
+        self.dut.cfg_section_mask.value = mask
+        self.dut.cfg_min_len.value = min_len
+
+    # Expected side
+
+    def add(self, flow, beats, init=False, close=False):
+        """Queues one segment and runs the model on it."""
+        model = self.model
+        state = model._flow(flow)
+        if init:
+            state.fresh()
+        events = self.expected_events.setdefault(flow, [])
+        expected_bytes = self.expected_bytes.setdefault(flow, [])
+        model.events = events
+        base = self.in_offset.get(flow, 0)
+        total = 0
+        for number, beat in enumerate(beats):
+            lanes = beat["bytes"]
+            for lane in range(len(lanes) + 1):
+                for position, word in beat["marks"]:
+                    if position == lane:
+                        model.offset = base + lane
+                        model._token_end(state)
+                        events.append(Mark(word))
+                if lane < len(lanes):
+                    value, section, request = lanes[lane]
+                    state.request = request
+                    model.offset = base + lane
+                    taken, start = model.byte(state, value, section)
+                    member = taken and model.masked_in(section)
+                    expected_bytes.append((value, int(member), int(member and start)))
+            base += len(lanes)
+            total += len(lanes)
+            self.queue.append(self.encode(beat, flow, number == 0, number == len(beats) - 1,
+                                          init and number == 0, close and number == len(beats) - 1))
+        if close:
+            model.offset = base
+            model._token_end(state)
+        self.in_offset[flow] = base
+        self.segments.append((flow, int(init), int(close), total))
+
+    def encode(self, beat, flow, first, last, init, close):
+        rng = self.rng
+        lanes = beat["bytes"]
+        data = keep = section = image = no_dict = 0
+        for lane in range(BEAT_BYTES):
+            if lane < len(lanes):
+                value, code, request = lanes[lane]
+                keep |= 1 << lane
+                request_image, request_no_dict = request.image, int(request.no_dict)
+            elif rng.random() < 0.5:
+                # Lanes past the keep flags hold whatever the normalizer left there
+                value, code = rng.randrange(256), rng.randrange(8)
+                request_image, request_no_dict = rng.randrange(2), rng.randrange(2)
+            else:
+                value = code = request_image = request_no_dict = 0
+            data |= value << (8 * lane)
+            section |= code << (SEC_W * lane)
+            image |= request_image << lane
+            no_dict |= request_no_dict << lane
+        mark = 0
+        for slot, (position, word) in enumerate(beat["marks"]):
+            mark |= (word << 6 | position) << (MK_W * slot)
+        return {
+            "data": data, "keep": keep, "section": section, "image": image, "no_dict": no_dict,
+            "mark_valid": (1 << len(beat["marks"])) - 1, "mark": mark, "flow": flow,
+            "first": int(first), "last": int(last), "init": int(init), "close": int(close),
+        }
+
+    # Seen side
+
+    def error(self, text):
+        if len(self.errors) < 20:
+            self.dut._log.error(text)
+        self.errors.append(text)
+
+    def sample(self):
+        dut = self.dut
+        names = ("data", "keep", "member", "start", "end_valid", "end", "mark_valid", "mark",
+                 "flow", "first", "last", "init", "close")
+        return {name: int(getattr(dut, "m_tok_" + name).value) for name in names}
+
+    def collect(self, beat):
+        self.beats_out += 1
+        flow = beat["flow"]
+        if beat["first"]:
+            if self.out_segment is not None:
+                self.error(f"flow {flow:#x}: first beat inside a segment")
+            if not self.segments:
+                self.error(f"flow {flow:#x}: segment with no input segment")
+                return
+            self.out_segment = self.segments.popleft()
+            self.out_segment_bytes = 0
+            want_flow, want_init, _, _ = self.out_segment
+            if (flow, beat["init"]) != (want_flow, want_init):
+                self.error(f"segment of flow {flow:#x} init {beat['init']}, expected flow "
+                           f"{want_flow:#x} init {want_init}")
+        elif self.out_segment is None:
+            self.error(f"flow {flow:#x}: beat outside a segment")
+            return
+        elif beat["init"] or flow != self.out_segment[0]:
+            self.error(f"flow {flow:#x}: init or another flow inside a segment")
+
+        count = bin(beat["keep"]).count("1")
+        seen_bytes = self.seen_bytes.setdefault(flow, [])
+        for lane in range(count):
+            seen_bytes.append((beat["data"] >> (8 * lane) & 0xFF, beat["member"] >> lane & 1,
+                               beat["start"] >> lane & 1))
+        base = self.out_offset.get(flow, 0)
+        ends = []
+        for slot in range(TOKEN_ENDS):
+            if beat["end_valid"] >> slot & 1:
+                word = beat["end"] >> (TE_W * slot) & ((1 << TE_W) - 1)
+                ends.append(End(base + (word & 0x3F), word >> 6 & 0xFFFF, bool(word >> 22 & 1),
+                                word >> 23 & 1, word >> 24 & 1))
+        marks = []
+        for slot in range(MARKERS):
+            if beat["mark_valid"] >> slot & 1:
+                word = beat["mark"] >> (MK_W * slot) & ((1 << MK_W) - 1)
+                marks.append((word & 0x3F, Mark(word >> 6)))
+        events = self.seen_events.setdefault(flow, [])
+        for slot in range(len(ends) + 1):
+            events += [mark for position, mark in marks if position == slot]
+            if slot < len(ends):
+                events.append(ends[slot])
+        self.most_ends = max(self.most_ends, len(ends))
+        self.out_offset[flow] = base + count
+        self.out_segment_bytes += count
+
+        if beat["last"]:
+            want_flow, _, want_close, want_bytes = self.out_segment
+            if beat["close"] != want_close:
+                self.error(f"flow {flow:#x}: close {beat['close']}, expected {want_close}")
+            if self.out_segment_bytes != want_bytes:
+                self.error(f"flow {flow:#x}: segment of {self.out_segment_bytes} bytes, "
+                           f"expected {want_bytes}")
+            self.out_segment = None
+        elif beat["close"]:
+            self.error(f"flow {flow:#x}: close without last")
+
+    def compare(self):
+        for flow in sorted(set(self.expected_bytes) | set(self.seen_bytes)):
+            want = self.expected_bytes.get(flow, [])
+            seen = self.seen_bytes.get(flow, [])
+            for offset, (a, b) in enumerate(zip(want, seen)):
+                if a != b:
+                    self.error(f"flow {flow:#x} byte {offset}: (value, member, start) {b}, "
+                               f"expected {a}")
+                    break
+            if len(want) != len(seen):
+                self.error(f"flow {flow:#x}: {len(seen)} bytes out, {len(want)} in")
+            self.compare_events(flow)
+        if self.segments or self.out_segment is not None:
+            self.error(f"{len(self.segments)} segments never came out")
+
+    def compare_events(self, flow):
+        """Ends of tokens that are not kept may be left out; all else must match in order."""
+        want = self.expected_events.get(flow, [])
+        seen = self.seen_events.get(flow, [])
+        index = 0
+        for number, event in enumerate(seen):
+            while index < len(want) and isinstance(want[index], End) and not want[index].keep \
+                    and not (isinstance(event, End) and event.offset == want[index].offset):
+                index += 1
+            if index == len(want):
+                self.error(f"flow {flow:#x} event {number}: {event} beyond the expected ones")
+                return
+            if event != want[index]:
+                self.error(f"flow {flow:#x} event {number}: {event}, expected {want[index]}, "
+                           f"after {want[max(0, index - 4):index]}")
+                return
+            index += 1
+        rest = [e for e in want[index:] if not (isinstance(e, End) and not e.keep)]
+        if rest:
+            self.error(f"flow {flow:#x}: {len(rest)} events missing, first {rest[0]}")
+
+    # Running
+
+    async def run(self, valid_rate=0.85, ready_rate=0.8, limit=None):
+        """Drives the queued beats and collects the output until every segment is back."""
+        dut = self.dut
+        beats = self.queue
+        self.queue = []
+        limit = limit or 200 + 8 * len(beats)
+        position = 0
+        for _ in range(limit):
+            if position >= len(beats) and not self.segments and self.out_segment is None:
+                break
+            offered = position < len(beats) and self.rng.random() < valid_rate
+            if offered:
+                for name, value in beats[position].items():
+                    getattr(dut, "s_norm_" + name).value = value
+            dut.s_norm_valid.value = int(offered)
+            taken = offered and int(dut.s_norm_ready.value) == 1
+            ready = self.rng.random() < ready_rate
+            dut.m_tok_ready.value = int(ready)
+            out_taken = ready and int(dut.m_tok_valid.value) == 1
+            output = self.sample() if out_taken else None
+            self.slow += int(dut.ev_slow.value)
+            await FallingEdge(dut.clk)
+            if taken:
+                position += 1
+                self.beats_in += 1
+            if out_taken:
+                self.collect(output)
+        else:
+            self.error(f"time-out: {position} of {len(beats)} beats taken, "
+                       f"{len(self.segments)} segments outstanding")
+        dut.s_norm_valid.value = 0
+        dut.m_tok_ready.value = 0
+        self.compare()
+        assert not self.errors, f"{len(self.errors)} mismatches, first: {self.errors[0]}"
+
+
+def flow_ids(rng, count):
+    """Distinct flows, half of them on one slice bank."""
+    flows = set()
+    while len(flows) < count:
+        flows.add(rng.randrange(1 << 12) & ~1 if len(flows) % 2 else rng.randrange(1 << 12))
+    return sorted(flows)
+
+
+def queue_streams(bench, flows, requests, any_value=False, close_rate=0.3, max_beats=5):
+    """Random streams of several flows, interleaved by segment, some closed and reopened."""
+    rng = bench.rng
+    pending = {}
+    for flow in flows:
+        source = Source(rng)
+        items, ends = random_stream(rng, requests, any_value)
+        if rng.random() < close_rate and ends:
+            # A close can end the last request without its marker
+            if rng.random() < 0.5:
+                ends.pop()
+            close = True
+        else:
+            close = False
+        segments = segments_of(rng, cut_beats(rng, source, items, ends), max_beats)
+        if close and rng.random() < 0.3:
+            segments.append([make_beat(source, [], [])])
+        pending[flow] = (source, segments, close)
+    while pending:
+        flow = rng.choice(sorted(pending))
+        source, segments, close = pending[flow]
+        segment = segments.pop(0)
+        final = not segments
+        if final:
+            del pending[flow]
+        bench.add(flow, segment, init=not source.started, close=final and close)
+        source.started = True
+
+
+async def start(dut, seed):
+    bench = Bench(dut, seed)
+    await bench.start()
+    return bench
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_first_cycle_after_reset(dut):
+    """A beat offered in the first cycle after reset is taken and tokenized."""
+    bench = await start(dut, cocotb.RANDOM_SEED)
+    assert int(dut.s_norm_ready.value) == 1, "ready low in the first cycle after reset"
+    source = Source(bench.rng)
+    items = [(token_value(bench.rng), URI) for _ in range(5)] + [(0x20, SEP)]
+    items += [(token_value(bench.rng), LINE) for _ in range(3)]
+    bench.add(0x5, [make_beat(source, items, [9])], init=True, close=True)
+    await bench.run(valid_rate=1.0, ready_rate=1.0)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_random_streams(dut):
+    """Random sections, delimiters and request ends over interleaved flows, with stalls."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 1)
+    for rates in ((0.85, 0.8), (1.0, 1.0), (1.0, 0.3), (0.4, 1.0)):
+        queue_streams(bench, flow_ids(bench.rng, 6), 30)
+        await bench.run(*rates)
+    dut._log.info(f"{bench.beats_in} beats in, {bench.beats_out} out, {bench.slow} slow cycles")
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_configurations(dut):
+    """Delimiter tables, section masks and minimum lengths, changed between runs."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 2)
+    rng = bench.rng
+    for _ in range(16):
+        mask = rng.choice([0x1F, 0x00, 0x15, 0x0A, rng.getrandbits(5)])
+        min_len = rng.choice([0, 1, 2, 3, 5, 16, rng.randint(1, 40), 0xFFFF])
+        bench.configure(random_delim_table(rng), mask, min_len)
+        queue_streams(bench, flow_ids(rng, 4), 16, any_value=True)
+        await bench.run(rng.choice([0.6, 0.9, 1.0]), rng.choice([0.5, 0.8, 1.0]))
+
+
+def last_lane_beats(rng, source, style):
+    """A 32-byte beat with a request end at position 32, after a token byte."""
+    items = [(token_value(rng), rng.choice(TOKEN_SECTIONS)) for _ in range(BEAT_BYTES)]
+    for lane in range(BEAT_BYTES - 1):
+        if rng.random() < 0.3:
+            items[lane] = (rng.choice(DELIM_VALUES), rng.choice(TOKEN_SECTIONS + (SEP,)))
+    if style == "alone":
+        marks = [BEAT_BYTES]
+    elif style == "pipelined":
+        marks = sorted(rng.sample(range(BEAT_BYTES), rng.randint(1, 2)) + [BEAT_BYTES])
+        if rng.random() < 0.3:
+            marks.append(BEAT_BYTES)
+    else:
+        # Enough section changes for more than 16 ends, so the beat is split
+        items = dense_items(rng, BEAT_BYTES)
+        for lane in rng.sample(range(BEAT_BYTES - 1), rng.randint(0, 14)):
+            items[lane + 1] = (items[lane + 1][0], items[lane][1])
+        marks = sorted(rng.sample(range(1, BEAT_BYTES), rng.randint(0, 2)) + [BEAT_BYTES])
+    return make_beat(source, items, marks)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_request_end_on_last_lane(dut):
+    """Request ends at position 32 after token bytes: alone, pipelined, in split beats, before
+    another flow's beat."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 3)
+    rng = bench.rng
+    flows = flow_ids(rng, 4)
+    sources = {flow: Source(rng) for flow in flows}
+    for rates in ((1.0, 1.0), (1.0, 0.6), (0.8, 0.9), (1.0, 1.0)):
+        for _ in range(60):
+            flow = rng.choice(flows)
+            source = sources[flow]
+            beats = []
+            if rng.random() < 0.5:
+                items, ends = random_stream(rng, 2)
+                beats += cut_beats(rng, source, items, ends)
+            beats.append(last_lane_beats(rng, source, rng.choice(["alone", "pipelined", "split"])))
+            if rng.random() < 0.3:
+                # The same flow goes on in its next beat
+                items, ends = random_stream(rng, 1, max_length=40)
+                beats += cut_beats(rng, source, items, ends)
+            bench.add(flow, beats, init=not source.started)
+            source.started = True
+        await bench.run(*rates)
+    assert bench.slow > 0, "no beat was split"
+
+
+def end_candidates(rng, source, carried, last_end, count, zero_mark, masked=TOKEN_SECTIONS):
+    """A lead beat and a beat of one-byte tokens with a change of section at every lane.
+    The dense beat has count - 1 inner ends, one more with a request end at its end, and one
+    at position 0 when the lead beat leaves a token open."""
+    lead_section = rng.choice(masked)
+    lead = [(token_value(rng), rng.choice(TOKEN_SECTIONS)) for _ in range(rng.randint(0, 20))]
+    lead.append((token_value(rng), lead_section) if carried else (0x20, SEP))
+    first_section = None if zero_mark else lead_section
+    items = dense_items(rng, count, first_section, masked)
+    marks = ([0] if zero_mark else []) + ([count] if last_end == "mark" else [])
+    return [make_beat(source, lead, []), make_beat(source, items, marks)]
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_thirty_two_ends(dut):
+    """Beats with 31, 32 and 33 token ends from one-byte tokens, each followed at once by the
+    next beat of the same or another flow."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 4)
+    rng = bench.rng
+    flows = flow_ids(rng, 4)
+    sources = {flow: Source(rng) for flow in flows}
+    cases = [(carried, last_end, count, zero_mark)
+             for carried in (False, True) for last_end in ("mark", "close", "open")
+             for count in (31, 32) for zero_mark in (False, True)]
+    for rates in ((1.0, 1.0), (1.0, 0.7), (0.9, 0.5), (1.0, 1.0)):
+        for _ in range(3):
+            for carried, last_end, count, zero_mark in rng.sample(cases, len(cases)):
+                flow = rng.choice(flows)
+                source = sources[flow]
+                beats = end_candidates(rng, source, carried, last_end, count, zero_mark)
+                close = last_end == "close"
+                if not close and rng.random() < 0.5:
+                    items, ends = random_stream(rng, 1, max_length=64)
+                    beats += cut_beats(rng, source, items, ends)
+                bench.add(flow, beats, init=not source.started, close=close)
+                source.started = not close
+                if close:
+                    sources[flow] = Source(rng)
+        await bench.run(*rates)
+    assert bench.most_ends == TOKEN_ENDS, f"no token beat with {TOKEN_ENDS} ends"
+    dut._log.info(f"{bench.beats_in} beats in, {bench.beats_out} out, {bench.slow} slow cycles")
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_dense_sections(dut):
+    """Section changes at most lanes, some sections masked out, request ends anywhere."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 5)
+    rng = bench.rng
+    flows = flow_ids(rng, 3)
+    sources = {flow: Source(rng) for flow in flows}
+    for round_number in range(6):
+        mask = 0x1F if round_number % 2 == 0 else rng.getrandbits(5) | 1
+        bench.configure(random_delim_table(rng) if round_number > 3 else list(DEFAULT_DELIM_CLASS),
+                        mask, rng.choice([1, 1, 2]))
+        for _ in range(30):
+            flow = rng.choice(flows)
+            source = sources[flow]
+            beats = []
+            for _ in range(rng.randint(1, 3)):
+                count = rng.choice([BEAT_BYTES, BEAT_BYTES, rng.randint(0, BEAT_BYTES)])
+                items = dense_items(rng, count)
+                for lane in range(count):
+                    if rng.random() < 0.1:
+                        items[lane] = (rng.choice(DELIM_VALUES), items[lane][1])
+                marks = sorted(rng.randint(0, count) for _ in range(rng.choice([0, 0, 1, 2, 4])))
+                beats.append(make_beat(source, items, marks))
+            bench.add(flow, beats, init=not source.started)
+            source.started = True
+        await bench.run(rng.choice([0.8, 1.0]), rng.choice([0.4, 0.8, 1.0]))
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_saturated_lengths(dut):
+    """Tokens of 65,534 to 65,537 bytes over segments with another flow between, at minimum
+    lengths around 65,535."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 6)
+    rng = bench.rng
+    flows = [0x2A0, 0x2A2]
+    sources = {flow: Source(rng) for flow in flows}
+    for length, min_len in ((65534, 65535), (65535, 65535), (65536, 1), (65537, 0xFFFF)):
+        bench.configure(list(DEFAULT_DELIM_CLASS), 0x1F, min_len)
+        section = rng.choice(TOKEN_SECTIONS)
+        items = [(0x2F, URI)] + [(token_value(rng), section)] * length + [(0x20, SEP)]
+        beats = cut_beats(rng, sources[0x2A0], items, [len(items)], empty_rate=0.0)
+        other = cut_beats(rng, sources[0x2A2], *random_stream(rng, 2))
+        segments = segments_of(rng, beats, 400)
+        for number, segment in enumerate(segments):
+            bench.add(0x2A0, segment, init=not sources[0x2A0].started)
+            sources[0x2A0].started = True
+            if number % 2 == 0 and other:
+                bench.add(0x2A2, [other.pop(0)], init=not sources[0x2A2].started)
+                sources[0x2A2].started = True
+        await bench.run(0.98, 0.98)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_reset_mid_traffic(dut):
+    """Reset with beats in flight, then fresh flows are tokenized from the initial state."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 7)
+    queue_streams(bench, flow_ids(bench.rng, 3), 6, close_rate=0.0)
+    task = cocotb.start_soon(bench.run(1.0, 0.5))
+    for _ in range(12):
+        await FallingEdge(dut.clk)
+    task.cancel()
+    bench.idle_inputs()
+    await bench.reset()
+    assert int(dut.m_tok_valid.value) == 0, "output valid after reset"
+    bench.clear()
+    queue_streams(bench, flow_ids(bench.rng, 3), 6)
+    await bench.run()
