@@ -4,10 +4,10 @@ Tejat-WAF test plan
 We check the block against the Python reference model (``dv/model``). The
 cocotb tests in ``dv/tests`` drive the top level, compare every verdict and
 register read with the model, and run on the simulator (``make test``) and
-on Verilator for coverage (``make coverage``). The framer, hash engine and
-lane scheduler also have unit testbenches in ``dv/unit``. Bound checkers in
-``dv/checkers`` hold the assertions on the streams between units and the
-cover points of this plan. Three properties are proved with SymbiYosys
+on Verilator for coverage (``make coverage``). The framer, tokenizer, hash
+engine and lane scheduler also have unit testbenches in ``dv/unit``. Bound
+checkers in ``dv/checkers`` hold the assertions on the streams between units
+and the cover points of this plan. Three properties are proved with SymbiYosys
 (``make formal``), and planted faults (``make mutants``) show that the tests
 notice a broken line.
 
@@ -290,13 +290,13 @@ Features
      - ``test_tjw_smoke.test_get``, ``test_tjw_dense.test_dense_escapes``
      - ``tjw_normalizer_cover.c_escape_gives_upper_case``
    * - Delimiter classes, section mask, minimum length
-     - ``test_tjw_control.test_register_changes_between_requests``
+     - ``test_tjw_control.test_register_changes_between_requests``, unit/tokenizer ``test_configurations``
      - none
    * - Token ends per beat, split token beats
-     - ``test_tjw_dense.test_token_dense_beats``, ``test_tjw_dense.test_ends_on_beat_boundaries``
+     - ``test_tjw_dense.test_token_dense_beats``, ``test_tjw_dense.test_ends_on_beat_boundaries``, unit/tokenizer ``test_thirty_two_ends``
      - ``tjw_tokenizer_cover.cg_token_ends``
    * - Token length saturated at 65,535
-     - ``test_tjw_review.test_huge_tokens``, unit/hash ``test_saturated_lengths``
+     - ``test_tjw_review.test_huge_tokens``, unit/hash ``test_saturated_lengths``, unit/tokenizer ``test_saturated_lengths``
      - ``tjw_tokenizer_cover.c_token_length_saturated``
    * - CRC-32, CRC-32C and partition indices
      - unit/hash ``test_random_tokens``, ``test_tjw_smoke.test_trained_dictionary``
@@ -514,7 +514,7 @@ Load, reset and boundary tests
      - none
    * - Request ends on the last lane of a normalized beat, alone, pipelined
        and in beats of 15 to 17 token ends
-     - ``test_tjw_edges.test_request_end_on_last_lane``
+     - ``test_tjw_edges.test_request_end_on_last_lane``, unit/tokenizer ``test_request_end_on_last_lane``
      - ``tjw_framer_cover.c_request_end_at_beat_end``, ``tjw_tokenizer_cover.c_request_end_at_beat_end``
    * - Beats that are all escapes, at every alignment and split over segments
      - ``test_tjw_edges.test_escape_only_beats``
@@ -525,6 +525,53 @@ Load, reset and boundary tests
    * - A request cut inside an escape, after ``%`` and after ``%4``
      - ``test_tjw_corners.test_escape_cut_by_request_end``
      - ``tjw_normalizer_cover.c_escape_cut_by_request_end``
+
+Tokenizer unit testbench
+------------------------
+
+The tokenizer's unit testbench (unit/tokenizer) drives the normalized beat
+and the configuration inputs directly. It can therefore send beats that the
+normalizer never makes, such as a change of section at every lane or
+random bytes and sections in the lanes past the keep flags. The model's
+tokenizer functions run on the same bytes, and the testbench compares, per
+flow, every output byte with its member and start flags, every listed token
+end (its place in the flow's bytes, length, KEEP, image and no-dictionary)
+and every marker with its place among the ends. The end of a token that is
+not kept may be missing, as the token beat allows. Input valid and output
+ready are random, the configuration changes only while the tokenizer is
+empty, and every run starts from a random register state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Case
+   * - ``test_first_cycle_after_reset``
+     - A beat offered in the first cycle after reset
+   * - ``test_random_streams``
+     - Random sections, delimiters and request ends of six flows, cut into
+       beats and segments anywhere, at four input and output rates
+   * - ``test_configurations``
+     - Random delimiter tables, section masks and minimum lengths from 0 to
+       65,535, on bytes of every value but upper-case letters
+   * - ``test_request_end_on_last_lane``
+     - A request end at position 32 after a token byte, alone, with other
+       ends in the beat and in beats of more than 16 ends, followed at once
+       by the next beat of the same or another flow
+   * - ``test_thirty_two_ends``
+     - One-byte tokens with a change of section at every lane, so that a
+       beat has 31, 32 or 33 ends (a token carried in or not, a request end,
+       a close or neither after the last byte), each followed at once by
+       another beat
+   * - ``test_dense_sections``
+     - Section changes at most lanes, some sections masked out, request
+       ends anywhere
+   * - ``test_saturated_lengths``
+     - Tokens of 65,534 to 65,537 bytes over segments with another flow in
+       between, minimum lengths around 65,535
+   * - ``test_reset_mid_traffic``
+     - Reset with beats in flight, then fresh flows
 
 Bound checkers
 --------------
@@ -588,10 +635,20 @@ Planted faults
 ``dv/mutants/mutants.tsv`` holds 30 planted faults, each a change of one
 RTL line, with the test that should catch it. ``make mutants`` applies each
 one to a copy of ``rtl/`` and runs that test. ``dv/mutants/proved.txt`` lists the faults proved equal to the design by
-the scripts in ``dv/mutants/proofs`` (m01 at four flows, m27 and m28), which
-``make mutants`` runs in place of a simulation. ``dv/mutants/survivors.txt``
-lists the faults that no test catches yet and no proof settles (m08, m09,
-m10, m11 and m22), each with what was tried. No fault is waived.
+the scripts in ``dv/mutants/proofs`` (m01 and m10 at four flows, m27 and
+m28), which ``make mutants`` runs in place of a simulation.
+``dv/mutants/survivors.txt`` lists the faults that no test catches yet and no
+proof settles (m08, m09 and m22), each with what was tried. No fault is
+waived.
+
+m11 is caught by unit/tokenizer ``test_thirty_two_ends``, and by none of
+the top-level tests tried on it. It needs a
+beat with 32 token ends inside it and one more at position 0, followed at
+once by another beat, and only a change of section at nearly every lane
+gives that many ends. The framer makes no such beat. The m10 proof cuts the
+delimiter lookup, so that both copies take the same arbitrary token flag for
+every lane, and starts the registers that reset leaves alone at zero in
+both copies.
 
 .. list-table::
    :header-rows: 1
@@ -611,7 +668,7 @@ m10, m11 and m22), each with what was tried. No fault is waived.
      - ``test_tjw_flows``
    * - tokenizer
      - m10 to m12
-     - ``test_tjw_flows``, ``test_tjw_targets``
+     - unit/tokenizer (m10, m11), ``test_tjw_targets`` (m12)
    * - hash engine
      - m13 to m15
      - unit/hash
