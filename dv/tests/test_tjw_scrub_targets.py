@@ -1,10 +1,10 @@
-"""The first and third targets measured again with the scrubber running."""
+"""The four targets measured again with the scrubber running."""
 
 import cocotb
 
-from test_tjw_scrub import SHORT_INTERVAL, UNTIMED_COUNTERS, ScrubProbe, start_with_image
-from test_tjw_targets import (ACCEPT_TARGET, LATENCY_TARGET, WINDOW, FlowStreams, bounded_request,
-                              loaded_traffic, measure_window)
+from test_tjw_scrub import SHORT_INTERVAL, UNTIMED_COUNTERS, ScrubProbe, set_scrub, start_with_image
+from test_tjw_targets import (ACCEPT_TARGET, LATENCY_TARGET, WINDOW, FlowStreams, accuracy, bounded_request,
+                              loaded_traffic, measure_window, one_character_tokens)
 from tjw_env import TjwEnv
 
 DEFAULT_INTERVAL = 4096
@@ -42,3 +42,18 @@ async def test_accept_rate_and_latency_default_interval(dut):
 @cocotb.test()
 async def test_accept_rate_and_latency_short_interval(dut):
     await accept_rate_and_latency(dut, SHORT_INTERVAL, 71)
+
+
+async def short_interval(env):
+    await set_scrub(env, True, SHORT_INTERVAL)
+
+
+# At the reset value of INTERVAL these two are test_tjw_targets' own runs, which leave the scrubber enabled
+@cocotb.test()
+async def test_one_character_tokens_short_interval(dut):
+    await one_character_tokens(dut, short_interval)
+
+
+@cocotb.test()
+async def test_accuracy_short_interval(dut):
+    await accuracy(dut, short_interval)

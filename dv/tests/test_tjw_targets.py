@@ -127,10 +127,11 @@ def one_char_request(env):
     return http.post(b"/t", body)
 
 
-@cocotb.test()
-async def test_one_character_tokens(dut):
+async def one_character_tokens(dut, configure=None):
     env = TjwEnv(dut, seed=72)
     await env.setup()
+    if configure:
+        await configure(env)
     streams = FlowStreams(env, lambda: one_char_request(env))
     env.send(loaded_traffic(env, streams, 2 * ONE_CHAR_WINDOW))
     _, data = await measure_window(env, ONE_CHAR_WINDOW)
@@ -144,6 +145,11 @@ async def test_one_character_tokens(dut):
     assert rate >= ONE_CHAR_TARGET, f"{rate:.4f} of line rate on one-character tokens"
 
 
+@cocotb.test()
+async def test_one_character_tokens(dut):
+    await one_character_tokens(dut)
+
+
 def corpus(folder):
     model_dir = os.path.join(os.path.dirname(__file__), "..", "model")
     subprocess.run([sys.executable, os.path.join(model_dir, "tjw_corpus.py"), "--out", folder], check=True,
@@ -152,8 +158,7 @@ def corpus(folder):
     return read_corpus(os.path.join(folder, "train")), read_corpus(os.path.join(folder, "heldout"))
 
 
-@cocotb.test()
-async def test_accuracy(dut):
+async def accuracy(dut, configure=None):
     """Labels of the block against the double-precision cosine classifier on the held-out set."""
     from tjw_cosine import CosineClassifier
     from tjw_dict import CLASS_NAMES, build
@@ -166,6 +171,8 @@ async def test_accuracy(dut):
     await env.start()
     await env.load_image(1, image)
     await env.commit(1)
+    if configure:
+        await configure(env)
     env.scoreboard.keep_received = True
     segments = {}
     for number, (_, data) in enumerate(heldout):
@@ -189,3 +196,8 @@ async def test_accuracy(dut):
         dut._log.info("miss: request %d labelled %s, cosine %s, block %s", number, CLASS_NAMES[truth],
                       CLASS_NAMES[reference], CLASS_NAMES[label])
     assert agreement >= ACCURACY_TARGET, f"agreement {agreement:.4f}"
+
+
+@cocotb.test()
+async def test_accuracy(dut):
+    await accuracy(dut)
