@@ -40,6 +40,7 @@ class ScrubProbe:
                       lookup.ev_scrub_uncorr, lookup.ev_scrub_pass, lookup.ev_scrub_hold, lookup.ev_log_valid,
                       lookup.ev_log_entry, lookup.scrub_status_addr, lookup.scrub_status_image,
                       lookup.ev_ecc_corrected]
+        self.config = [lookup.cfg_scrub_enable, lookup.cfg_scrub_interval, lookup.dict_valid]
         self.clear()
         self.task = cocotb.start_soon(self.run())
 
@@ -63,16 +64,25 @@ class ScrubProbe:
     async def run(self):
         dut = self.env.dut
         edge = RisingEdge(dut.clk)
+        moved = self.env.cycle
         while True:
             await edge
-            if not dut.rst_n.value:
+            cycle = self.env.cycle
+            enable, interval, valid = (int(port.value) for port in self.config)
+            if not dut.rst_n.value or not enable or not valid:
+                moved = cycle
                 continue
+            # A visit takes at most three slots, each within 65 cycles of being due
+            stall_limit = 3 * (max(interval, 1) + FORCE_AFTER + 1) + 32
+            if cycle - moved > stall_limit:
+                self.env.scoreboard.error(f"the scrubber's walk stood still for {stall_limit} cycles")
+                raise AssertionError(f"scrub walk stalled at cycle {cycle}")
             (corrected, written, persist, uncorr, passed, hold, log_valid, log_entry, address, image,
              lookup_corrected) = (int(port.value) for port in self.ports)
-            cycle = self.env.cycle
             place = (address, image)
             if not self.places or self.places[-1][1:] != place:
                 self.places.append((cycle, address, image))
+                moved = cycle
             if corrected:
                 copies = self.bits(corrected, 3 * LANES)
                 self.corrected.update(copies)
