@@ -743,6 +743,39 @@ empty, and every run starts from a random register state.
    * - ``test_reset_mid_traffic``
      - Reset with beats in flight, then fresh flows
 
+Dictionary lookup unit testbench
+--------------------------------
+
+unit/dict_lookup drives the lookup's lane groups, loader writes, image valid
+bits and scrubber configuration directly, and reads or sets the lane copies
+through the memories' arrays. Hit records are compared with the model's
+decode of the stored words (``dv/model/tjw_ecc.py``). A scrub read reaches
+the memories one cycle after its slot, as a lane group does, so the timing
+test takes the cycle before each read enable as the slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_decode_and_injection``
+     - Words stored clean, with one flipped bit or two in random lanes, looked
+       up in all eight lanes
+   * - ``test_scrub_pass_repairs``
+     - One pass at ``INTERVAL`` 1 with no traffic over an image with about 5%
+       of its words damaged in some lanes: one write per damaged copy, every
+       copy clean afterwards
+   * - ``test_loader_meets_scrub``
+     - 3,000 loader writes to four addresses of both images while the
+       scrubber runs at ``INTERVAL`` 1: writes held by ``dict_wr_wait`` land
+       in order in every lane
+   * - ``test_scrub_due_after_reset``
+     - Image 0 valid, no lane groups, ``INTERVAL`` 4,096: slots 4,096 and
+       8,192 cycles after the last cycle of reset. ``ENABLE`` cleared for a
+       cycle and set again with ``INTERVAL`` 16: slots 16, 32 and 48 cycles
+       after the cycle in which it rose (planted fault m33)
+
 Bound checkers
 --------------
 
@@ -822,6 +855,10 @@ delimiter lookup, so that both copies take the same arbitrary token flag for
 every lane, and starts the registers that reset leaves alone at zero in
 both copies.
 
+m33 starts the scrubber's due timer two cycles late after reset. It is
+caught by unit/dict_lookup ``test_scrub_due_after_reset``, which times the
+first scrub read after reset on an idle lookup.
+
 .. list-table::
    :header-rows: 1
    :widths: 25 25 50
@@ -848,8 +885,8 @@ both copies.
      - m16 to m18
      - unit/lane_sched
    * - dictionary lookup
-     - m19
-     - ``test_tjw_edges``
+     - m19, m33
+     - ``test_tjw_edges`` (m19), unit/dict_lookup (m33)
    * - scoring
      - m20 to m22
      - ``test_tjw_control``, ``test_tjw_smoke``

@@ -184,3 +184,50 @@ async def test_loader_meets_scrub(dut):
     for (image, part, addr), codeword in last.items():
         for lane in range(LANES):
             assert bench.copy(lane, image, part, addr) == codeword, (lane, image, part, addr)
+
+
+# A slot is claimed in a cycle without a group at the input, and its read reaches the memories
+# in the next cycle, as a group's does.
+SLOT_TO_READ = 1
+IMAGE0_READ = sum(1 << (2 * lane * PARTS + part) for lane in range(LANES) for part in range(PARTS))
+
+
+async def slots_seen(dut, cycles):
+    """Slots whose reads reach the memories within the next cycles, counted from the current cycle."""
+    slots = []
+    for cycle in range(cycles):
+        read = int(dut.ram_read.value)
+        if read:
+            assert read == IMAGE0_READ, f"cycle {cycle}: read enables {read:#x}"
+            slots.append(cycle - SLOT_TO_READ)
+        await FallingEdge(dut.clk)
+    return slots
+
+
+@cocotb.test()
+async def test_scrub_due_after_reset(dut):
+    """On an idle block the first scrub read after reset, and after ENABLE rises, comes an interval later."""
+    rng = random.Random(4)
+    interval = 4096
+    bench = Bench(dut)
+    await bench.start(enable=1, interval=interval, valid=1)
+
+    # Clean words at the first addresses, so that every visit ends after its read
+    for addr in range(8):
+        for part in range(PARTS):
+            codeword = tjw_ecc.encode(rng.getrandbits(72))
+            for lane in range(LANES):
+                bench.mem(lane, 0, part)[addr].value = codeword
+
+    # Start returns in the first cycle after reset, cycle 1 counted from reset's last cycle
+    slots = [slot + 1 for slot in await slots_seen(dut, 2 * interval + 64)]
+    assert slots == [interval, 2 * interval], f"slots after reset: {slots}"
+
+    # ENABLE cleared for one cycle, then set with a shorter interval
+    interval = 16
+    dut.cfg_scrub_enable.value = 0
+    dut.cfg_scrub_interval.value = interval
+    await FallingEdge(dut.clk)
+    dut.cfg_scrub_enable.value = 1
+    slots = await slots_seen(dut, 3 * interval + 8)
+    assert slots == [interval, 2 * interval, 3 * interval], f"slots after ENABLE rose: {slots}"
