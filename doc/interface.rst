@@ -430,8 +430,10 @@ Slots. A scrub access (read or write) takes one slot: a cycle in which the
 dictionary memories serve no lane group. The scrubber becomes due
 ``INTERVAL`` cycles after its previous slot, or after the last cycle of
 reset, or after the write that set ``ENABLE`` (an ``INTERVAL`` of 0 acts as
-1), so on an idle block its reads are ``INTERVAL`` cycles apart and the
-first read after reset comes as if reset had been a slot. A due scrubber takes the next
+1). On an idle block its reads are therefore ``INTERVAL`` cycles apart, and
+the first read after reset reaches the memories ``INTERVAL`` + 1 cycles after
+the last cycle of reset, because a read reaches them one cycle after the
+cycle that claims it. A due scrubber takes the next
 cycle without a lane group. If none comes within 64 cycles, it holds the lane
 scheduler for one cycle, which issues no lane group in that cycle, and takes
 the slot that this makes (``SCRUB_HOLDS`` counts the hold cycles). A due
