@@ -838,13 +838,19 @@ Formal proofs
 Planted faults
 --------------
 
-``dv/mutants/mutants.tsv`` holds 30 planted faults, each a change of one
-RTL line, with the test that should catch it. ``make mutants`` applies each
-one to a copy of ``rtl/`` and runs that test. ``dv/mutants/proved.txt`` lists the faults proved equal to the design by
+``dv/mutants/mutants.tsv`` holds 36 planted faults, each a change of one
+RTL line, with the test that should catch it. The first 30 were drawn over
+the whole design. m31 to m36 were drawn with the same script over the lines
+that the dictionary code and scrubber added (``mutate.py draw --units
+dict_lookup ctrl --since`` the specification's commit), three of them in
+control logic, and the table was committed before any of them ran.
+``make mutants`` applies each one to a copy of ``rtl/`` and runs that test.
+``dv/mutants/proved.txt`` lists the faults proved equal to the design by
 the scripts in ``dv/mutants/proofs``, which ``make mutants`` runs in place
 of a simulation. ``dv/mutants/survivors.txt`` lists the faults that no test
-catches yet and no proof settles, each with what was tried. No fault is
-waived.
+catches yet and no proof settles, each with what was tried.
+``dv/mutants/waived.txt`` lists m22, waived as equivalent under the lane
+group rules with its reason and proof.
 
 m11 is caught by unit/tokenizer ``test_thirty_two_ends``, and by none of
 the top-level tests tried on it. It needs a
@@ -884,9 +890,9 @@ first scrub read after reset on an idle lookup.
    * - lane scheduler
      - m16 to m18
      - unit/lane_sched
-   * - dictionary lookup
-     - m19, m33
-     - ``test_tjw_edges`` (m19), unit/dict_lookup (m33)
+   * - dictionary lookup and scrubber
+     - m19, m31 to m33
+     - ``test_tjw_edges`` (m19), ``test_tjw_scrub`` (m31, m32), unit/dict_lookup (m33)
    * - scoring
      - m20 to m22
      - ``test_tjw_control``, ``test_tjw_smoke``
@@ -894,5 +900,5 @@ first scrub read after reset on an idle lookup.
      - m23 to m25
      - ``test_tjw_control``
    * - control
-     - m26 to m28
-     - ``test_tjw_control``
+     - m26 to m28, m34 to m36
+     - ``test_tjw_control`` (m26, m34), proofs (m27, m28, m35, m36)
