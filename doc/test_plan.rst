@@ -665,20 +665,26 @@ traffic of a test keeps away from any word that a lane cannot decode.
        at ``INTERVAL`` 4,096, the reset value, and at ``INTERVAL`` 1
      - ``test_tjw_scrub_targets.test_accept_rate_and_latency_default_interval``, ``test_accept_rate_and_latency_short_interval``
      - ``tjw_ctrl_cover.c_count_scrub_holds``
+   * - One-character tokens and label agreement at ``INTERVAL`` 1 (at the
+       reset value they are ``test_tjw_targets``' own runs)
+     - ``test_tjw_scrub_targets.test_one_character_tokens_short_interval``, ``test_accuracy_short_interval``
+     - ``tjw_ctrl_cover.c_count_scrub_holds``
 
-The second and fourth targets (one-character tokens, label agreement) are
-not measured again with the scrubber running, because a target run costs
-more than a minute on the simulator. The two scrub modules take about three
-minutes each.
+``test_tjw_targets`` runs with the scrubber at its reset setting (enabled,
+``INTERVAL`` 4,096), so it measures the four targets at the default
+interval. ``test_tjw_scrub_targets`` measures them again at ``INTERVAL`` 1,
+and the first and third also at 4,096 with the scrubber's probe attached.
 
-Figures from ``make test`` at seed 1 (one run each):
+Figures from ``make test`` at seed 1 (one run each, the 4,096 column of the last two rows from ``test_tjw_targets``):
 
 ========================================== ============= ============= ===========
 Figure                                     INTERVAL 4096 INTERVAL 1    Target
 ========================================== ============= ============= ===========
 Beats accepted over 20,000 cycles          100.00%       100.00%       99% or more
 Worst verdict latency, 3,612 verdicts      46 cycles     47 cycles     48 cycles
-Hold cycles in those 20,000 cycles         0             170
+Hold cycles in those 20,000 cycles         0             174
+One-character tokens, share of line rate   59.2%         58.5%         50% or more
+Label agreement, 800 held-out requests     97.4%         97.4%         95% or more
 ========================================== ============= ============= ===========
 
 ========================================================== ===============================
