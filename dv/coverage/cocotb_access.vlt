@@ -9,4 +9,7 @@ public_flat_rw -module "tjw_ctrl_counters" -var "high_reg"
 // and reads the scrubber's events and the lane copies, and deposits copies
 public_flat_rw -module "tjw_dict_lookup" -var "ev_*"
 public_flat_rw -module "tjw_dict_lookup" -var "scrub_status_*"
+// and watches the scrubber's walk while it is enabled with an image valid
+public_flat_rw -module "tjw_dict_lookup" -var "cfg_scrub_*"
+public_flat_rw -module "tjw_dict_lookup" -var "dict_valid"
 public_flat_rw -module "tjw_ram_sp" -var "mem"
