@@ -105,6 +105,12 @@ module tjw_dict_lookup_checker #(
   ))
   else $error("held loader write did not leave in the next cycle");
 
+  // The scrubber never claims a slot on the held write's image, so it issues in the next
+  // cycle. The loader's two-entry beat queue relies on this.
+  a_wait_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) dict_wr_wait |=> !dict_wr_wait)
+  else $error("dict_wr_wait high in two cycles in a row");
+
   a_wait_follows_hold :
   assert property (@(posedge clk) disable iff (!rst_n) dict_wr_valid && !wr_issue |=> dict_wr_wait)
   else $error("loader write held without dict_wr_wait");

@@ -1,8 +1,9 @@
 # Scrubber memory port use at two lanes and four words per partition, with
 # free memory contents. The prove task shows by PDR, unbounded, that no
 # memory gets a scrub access together with a lookup read or a loader write,
-# that no memory is read and written in one cycle, and that no write-back
-# reaches an image after a loader write to it within the same visit.
+# that no memory is read and written in one cycle, that no write-back
+# reaches an image after a loader write to it within the same visit, and that
+# dict_wr_wait is never high in two cycles in a row.
 # The file paths are relative, so run sby from this folder.
 
 [tasks]

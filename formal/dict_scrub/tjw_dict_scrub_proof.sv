@@ -100,10 +100,12 @@ module tjw_dict_scrub_proof #(
   // Start in reset
   reg started = 1'b0;
   reg load_image_reg;
+  reg wait_last_reg;
 
   always @(posedge clk) begin
     started        <= 1'b1;
     load_image_reg <= load_image;
+    wait_last_reg  <= dict_wr_wait;
   end
 
   // The loader writes one image, never the one that lookups read, and
@@ -168,6 +170,9 @@ module tjw_dict_scrub_proof #(
       // No write-back after a loader write within its visit
       assert (!((scrub_write & image_rams[0]) != 0 && loader_since_read[0]));
       assert (!((scrub_write & image_rams[1]) != 0 && loader_since_read[1]));
+
+      // A held write always issues in the next cycle
+      assert (!(dict_wr_wait && wait_last_reg));
 
       // Reachability
       cover (scrub_write != 0);
