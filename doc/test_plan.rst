@@ -767,7 +767,7 @@ Bound checkers
    * - ``tjw_ctx_slice_checker``
      - Write buffer order and retirement, ``lookup_ready`` and ``wait_event``, the newest stored value is read
    * - ``tjw_dict_lookup_checker``
-     - No read and write of one memory in a cycle, group delay, idle lanes zero
+     - No read and write of one memory in a cycle, ``dict_wr_wait`` never high in two cycles in a row, group delay, idle lanes zero
    * - ``tjw_score_checker``
      - Segment start spacing, group shape, score records dense, delayed and known
    * - ``tjw_decision_checker``
@@ -820,7 +820,10 @@ once by another beat, and only a change of section at nearly every lane
 gives that many ends. The framer makes no such beat. The m10 proof cuts the
 delimiter lookup, so that both copies take the same arbitrary token flag for
 every lane, and starts the registers that reset leaves alone at zero in
-both copies.
+both copies. The m34 proof assumes that ``dict_wr_wait`` is never high in
+two cycles in a row, which a second script in its folder proves of the
+lookup with every input free, and starts both copies of the loader in the
+same arbitrary state.
 
 .. list-table::
    :header-rows: 1
