@@ -840,6 +840,9 @@ Formal proofs
    * - ``formal/normalizer_repack``
      - The repacker's residual always holds fewer than 32 bytes, with every input free. Its cover task reaches a 34-byte chunk taken onto a residual of 31 bytes, and a request end past two cut beats
      - abc pdr, unbounded, four flows
+   * - ``formal/dict_scrub``
+     - No memory gets a scrub access together with a lookup read or a loader write, no memory is read and written in one cycle, no write-back reaches an image after a loader write to it within the same visit, and ``dict_wr_wait`` is never high two cycles running. The cover task reaches a write-back, a held loader write and a dropped visit
+     - abc pdr, unbounded, two lanes, four words per partition, memory contents free
 
 Planted faults
 --------------
@@ -910,4 +913,4 @@ first scrub read after reset on an idle lookup.
      - ``test_tjw_control``
    * - control
      - m26 to m28, m34 to m36
-     - ``test_tjw_control`` (m26, m34), proofs (m27, m28, m35, m36)
+     - ``test_tjw_control`` (m26), proofs (m27, m28, m34 to m36)
