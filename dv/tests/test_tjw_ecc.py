@@ -266,6 +266,45 @@ async def test_log_priority_and_overflow(dut):
 
 
 @cocotb.test()
+async def test_log_clear_under_errors(dut):
+    """ECC_LOG cleared again and again while lookups correct a word in most cycles.
+
+    Some clears meet a new error in their cycle, which the specification logs into the cleared
+    entry. The cycle can't be chosen from the bus, so every read between clears is checked to be
+    empty or one whole entry of that word, and the count of corrected words against the model."""
+    bench = EccBench(dut, seed=95)
+    env = bench.env
+    await bench.start(image_seed=25)
+    (token, indices), = bench.tokens(1, prefix=b"c")
+    position = 9
+    await bench.rewrite(0, indices[0], regs.ecc_inject(position))
+    await env.commit(IMAGE)
+
+    request = b"GET /" + b"/".join([token] * 120) + b" HTTP/1.1\r\nHost: example.com\r\n\r\n"
+    for number in range(24):
+        env.send(env.flow_beats(bench.flow + number % 6, request, close=number >= 18))
+    expected = dict(valid=1, kind=regs.LOG_CORRECTED, source=regs.LOG_LOOKUP, image=IMAGE, part=0,
+                    address=indices[0], syndrome=ecc.COLUMNS[position])
+    entries = 0
+    for _ in range(150):
+        await env.reg_write(regs.ECC_LOG, regs.LOG_VALID, model=False)
+        value, _ = await env.reg_read(regs.ECC_LOG, check=False)
+        if value:
+            fields = regs.ecc_log_fields(value)
+            entries += 1
+            for name, field in expected.items():
+                if fields[name] != field:
+                    env.scoreboard.error(f"ECC_LOG {value:#x} between clears: {name} {fields[name]}, "
+                                         f"expected {field}")
+    await env.drain(limit=100000)
+    dut._log.info("%d of 150 reads between clears held an entry", entries)
+    assert entries > 0, "no error reached the log between clears"
+    await env.reg_write(regs.ECC_LOG, regs.LOG_VALID)
+    assert await bench.log() == 0
+    await bench.finish()
+
+
+@cocotb.test()
 async def test_stuck_bit_backdoor(dut):
     """A stuck bit in one lane's copy survives a loader write, and the other lanes get the codeword."""
     bench = EccBench(dut, seed=95)
