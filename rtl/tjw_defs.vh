@@ -27,8 +27,9 @@
 `define TJW_MASK_BODY 4
 `define TJW_DELIM_TABLE_W 1280
 
-// Verdict flags
-`define TJW_FLAG_W 9
+// Verdict flags. The framer sets the first nine, the normalizer ENCODED.
+`define TJW_FLAG_W 10
+`define TJW_FRAMER_FLAG_W 9
 `define TJW_FLAG_TRUNCATED 0
 `define TJW_FLAG_ABORTED 1
 `define TJW_FLAG_EXPIRED 2
@@ -38,6 +39,13 @@
 `define TJW_FLAG_DICT_ERROR 6
 `define TJW_FLAG_SATURATED 7
 `define TJW_FLAG_NO_DICT 8
+`define TJW_FLAG_ENCODED 9
+
+// NORM_CTRL enables
+`define TJW_NORM_W 3
+`define TJW_NORM_PCT_NESTED 0
+`define TJW_NORM_UTF8_OVERLONG 1
+`define TJW_NORM_HTML_ENTITY 2
 
 // Request numbering and framing limits
 `define TJW_REQNUM_W 16
@@ -47,11 +55,11 @@
 
 // Request-end marker, all streams up to the token records
 `define TJW_MARKERS 4
-`define TJW_MK_W 32
+`define TJW_MK_W 33
 `define TJW_MK_POS 5:0
 `define TJW_MK_REQNUM 21:6
 `define TJW_MK_IMAGE 22
-`define TJW_MK_FLAGS 31:23
+`define TJW_MK_FLAGS 32:23
 // In a lane group, bit 5 of the position says the marker follows the switch
 `define TJW_MK_AFTER_SWITCH 5
 `define TJW_GROUP_MARKERS 2
@@ -121,13 +129,13 @@
 // Scores and the score record
 `define TJW_SCORE_W 32
 `define TJW_SCORES_W 256
-`define TJW_SR_W(fw) ((fw) + 16 + 256 + 16 + 1 + 9)
+`define TJW_SR_W(fw) ((fw) + 16 + 256 + 16 + 1 + 10)
 `define TJW_SR_FLOW(fw) (fw) - 1:0
 `define TJW_SR_REQNUM(fw) (fw) + 15:(fw)
 `define TJW_SR_SCORES(fw) (fw) + 271:(fw) + 16
 `define TJW_SR_TOKENS(fw) (fw) + 287:(fw) + 272
 `define TJW_SR_IMAGE(fw) (fw) + 288
-`define TJW_SR_FLAGS(fw) (fw) + 297:(fw) + 289
+`define TJW_SR_FLAGS(fw) (fw) + 298:(fw) + 289
 
 // Verdict record on m_axis_verdict
 `define TJW_VERDICT_W 384
@@ -137,7 +145,7 @@
 `define TJW_VD_ATTACK 35
 `define TJW_VD_IMAGE 36
 `define TJW_VD_TOKENS 63:48
-`define TJW_VD_FLAGS 72:64
+`define TJW_VD_FLAGS 73:64
 `define TJW_VD_SCORES 383:128
 
 // Credits between the lane scheduler and the decision unit, in score records
@@ -145,7 +153,7 @@
 `define TJW_CREDIT_W 7
 
 // Performance and event counters, index into the counter block
-`define TJW_COUNTERS 39
+`define TJW_COUNTERS 41
 `define TJW_CNT_CLASS0 0
 `define TJW_CNT_FLAG0 8
 `define TJW_CNT_IMPLICIT_OPEN 17
@@ -170,6 +178,8 @@
 `define TJW_CNT_SCRUB_UNCORRECTABLE 36
 `define TJW_CNT_SCRUB_PASSES 37
 `define TJW_CNT_SCRUB_HOLDS 38
+`define TJW_CNT_FLAG_ENCODED 39
+`define TJW_CNT_SLOW_NORMALIZER 40
 
 // Interrupt causes
 `define TJW_IRQ_W 9
