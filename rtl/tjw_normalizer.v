@@ -44,7 +44,10 @@ module tjw_normalizer #(
     output wire                                  m_norm_init,
     output wire                                  m_norm_close,
 
-    output wire ev_slice_wait
+    input wire [`TJW_NORM_W-1:0] norm_ctrl,
+
+    output wire ev_slice_wait,
+    output wire ev_norm_stall
 );
 
   localparam BYTES = `TJW_BEAT_BYTES;

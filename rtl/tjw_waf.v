@@ -223,6 +223,8 @@ module tjw_waf #(
   wire                                    ev_slow_lanes;
   wire [                             3:0] ev_tokens;
   wire [                             3:0] ev_slice_wait;
+  wire [                 `TJW_NORM_W-1:0] norm_ctrl;
+  wire                                    ev_norm_stall;
   wire                                    ev_verdict;
   wire [                             2:0] ev_verdict_class;
   wire                                    ev_verdict_attack;
@@ -352,7 +354,9 @@ module tjw_waf #(
       .m_norm_last      (norm_last),
       .m_norm_init      (norm_init),
       .m_norm_close     (norm_close),
-      .ev_slice_wait    (ev_slice_wait[1])
+      .ev_slice_wait    (ev_slice_wait[1]),
+      .norm_ctrl        (norm_ctrl),
+      .ev_norm_stall    (ev_norm_stall)
   );
 
   // 4 tokenizer

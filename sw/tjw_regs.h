@@ -17,6 +17,7 @@
 #define TJW_REG_IRQ_ENABLE     0x034u
 #define TJW_REG_SECTION_MASK   0x040u
 #define TJW_REG_MIN_TOKEN_LEN  0x044u
+#define TJW_REG_NORM_CTRL      0x048u
 #define TJW_REG_SCRUB_CTRL     0x050u
 #define TJW_REG_SCRUB_STATUS   0x054u
 #define TJW_REG_ECC_INJECT     0x058u
@@ -28,10 +29,10 @@
 
 #define TJW_CLASSES       8u
 #define TJW_DELIM_ENTRIES 256u
-#define TJW_COUNTERS      39u
+#define TJW_COUNTERS      41u
 
 /* ID */
-#define TJW_ID_VALUE 0x544A5702u
+#define TJW_ID_VALUE 0x544A5703u
 
 /* CONTROL, bit 0 reserved */
 #define TJW_CONTROL_COUNTER_CLEAR 0x2u
@@ -58,6 +59,11 @@
 #define TJW_SECTION_ALL   0x1Fu
 
 #define TJW_MIN_TOKEN_LEN_MASK 0xFFFFu
+
+/* NORM_CTRL */
+#define TJW_NORM_PCT_NESTED    0x1u
+#define TJW_NORM_UTF8_OVERLONG 0x2u
+#define TJW_NORM_HTML_ENTITY   0x4u
 
 /* SCRUB_CTRL */
 #define TJW_SCRUB_CTRL_ENABLE         0x1u
@@ -131,6 +137,8 @@
 #define TJW_CNT_SCRUB_UNCORR       36u
 #define TJW_CNT_SCRUB_PASSES       37u
 #define TJW_CNT_SCRUB_HOLDS        38u
+#define TJW_CNT_FLAG_ENCODED       39u
+#define TJW_CNT_SLOW_NORMALIZER    40u
 
 /* Classes */
 #define TJW_CLASS_VALID     0u
@@ -142,7 +150,8 @@
 #define TJW_CLASS_CMD       6u
 #define TJW_CLASS_SSI       7u
 
-/* Verdict flags, also the FLAG counter index offsets */
+/* Verdict flags; flags 0 to 8 are also the FLAG counter index offsets, and
+   ENCODED is counted in TJW_CNT_FLAG_ENCODED */
 #define TJW_FLAG_TRUNCATED        (1u << 0)
 #define TJW_FLAG_ABORTED          (1u << 1)
 #define TJW_FLAG_EXPIRED          (1u << 2)
@@ -152,6 +161,7 @@
 #define TJW_FLAG_DICT_ERROR       (1u << 6)
 #define TJW_FLAG_SATURATED        (1u << 7)
 #define TJW_FLAG_NO_DICT          (1u << 8)
+#define TJW_FLAG_ENCODED          (1u << 9)
 
 /* Dictionary images on s_axi_dict */
 #define TJW_DICT_IMG0       0x00000u
