@@ -313,21 +313,77 @@ Normalization
 -------------
 
 Within a request, the bytes that are not DROP form runs of one section. A
-run ends at a change of section and at the request's end. Each run is
-decoded on its own, as follows, and SEP bytes pass unchanged.
+run ends at a change of section and at the request's end, whatever ends the
+request: its last byte, a close, an abort, a reopen, a release sweep or a
+line cut as MALFORMED_LINE. Each run is decoded on its own, in the four
+steps below, and SEP bytes pass unchanged. ``NORM_CTRL`` turns on the
+optional parts. It resets to 0, which gives one level of percent-decoding
+and nothing of step 3.
 
 1. In QUERY, and in a form BODY, ``+`` becomes SP.
-2. One level of percent-decoding, bytewise: every ``%`` followed by two hex
-   digits (either case) becomes the byte they give. This is exactly
-   Python's ``urllib.parse.unquote_to_bytes`` applied to the run. A decoded
-   byte is never decoded again, and an escape that a run end cuts off stays
-   as literal bytes.
-3. ASCII upper case (0x41 to 0x5A) is folded to lower case, including bytes
-   that came from an escape.
+2. Percent-decoding, bytewise: every ``%`` followed by two hex digits
+   (either case) becomes the byte they give. This is exactly Python's
+   ``urllib.parse.unquote_to_bytes`` applied to the run. With
+   ``NORM_CTRL.PCT_NESTED`` set, it is applied twice, exactly
+   ``unquote_to_bytes(unquote_to_bytes(run))``, so ``%2541`` gives ``A``
+   while a third level of encoding keeps one level of escapes
+   (``%252541`` gives ``%41``).
+3. One pass from left to right over the result of step 2, which decodes
+   two kinds of sequence. A byte produced in this step is never decoded
+   again in it, so ``\xC0\xA6lt;`` gives ``&lt;``.
 
-Because DROP bytes are removed first, an escape or a token split by chunk
-framing joins up again. Escapes split across beats and segments of a flow
-decode as if the bytes were contiguous.
+   - With ``NORM_CTRL.UTF8_OVERLONG`` set, an overlong UTF-8 form of a code
+     point below 0x80 becomes that byte. The forms are 0xC0 or 0xC1
+     followed by one byte of 0x80 to 0xBF, 0xE0 followed by 0x80 or 0x81
+     and one byte of 0x80 to 0xBF, and 0xF0 0x80 followed by 0x80 or 0x81
+     and one byte of 0x80 to 0xBF. The code point is made of the low bits
+     as in UTF-8 (``\xC1\x81`` and ``\xE0\x81\x81`` give ``A``). Every other
+     byte sequence is left as it is.
+   - With ``NORM_CTRL.HTML_ENTITY`` set, HTML character references are
+     decoded. The named references are ``&lt;``, ``&gt;``, ``&amp;``,
+     ``&quot;`` and ``&apos;``, in lower case and with their semicolon. A
+     numeric reference is ``&#`` followed by a run of decimal digits, or
+     ``&#x`` or ``&#X`` followed by a run of hex digits (either case). Its
+     digit run ends at the first byte that is not such a digit or at the
+     run's end, and one ``;`` right after the digits belongs to the
+     reference. A reference with 1 to 7 decimal digits, or 1 to 6 hex
+     digits, whose value is below 256 becomes the byte of that value
+     (``&#39;``, ``&#0000039`` and ``&#x27`` all give ``'``). A longer
+     digit run, a value of 256 or more, or no digit at all leaves every
+     byte of it as it is (``&#256;``, ``&#;``, ``&#x;``, ``&LT;``).
+
+4. ASCII upper case (0x41 to 0x5A) is folded to lower case, last, so
+   ``&#65;`` gives ``a`` and ``%2541`` with PCT_NESTED gives ``a``.
+
+The steps apply to a run as it ends, whatever ends it. A sequence that the
+run's end cuts short is decoded as far as the rules allow, and its other
+bytes stay literal: ``%25%34`` at the end of a run gives ``%4`` with
+PCT_NESTED, ``&#65`` gives ``a`` with HTML_ENTITY, and ``&#x``, ``&am`` or
+``\xE0\x81`` stay as they are. Because DROP bytes are removed first, an
+escape, an entity or a token split by chunk framing joins up again.
+Sequences split across beats and segments of a flow decode as if the bytes
+were contiguous, whatever other flows send in between.
+
+A request is flagged ENCODED when a second-level escape, an overlong
+sequence or a character reference was decoded anywhere in it.
+
+Decoding only removes bytes, but a sequence cut by a segment end is carried
+into the flow's next segment, so a segment can leave the normalizer with
+up to 17 bytes more than it brought, and one beat more. In a cycle in which
+that leaves more than two beats to send, the normalizer holds its input
+for a cycle. These cycles are a full-rate exception, counted in
+``SLOW_NORMALIZER``.
+
+Changing the setting. Like every configuration write, a write to
+``NORM_CTRL`` takes effect between two beats, and its order against the
+beats in flight is free. Each sequence is decoded wholly under the old or
+wholly under the new setting, and no byte is lost or duplicated: every
+byte of a run leaves either as itself or inside exactly one decoded
+sequence. A request that spans the change may therefore have some
+sequences decoded under each setting. Software changes ``NORM_CTRL``
+between requests when it needs an exact result, together with loading a
+dictionary image built under the same setting, because an image built for
+one normalization scores badly under another.
 
 Tokenization
 ------------
@@ -555,8 +611,8 @@ Bits    Field       Meaning
 36      ``image``   Image the request held (0 when NO_DICT)
 47:37   reserved    Zero
 63:48   ``tokens``  Kept tokens, saturating
-72:64   ``flags``   See below
-127:73  reserved    Zero
+73:64   ``flags``   See below
+127:74  reserved    Zero
 383:128 ``scores``  Score of class c in bits 128 + 32c + 31 : 128 + 32c
 ======= =========== ===================================================
 
@@ -572,6 +628,8 @@ Flag Name             Set when
 6    DICT_ERROR       A dictionary word read for it was uncorrectable
 7    SATURATED        A class score saturated
 8    NO_DICT          No image was active at its first byte
+9    ENCODED          A second-level escape, an overlong sequence or
+                      a character reference was decoded in it
 ==== ================ ============================================
 
 Registers
@@ -584,13 +642,13 @@ SLVERR on read or write, is counted in ``REG_ERRORS`` and raises
 ``IRQ_REG_ERROR``. Reads of write-only registers return 0. A configuration
 write takes effect between two beats of the payload stream, and its order
 against beats already accepted is free. Software changes ``DELIM_CLASS``,
-``SECTION_MASK``, ``MIN_TOKEN_LEN`` and ``THRESH`` between requests when it
-needs an exact result.
+``SECTION_MASK``, ``MIN_TOKEN_LEN``, ``NORM_CTRL`` and ``THRESH`` between
+requests when it needs an exact result.
 
 ======== ================== ====== ========== ==========================================
 Address  Name               Access Reset      Fields
 ======== ================== ====== ========== ==========================================
-0x000    ``ID``             RO     0x544A5702 Block identifier and version
+0x000    ``ID``             RO     0x544A5703 Block identifier and version
 0x004    ``CONTROL``        RW     0          Bit 1 COUNTER_CLEAR (write 1 to clear all
                                               counters, reads 0); bit 0 reserved
 0x008    ``STATUS``         RO     0          Bit 0 COMMIT_PENDING, bit 1 RELEASE_BUSY,
@@ -606,6 +664,8 @@ Address  Name               Access Reset      Fields
 0x040    ``SECTION_MASK``   RW     0x1F       Bit per section: LINE 0, URI 1, QUERY 2,
                                               HDR 3, BODY 4
 0x044    ``MIN_TOKEN_LEN``  RW     1          Bits 15:0
+0x048    ``NORM_CTRL``      RW     0          Bit 0 PCT_NESTED, bit 1 UTF8_OVERLONG,
+                                              bit 2 HTML_ENTITY (see Normalization)
 0x050    ``SCRUB_CTRL``     RW     0x10000001 Bit 0 ENABLE, bits 31:16 INTERVAL (cycles)
 0x054    ``SCRUB_STATUS``   RO     0          Bits 10:0 ADDRESS, bit 16 IMAGE, bit 17
                                               VISIT (a visit waits for its next slot)
@@ -646,7 +706,7 @@ a verdict leaves on ``m_axis_verdict``.
 k    Counter             Counts
 ==== =================== =====================================================
 0-7  ``VERDICTS[c]``     Verdicts whose winning class is c
-8-16 ``FLAG[f]``         Verdicts with flag f (f = 0 to 8)
+8-16 ``FLAG[f]``         Verdicts with flag f (f = 0 to 8; flag 9 is counter 39)
 17   ``IMPLICIT_OPENS``  Segments that opened a flow without ``open``
 18   ``FRAMING_REPAIRS`` Repaired segment framing errors
 19   ``DISCARDED_BYTES`` Muted and discarded bytes
@@ -670,6 +730,9 @@ k    Counter             Counts
                          scrubber
 37   ``SCRUB_PASSES``    Completed scrub passes
 38   ``SCRUB_HOLDS``     Cycles in which the scrubber held the lane scheduler
+39   ``FLAG_ENCODED``    Verdicts with flag 9, ENCODED
+40   ``SLOW_NORMALIZER`` Cycles in which the normalizer held its input because
+                         carried sequences left it more than two beats to send
 ==== =================== =====================================================
 
 Where operations meet
@@ -708,4 +771,23 @@ the scrubber in one cycle                        counters count every error
 Reset during a visit                             The visit and its write-back are dropped; the
                                                  walk restarts at address 0, image 0; memories
                                                  keep their contents
+Escape, overlong sequence or reference split at  Decoded as if contiguous, across beats and
+any byte                                         across segments of one flow, whatever other
+                                                 flows send in between
+Chunk framing inside a sequence                  DROP bytes are removed first; the sequence
+                                                 joins up and decodes
+Section change or request end inside a sequence  The run ends; the sequence is decoded as far
+                                                 as the rules allow (``%25%34`` gives ``%4``,
+                                                 ``&#65`` gives ``a``) ahead of the verdict
+Close, abort, reopen or MALFORMED_LINE cut       As a request end: the cut sequence is decoded
+inside a sequence                                as far as the rules allow, then the verdict
+Release sweep reaches a flow that holds a cut    Its request holds the active image, or none is
+sequence and ends no request                     open: the sequence is kept and joins the flow's
+                                                 next segment
+Release sweep ends a request that holds a cut    The sequence is decoded as far as the rules
+sequence                                         allow, ahead of the TRUNCATED and EXPIRED
+                                                 verdict
+``NORM_CTRL`` write while sequences are held     Each sequence decoded wholly under the old or
+or in flight                                     the new setting, which one is free; no byte
+                                                 lost or duplicated
 ================================================ ================================================
