@@ -68,6 +68,7 @@ module tjw_ctrl #(
     output wire [       `TJW_MASK_W-1:0] cfg_section_mask,
     output wire [  `TJW_TOKEN_LEN_W-1:0] cfg_min_len,
     output wire [     `TJW_SCORES_W-1:0] cfg_thresh,
+    output wire [       `TJW_NORM_W-1:0] norm_ctrl,
 
     // Images
     output wire                       dict_active_valid,
@@ -112,6 +113,7 @@ module tjw_ctrl #(
     input wire                         ev_slow_lanes,
     input wire [                  3:0] ev_tokens,
     input wire [                  3:0] ev_slice_wait,
+    input wire                         ev_norm_stall,
     input wire                         ev_verdict,
     input wire [                  2:0] ev_verdict_class,
     input wire                         ev_verdict_attack,
@@ -143,6 +145,7 @@ module tjw_ctrl #(
   localparam [9:0] REG_IRQ_ENABLE = 10'h00D;
   localparam [9:0] REG_SECTION_MASK = 10'h010;
   localparam [9:0] REG_MIN_TOKEN_LEN = 10'h011;
+  localparam [9:0] REG_NORM_CTRL = 10'h012;
   localparam [9:0] REG_SCRUB_CTRL = 10'h014;
   localparam [9:0] REG_SCRUB_STATUS = 10'h015;
   localparam [9:0] REG_ECC_INJECT = 10'h016;
@@ -153,7 +156,7 @@ module tjw_ctrl #(
   // Two words per counter, from word 0x200 on
   localparam [6:0] COUNTER_LAST_WORD = 2 * `TJW_COUNTERS - 1;
 
-  localparam [31:0] BLOCK_ID = 32'h544A_5702;
+  localparam [31:0] BLOCK_ID = 32'h544A_5703;
   localparam [31:0] NO_ACTIVE_IMAGE = 32'h8000_0000;
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
@@ -180,8 +183,8 @@ module tjw_ctrl #(
       case (word)
         REG_ID, REG_CONTROL, REG_STATUS, REG_DICT_COMMIT, REG_DICT_ACTIVE, REG_DICT_RELEASE,
         REG_DICT_VALID, REG_DICT_REFCOUNT0, REG_DICT_REFCOUNT1, REG_IRQ_STATUS, REG_IRQ_ENABLE,
-        REG_SECTION_MASK, REG_MIN_TOKEN_LEN, REG_SCRUB_CTRL, REG_SCRUB_STATUS, REG_ECC_INJECT,
-        REG_ECC_LOG:
+        REG_SECTION_MASK, REG_MIN_TOKEN_LEN, REG_NORM_CTRL, REG_SCRUB_CTRL, REG_SCRUB_STATUS,
+        REG_ECC_INJECT, REG_ECC_LOG:
         is_mapped = 1'b1;
         default:
         is_mapped = word[9:3] == THRESH_PAGE || word[9:8] == DELIM_PAGE ||
@@ -256,6 +259,7 @@ module tjw_ctrl #(
   reg [   `TJW_DELIM_TABLE_W-1:0] delim_reg;
   reg [          `TJW_MASK_W-1:0] section_mask_reg;
   reg [     `TJW_TOKEN_LEN_W-1:0] min_len_reg;
+  reg [          `TJW_NORM_W-1:0] norm_ctrl_reg;
   reg [        `TJW_SCORES_W-1:0] thresh_reg;
   reg                             counter_clear_reg;
   reg [           `TJW_IRQ_W-1:0] irq_enable_reg;
@@ -285,6 +289,7 @@ module tjw_ctrl #(
     if (!rst_n) begin
       section_mask_reg   <= SECTION_MASK_RESET;
       min_len_reg        <= MIN_TOKEN_LEN_RESET;
+      norm_ctrl_reg      <= {`TJW_NORM_W{1'b0}};
       counter_clear_reg  <= 1'b0;
       irq_enable_reg     <= {`TJW_IRQ_W{1'b0}};
       scrub_enable_reg   <= 1'b1;
@@ -302,6 +307,7 @@ module tjw_ctrl #(
           REG_ECC_INJECT:    ecc_inject_reg <= w_data_reg & ECC_INJECT_MASK;
           REG_SECTION_MASK:  section_mask_reg <= w_data_reg[`TJW_MASK_W-1:0];
           REG_MIN_TOKEN_LEN: min_len_reg <= w_data_reg[`TJW_TOKEN_LEN_W-1:0];
+          REG_NORM_CTRL:     norm_ctrl_reg <= w_data_reg[`TJW_NORM_W-1:0];
           default: begin
           end
         endcase
@@ -480,6 +486,7 @@ module tjw_ctrl #(
       REG_IRQ_ENABLE: register_value = {{(32 - `TJW_IRQ_W) {1'b0}}, irq_enable_reg};
       REG_SECTION_MASK: register_value = {{(32 - `TJW_MASK_W) {1'b0}}, section_mask_reg};
       REG_MIN_TOKEN_LEN: register_value = {{(32 - `TJW_TOKEN_LEN_W) {1'b0}}, min_len_reg};
+      REG_NORM_CTRL: register_value = {{(32 - `TJW_NORM_W) {1'b0}}, norm_ctrl_reg};
       REG_SCRUB_CTRL: register_value = {scrub_interval_reg, 15'd0, scrub_enable_reg};
       REG_SCRUB_STATUS:
       register_value = {
@@ -630,6 +637,7 @@ module tjw_ctrl #(
       .ev_slow_lanes    (ev_slow_lanes),
       .ev_tokens        (ev_tokens),
       .ev_slice_wait    (ev_slice_wait),
+      .ev_norm_stall    (ev_norm_stall),
       .ev_verdict       (ev_verdict),
       .ev_verdict_class (ev_verdict_class),
       .ev_verdict_attack(ev_verdict_attack),
@@ -713,6 +721,7 @@ module tjw_ctrl #(
   assign cfg_section_mask = section_mask_reg;
   assign cfg_min_len = min_len_reg;
   assign cfg_thresh = thresh_reg;
+  assign norm_ctrl = norm_ctrl_reg;
 
   assign dict_active_valid = active_valid_reg;
   assign dict_active_image = active_image_reg;

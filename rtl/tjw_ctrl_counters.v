@@ -19,6 +19,7 @@ module tjw_ctrl_counters #(
     input  wire                         ev_slow_lanes,
     input  wire [                  3:0] ev_tokens,
     input  wire [                  3:0] ev_slice_wait,
+    input  wire                         ev_norm_stall,
     input  wire                         ev_verdict,
     input  wire [                  2:0] ev_verdict_class,
     input  wire                         ev_verdict_attack,
@@ -39,6 +40,10 @@ module tjw_ctrl_counters #(
 );
 
   localparam STEP_W = `TJW_BYTE_COUNT_W;
+
+  // Flag f counts in FLAG0 + f up to NO_DICT only. ENCODED has counter 39,
+  // because 17 is IMPLICIT_OPENS.
+  localparam FLAG_COUNTERS = `TJW_CNT_IMPLICIT_OPEN - `TJW_CNT_FLAG0;
 
   integer k;
 
@@ -93,7 +98,7 @@ module tjw_ctrl_counters #(
           {(STEP_W - 1) {1'b0}}, ev_verdict && ev_verdict_class == k[2:0]
         };
       end
-      for (k = 0; k < `TJW_FLAG_W; k = k + 1) begin
+      for (k = 0; k < FLAG_COUNTERS; k = k + 1) begin
         step_reg[`TJW_CNT_FLAG0+k] <= {{(STEP_W - 1) {1'b0}}, ev_verdict && ev_verdict_flags[k]};
       end
       step_reg[`TJW_CNT_IMPLICIT_OPEN] <= {{(STEP_W - 1) {1'b0}}, ev_implicit_open};
@@ -121,6 +126,10 @@ module tjw_ctrl_counters #(
       };
       step_reg[`TJW_CNT_SCRUB_PASSES] <= {{(STEP_W - 1) {1'b0}}, ev_scrub_pass};
       step_reg[`TJW_CNT_SCRUB_HOLDS] <= {{(STEP_W - 1) {1'b0}}, ev_scrub_hold};
+      step_reg[`TJW_CNT_FLAG_ENCODED] <= {
+        {(STEP_W - 1) {1'b0}}, ev_verdict && ev_verdict_flags[`TJW_FLAG_ENCODED]
+      };
+      step_reg[`TJW_CNT_SLOW_NORMALIZER] <= {{(STEP_W - 1) {1'b0}}, ev_norm_stall};
     end
   end
 

@@ -186,6 +186,7 @@ module tjw_waf #(
   wire [                 `TJW_MASK_W-1:0] cfg_section_mask;
   wire [            `TJW_TOKEN_LEN_W-1:0] cfg_min_len;
   wire [               `TJW_SCORES_W-1:0] cfg_thresh;
+  wire [                 `TJW_NORM_W-1:0] norm_ctrl;
   wire                                    dict_active_valid;
   wire                                    dict_active_image;
   wire [                             5:0] img_acquire;
@@ -223,7 +224,6 @@ module tjw_waf #(
   wire                                    ev_slow_lanes;
   wire [                             3:0] ev_tokens;
   wire [                             3:0] ev_slice_wait;
-  wire [                 `TJW_NORM_W-1:0] norm_ctrl;
   wire                                    ev_norm_stall;
   wire                                    ev_verdict;
   wire [                             2:0] ev_verdict_class;
@@ -634,6 +634,7 @@ module tjw_waf #(
       .cfg_section_mask  (cfg_section_mask),
       .cfg_min_len       (cfg_min_len),
       .cfg_thresh        (cfg_thresh),
+      .norm_ctrl         (norm_ctrl),
       .dict_active_valid (dict_active_valid),
       .dict_active_image (dict_active_image),
       .img_acquire       (img_acquire),
@@ -672,6 +673,7 @@ module tjw_waf #(
       .ev_slow_lanes     (ev_slow_lanes),
       .ev_tokens         (ev_tokens),
       .ev_slice_wait     (ev_slice_wait),
+      .ev_norm_stall     (ev_norm_stall),
       .ev_verdict        (ev_verdict),
       .ev_verdict_class  (ev_verdict_class),
       .ev_verdict_attack (ev_verdict_attack),
