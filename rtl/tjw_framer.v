@@ -315,7 +315,7 @@ module tjw_framer #(
   end
 
   // Walk, a quarter of the ranks per stage
-  localparam RANK_W = BYTES * (`TJW_SEC_W + 9) + BYTES * `TJW_FLAG_W;
+  localparam RANK_W = BYTES * (`TJW_SEC_W + 9) + BYTES * `TJW_FRAMER_FLAG_W;
   localparam SIDE_W = `TJW_FR_RANKS_W + `TJW_FR_HEAD_W + 5 + 16;
 
   wire [IN_W-1:0] walk_beat[0:4];
@@ -363,17 +363,17 @@ module tjw_framer #(
         end
       end
 
-      wire [            BYTES-1:0] kept;
-      wire [ BYTES*`TJW_SEC_W-1:0] section;
-      wire [            BYTES-1:0] plus;
-      wire [            BYTES-1:0] image;
-      wire [            BYTES-1:0] no_dict;
-      wire [            BYTES-1:0] end_here;
-      wire [            BYTES-1:0] end_before;
-      wire [            BYTES-1:0] end_count;
-      wire [BYTES*`TJW_FLAG_W-1:0] end_flags;
-      wire [            BYTES-1:0] start;
-      wire [            BYTES-1:0] discarded;
+      wire [                   BYTES-1:0] kept;
+      wire [        BYTES*`TJW_SEC_W-1:0] section;
+      wire [                   BYTES-1:0] plus;
+      wire [                   BYTES-1:0] image;
+      wire [                   BYTES-1:0] no_dict;
+      wire [                   BYTES-1:0] end_here;
+      wire [                   BYTES-1:0] end_before;
+      wire [                   BYTES-1:0] end_count;
+      wire [BYTES*`TJW_FRAMER_FLAG_W-1:0] end_flags;
+      wire [                   BYTES-1:0] start;
+      wire [                   BYTES-1:0] discarded;
 
       tjw_framer_walk #(
           .FIRST_RANK(stage * 8),
@@ -429,7 +429,7 @@ module tjw_framer #(
   wire [BYTES-1:0] rank_start;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [BYTES-1:0] rank_discarded;
-  wire [BYTES*`TJW_FLAG_W-1:0] rank_end_flags;
+  wire [BYTES*`TJW_FRAMER_FLAG_W-1:0] rank_end_flags;
 
   assign {rank_kept, rank_section, rank_plus, rank_image, rank_no_dict, rank_end_here,
           rank_end_before, rank_end_count, rank_start, rank_discarded,
@@ -444,11 +444,17 @@ module tjw_framer #(
   `TJW_FR_B_ABORT(final_beat)
   );
   wire final_close_mark = final_side[20];
-  wire [`TJW_FLAG_W-1:0] final_close_flags = (9'd1 << `TJW_FLAG_TRUNCATED) | ({8'd0,
-  `TJW_FR_B_LAST(final_beat)
-  &&
-  `TJW_FR_B_ABORT(final_beat)
-  } << `TJW_FLAG_ABORTED) | ({8'd0, final_state[1]} << `TJW_FLAG_NO_DICT);
+  reg [`TJW_FRAMER_FLAG_W-1:0] final_close_flags;
+
+  always @* begin
+    final_close_flags = {`TJW_FRAMER_FLAG_W{1'b0}};
+    final_close_flags[`TJW_FLAG_TRUNCATED] = 1'b1;
+    final_close_flags[`TJW_FLAG_ABORTED] =
+    `TJW_FR_B_LAST(final_beat)
+    &&
+    `TJW_FR_B_ABORT(final_beat);
+    final_close_flags[`TJW_FLAG_NO_DICT] = final_state[1];
+  end
 
   // Markers of the beat: the first three quarters are counted from the stage
   // register, so only the last quarter adds to the walk's path.

@@ -13,32 +13,32 @@ module tjw_framer_pack #(
     input wire rst_n,
 
     // Walked beats, by rank unless named lanes
-    input  wire                                   s_valid,
-    output wire                                   s_ready,
-    input  wire [                `TJW_DATA_W-1:0] s_data,
-    input  wire [            `TJW_BEAT_BYTES-1:0] s_lanes,
-    input  wire [            `TJW_BEAT_BYTES-1:0] s_kept,
-    input  wire [ `TJW_BEAT_BYTES*`TJW_SEC_W-1:0] s_section,
-    input  wire [            `TJW_BEAT_BYTES-1:0] s_plus,
-    input  wire [            `TJW_BEAT_BYTES-1:0] s_image,
-    input  wire [            `TJW_BEAT_BYTES-1:0] s_no_dict,
-    input  wire [            `TJW_BEAT_BYTES-1:0] s_end_here,
-    input  wire [            `TJW_BEAT_BYTES-1:0] s_end_before,
-    input  wire [            `TJW_BEAT_BYTES-1:0] s_end_count,
-    input  wire [`TJW_BEAT_BYTES*`TJW_FLAG_W-1:0] s_end_flags,
-    input  wire [            `TJW_BEAT_BYTES-1:0] s_discarded,
-    input  wire [                            5:0] s_marks,
-    input  wire                                   s_expire_mark,
-    input  wire                                   s_expire_image,
-    input  wire                                   s_close_mark,
-    input  wire [                `TJW_FLAG_W-1:0] s_close_flags,
-    input  wire                                   s_close_image,
-    input  wire [                           15:0] s_reqnum,
-    input  wire [              FLOW_ID_WIDTH-1:0] s_flow,
-    input  wire                                   s_first,
-    input  wire                                   s_last,
-    input  wire                                   s_init,
-    input  wire                                   s_close,
+    input  wire                                          s_valid,
+    output wire                                          s_ready,
+    input  wire [                       `TJW_DATA_W-1:0] s_data,
+    input  wire [                   `TJW_BEAT_BYTES-1:0] s_lanes,
+    input  wire [                   `TJW_BEAT_BYTES-1:0] s_kept,
+    input  wire [        `TJW_BEAT_BYTES*`TJW_SEC_W-1:0] s_section,
+    input  wire [                   `TJW_BEAT_BYTES-1:0] s_plus,
+    input  wire [                   `TJW_BEAT_BYTES-1:0] s_image,
+    input  wire [                   `TJW_BEAT_BYTES-1:0] s_no_dict,
+    input  wire [                   `TJW_BEAT_BYTES-1:0] s_end_here,
+    input  wire [                   `TJW_BEAT_BYTES-1:0] s_end_before,
+    input  wire [                   `TJW_BEAT_BYTES-1:0] s_end_count,
+    input  wire [`TJW_BEAT_BYTES*`TJW_FRAMER_FLAG_W-1:0] s_end_flags,
+    input  wire [                   `TJW_BEAT_BYTES-1:0] s_discarded,
+    input  wire [                                   5:0] s_marks,
+    input  wire                                          s_expire_mark,
+    input  wire                                          s_expire_image,
+    input  wire                                          s_close_mark,
+    input  wire [                `TJW_FRAMER_FLAG_W-1:0] s_close_flags,
+    input  wire                                          s_close_image,
+    input  wire [                                  15:0] s_reqnum,
+    input  wire [                     FLOW_ID_WIDTH-1:0] s_flow,
+    input  wire                                          s_first,
+    input  wire                                          s_last,
+    input  wire                                          s_init,
+    input  wire                                          s_close,
 
     // Byte beats, to the output buffer
     output wire                                  m_valid,
@@ -64,40 +64,41 @@ module tjw_framer_pack #(
 
   localparam BYTES = `TJW_BEAT_BYTES;
   localparam SLOTS = BYTES + 2;
+  localparam WORD_W = `TJW_FRAMER_FLAG_W + 1;
 
-  reg                          valid_reg;
-  reg  [      `TJW_DATA_W-1:0] data_reg;
-  reg  [            BYTES-1:0] lanes_reg;
-  reg  [            BYTES-1:0] kept_reg;
-  reg  [ BYTES*`TJW_SEC_W-1:0] section_reg;
-  reg  [            BYTES-1:0] plus_reg;
-  reg  [            BYTES-1:0] image_reg;
-  reg  [            BYTES-1:0] no_dict_reg;
-  reg  [            BYTES-1:0] end_here_reg;
-  reg  [            BYTES-1:0] end_before_reg;
-  reg  [            BYTES-1:0] end_count_reg;
-  reg  [BYTES*`TJW_FLAG_W-1:0] end_flags_reg;
-  reg                          expire_mark_reg;
-  reg                          expire_image_reg;
-  reg                          close_mark_reg;
-  reg  [      `TJW_FLAG_W-1:0] close_flags_reg;
-  reg                          close_image_reg;
-  reg  [                 15:0] reqnum_reg;
-  reg  [    FLOW_ID_WIDTH-1:0] flow_reg;
-  reg                          first_reg;
-  reg                          last_reg;
-  reg                          init_reg;
-  reg                          close_reg;
-  reg  [                  5:0] slot_reg;
-  reg                          piece_first_reg;
-  reg  [                  5:0] left_reg;
-  reg  [            BYTES-1:0] discarded_reg;
-  reg                          discard_new_reg;
+  reg                                 valid_reg;
+  reg  [             `TJW_DATA_W-1:0] data_reg;
+  reg  [                   BYTES-1:0] lanes_reg;
+  reg  [                   BYTES-1:0] kept_reg;
+  reg  [        BYTES*`TJW_SEC_W-1:0] section_reg;
+  reg  [                   BYTES-1:0] plus_reg;
+  reg  [                   BYTES-1:0] image_reg;
+  reg  [                   BYTES-1:0] no_dict_reg;
+  reg  [                   BYTES-1:0] end_here_reg;
+  reg  [                   BYTES-1:0] end_before_reg;
+  reg  [                   BYTES-1:0] end_count_reg;
+  reg  [BYTES*`TJW_FRAMER_FLAG_W-1:0] end_flags_reg;
+  reg                                 expire_mark_reg;
+  reg                                 expire_image_reg;
+  reg                                 close_mark_reg;
+  reg  [      `TJW_FRAMER_FLAG_W-1:0] close_flags_reg;
+  reg                                 close_image_reg;
+  reg  [                        15:0] reqnum_reg;
+  reg  [           FLOW_ID_WIDTH-1:0] flow_reg;
+  reg                                 first_reg;
+  reg                                 last_reg;
+  reg                                 init_reg;
+  reg                                 close_reg;
+  reg  [                         5:0] slot_reg;
+  reg                                 piece_first_reg;
+  reg  [                         5:0] left_reg;
+  reg  [                   BYTES-1:0] discarded_reg;
+  reg                                 discard_new_reg;
 
   // Markers still to go are counted before the load, so the ready does not wait for the selection
-  wire                         more = left_reg > 6'd4;
-  wire                         step = valid_reg && m_ready;
-  wire                         done = step && !more;
+  wire                                more = left_reg > 6'd4;
+  wire                                step = valid_reg && m_ready;
+  wire                                done = step && !more;
 
   assign s_ready = !valid_reg || done;
 
@@ -171,21 +172,24 @@ module tjw_framer_pack #(
   end
 
   // Marker words and positions by slot: slot 0 is the expire marker,
-  // slot k + 1 the end at rank k, the last slot the close
-  reg [           9:0] slot_word    [0:SLOTS-1];
-  reg [           5:0] slot_ends    [0:SLOTS-1];
-  reg [`TJW_POS_W-1:0] slot_position[0:SLOTS-1];
-  reg [           5:0] slot_rank    [0:SLOTS-1];
+  // slot k + 1 the end at rank k, the last slot the close. A word holds the
+  // image and the framer's flags, which sit next to each other in a marker.
+  reg [            WORD_W-1:0] slot_word    [0:SLOTS-1];
+  reg [`TJW_FRAMER_FLAG_W-1:0] expire_flags;
+  reg [                   5:0] slot_ends    [0:SLOTS-1];
+  reg [        `TJW_POS_W-1:0] slot_position[0:SLOTS-1];
+  reg [                   5:0] slot_rank    [0:SLOTS-1];
 
   always @* begin
-    slot_word[0] = {
-      9'd0 | (9'd1 << `TJW_FLAG_TRUNCATED) | (9'd1 << `TJW_FLAG_EXPIRED), expire_image_reg
-    };
+    expire_flags = {`TJW_FRAMER_FLAG_W{1'b0}};
+    expire_flags[`TJW_FLAG_TRUNCATED] = 1'b1;
+    expire_flags[`TJW_FLAG_EXPIRED] = 1'b1;
+    slot_word[0] = {expire_flags, expire_image_reg};
     slot_ends[0] = 6'd0;
     slot_position[0] = 6'd0;
     slot_rank[0] = 6'd0;
     for (k = 0; k < BYTES; k = k + 1) begin
-      slot_word[k+1] = {end_flags_reg[`TJW_FLAG_W*k+:`TJW_FLAG_W], image_reg[k]};
+      slot_word[k+1] = {end_flags_reg[`TJW_FRAMER_FLAG_W*k+:`TJW_FRAMER_FLAG_W], image_reg[k]};
       slot_ends[k+1] = ends_below[6*k+:6];
       slot_position[k+1] = end_before_reg[k] ? lane_of[k] : lane_of[k] + 6'd1;
       slot_rank[k+1] = k[5:0];
@@ -237,14 +241,14 @@ module tjw_framer_pack #(
       for (k = 0; k < SLOTS; k = k + 1) begin
         if (open_mark[k] && open_before[k] == lane[5:0]) begin
           m_mark_valid[lane] = 1'b1;
-          m_mark[`TJW_MK_W*lane+`TJW_MK_W-1-:10] = m_mark[`TJW_MK_W*lane+`TJW_MK_W-1-:10] |
-              slot_word[k];
+          m_mark[`TJW_MK_W*lane+`TJW_MK_IMAGE+:WORD_W] =
+              m_mark[`TJW_MK_W*lane+`TJW_MK_IMAGE+:WORD_W] | slot_word[k];
           m_mark[`TJW_MK_W*lane+:`TJW_POS_W] = m_mark[`TJW_MK_W*lane+:`TJW_POS_W] |
               slot_position[k];
           mark_ends = mark_ends | slot_ends[k];
         end
       end
-      m_mark[`TJW_MK_W*lane+`TJW_POS_W+:16] = reqnum_reg + {10'd0, mark_ends};
+      m_mark[`TJW_MK_W*lane+`TJW_POS_W+:`TJW_REQNUM_W] = reqnum_reg + {10'd0, mark_ends};
     end
     for (k = 0; k < SLOTS; k = k + 1) begin
       if (open_mark[k] && open_before[k] == 6'd4) begin

@@ -19,17 +19,17 @@ module tjw_framer_walk #(
     input  wire                       active_image,
 
     // By rank
-    output reg [              31:0] kept,
-    output reg [          32*3-1:0] section,
-    output reg [              31:0] plus,
-    output reg [              31:0] image,
-    output reg [              31:0] no_dict,
-    output reg [              31:0] end_here,
-    output reg [              31:0] end_before,
-    output reg [              31:0] end_count,
-    output reg [32*`TJW_FLAG_W-1:0] end_flags,
-    output reg [              31:0] start,
-    output reg [              31:0] discarded
+    output reg [                     31:0] kept,
+    output reg [                 32*3-1:0] section,
+    output reg [                     31:0] plus,
+    output reg [                     31:0] image,
+    output reg [                     31:0] no_dict,
+    output reg [                     31:0] end_here,
+    output reg [                     31:0] end_before,
+    output reg [                     31:0] end_count,
+    output reg [32*`TJW_FRAMER_FLAG_W-1:0] end_flags,
+    output reg [                     31:0] start,
+    output reg [                     31:0] discarded
 );
 
   // Ranks
@@ -208,18 +208,18 @@ module tjw_framer_walk #(
   end
 
   // Outputs by rank, from the kind in front of it
-  reg [            4:0] kind_now;
-  reg                   out_muted;
-  reg                   out_form;
-  reg                   out_image;
-  reg                   out_no_dict;
-  reg                   out_first_line;
-  reg [            2:0] rank_section;
-  reg                   line_kind;
-  reg                   ends;
-  reg                   ends_before;
-  reg [`TJW_FLAG_W-1:0] flags;
-  reg [            1:0] decision;
+  reg [                   4:0] kind_now;
+  reg                          out_muted;
+  reg                          out_form;
+  reg                          out_image;
+  reg                          out_no_dict;
+  reg                          out_first_line;
+  reg [                   2:0] rank_section;
+  reg                          line_kind;
+  reg                          ends;
+  reg                          ends_before;
+  reg [`TJW_FRAMER_FLAG_W-1:0] flags;
+  reg [                   1:0] decision;
 
   always @* begin
     out_muted = state_in[10];
@@ -232,7 +232,7 @@ module tjw_framer_walk #(
     rank_section = `TJW_SEC_SEP;
     ends = 1'b0;
     ends_before = 1'b0;
-    flags = {`TJW_FLAG_W{1'b0}};
+    flags = {`TJW_FRAMER_FLAG_W{1'b0}};
     decision = D_END;
     kept = 32'd0;
     section = 96'd0;
@@ -242,7 +242,7 @@ module tjw_framer_walk #(
     end_here = 32'd0;
     end_before = 32'd0;
     end_count = 32'd0;
-    end_flags = {32 * `TJW_FLAG_W{1'b0}};
+    end_flags = {32 * `TJW_FRAMER_FLAG_W{1'b0}};
     start = 32'd0;
     discarded = 32'd0;
 
@@ -252,7 +252,7 @@ module tjw_framer_walk #(
         rank_section = `TJW_SEC_SEP;
         ends = 1'b0;
         ends_before = 1'b0;
-        flags = {`TJW_FLAG_W{1'b0}};
+        flags = {`TJW_FRAMER_FLAG_W{1'b0}};
 
         // Request start
         if (kind_now == T_IDLE && !cr[r] && !lf[r]) begin
@@ -271,8 +271,8 @@ module tjw_framer_walk #(
           if (!out_muted) begin
             end_here[r] = 1'b1;
             end_before[r] = 1'b1;
-            end_flags[`TJW_FLAG_W*r+`TJW_FLAG_MALFORMED_LINE] = 1'b1;
-            end_flags[`TJW_FLAG_W*r+`TJW_FLAG_NO_DICT] = out_no_dict;
+            end_flags[`TJW_FRAMER_FLAG_W*r+`TJW_FLAG_MALFORMED_LINE] = 1'b1;
+            end_flags[`TJW_FRAMER_FLAG_W*r+`TJW_FLAG_NO_DICT] = out_no_dict;
           end
           out_muted = 1'b1;
         end
@@ -344,8 +344,8 @@ module tjw_framer_walk #(
           if (!out_muted) begin
             end_here[r] = 1'b1;
             end_before[r] = ends_before;
-            end_flags[`TJW_FLAG_W*r+:`TJW_FLAG_W] = flags |
-                ({{`TJW_FLAG_W - 1{1'b0}}, out_no_dict} << `TJW_FLAG_NO_DICT);
+            end_flags[`TJW_FRAMER_FLAG_W*r+:`TJW_FRAMER_FLAG_W] = flags |
+                ({{`TJW_FRAMER_FLAG_W - 1{1'b0}}, out_no_dict} << `TJW_FLAG_NO_DICT);
           end
           out_muted = 1'b0;
         end
