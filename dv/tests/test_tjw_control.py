@@ -153,7 +153,7 @@ async def test_register_map(dut):
     await env.start()
     listed = [regs.ID, regs.CONTROL, regs.STATUS, regs.DICT_ACTIVE, regs.DICT_VALID, regs.DICT_REFCOUNT0,
               regs.DICT_REFCOUNT1, regs.IRQ_STATUS, regs.IRQ_ENABLE, regs.SECTION_MASK, regs.MIN_TOKEN_LEN,
-              regs.DICT_COMMIT, regs.DICT_RELEASE]
+              regs.NORM_CTRL, regs.DICT_COMMIT, regs.DICT_RELEASE]
     listed += [regs.thresh(cls) for cls in range(8)]
     listed += [regs.delim_class(byte) for byte in range(256)]
     for address in listed:
@@ -161,6 +161,7 @@ async def test_register_map(dut):
 
     # Read and write back every writable register
     for address, value in ((regs.IRQ_ENABLE, 0xA5), (regs.SECTION_MASK, 0x0B), (regs.MIN_TOKEN_LEN, 0x12345),
+                           (regs.NORM_CTRL, 0xFFFFFFFD), (regs.NORM_CTRL, 0),
                            (regs.thresh(0), 0xFFFFFFFF), (regs.thresh(7), 0x1234),
                            (regs.delim_class(0x41), 0x1F), (regs.delim_class(0x20), 0x0),
                            (regs.delim_class(0xFF), 0x2A), (regs.CONTROL, 0x3), (regs.ID, 0),
@@ -169,7 +170,9 @@ async def test_register_map(dut):
         await env.reg_read(address)
 
     # Unmapped addresses
-    for address in (0x00C, 0x028, 0x02C, 0x038, 0x048, 0x07C, 0x0A0, 0x3FC, 0x060, 0x938, 0x9FC, 0xFFC):
+    first_unused = regs.counter(regs.COUNTERS)
+    for address in (0x00C, 0x028, 0x02C, 0x038, 0x04C, 0x07C, 0x0A0, 0x3FC, 0x060, first_unused, first_unused + 4,
+                    0x9FC, 0xFFC):
         await env.reg_read(address)
         await env.reg_write(address, 0x55)
     await env.reg_read(regs.IRQ_STATUS)
@@ -187,6 +190,49 @@ async def test_register_map(dut):
     await env.reg_write(regs.CONTROL, regs.CONTROL_COUNTER_CLEAR)
     await env.check_counters()
     env.check()
+
+
+@cocotb.test()
+async def test_norm_ctrl_id_and_new_counters(dut):
+    """NORM_CTRL keeps bits 2:0 and resets to 0, the ID is version 3, counters 39 and 40 read back."""
+    env = TjwEnv(dut, seed=61)
+    await env.start()
+    assert await env.reg_read(regs.ID) == (regs.ID_VALUE, regs.OKAY)
+    assert await env.reg_read(regs.NORM_CTRL) == (0, regs.OKAY), "NORM_CTRL after reset"
+
+    # Reserved bits read 0
+    for value in (regs.NORM_ALL, 0xFFFFFFFF, regs.NORM_PCT_NESTED | regs.NORM_HTML_ENTITY, regs.NORM_UTF8_OVERLONG,
+                  0xFFFFFFF8, regs.NORM_HTML_ENTITY, 0):
+        assert await env.reg_write(regs.NORM_CTRL, value) == regs.OKAY
+        read = await env.reg_read(regs.NORM_CTRL)
+        assert read == (value & regs.NORM_ALL, regs.OKAY), f"NORM_CTRL wrote {value:#x}, read {read}"
+
+    # Reset clears it again
+    await env.reg_write(regs.NORM_CTRL, regs.NORM_ALL)
+    await env.reset()
+    assert await env.reg_read(regs.NORM_CTRL) == (0, regs.OKAY), "NORM_CTRL after a second reset"
+
+    # The two new counters, both words, after a clear. The first address past them is unmapped.
+    await env.reg_write(regs.CONTROL, regs.CONTROL_COUNTER_CLEAR)
+    for index in (regs.CNT_FLAG_ENCODED, regs.CNT_SLOW_NORMALIZER):
+        assert await env.reg_read(regs.counter(index)) == (0, regs.OKAY), f"counter {index} low word"
+        assert await env.reg_read(regs.counter(index) + 4) == (0, regs.OKAY), f"counter {index} high word"
+    assert (await env.reg_read(regs.counter(regs.COUNTERS)))[1] == regs.SLVERR
+
+    # Encoded requests at the reset setting decode one level only and are not flagged
+    await env.load_and_commit(0, traffic.random_image(12, env.dict_addr_width))
+    requests = [http.get(b"/a%2541?q=%253Cscript%253E"), http.get(b"/b?x=&lt;img&#x20;src&#61;x&gt;"),
+                http.get(b"/c/%C0%AE%C0%AE/%E0%80%AFetc?p=%F0%80%80%BC"),
+                http.post(b"/d", b"q=%2527+or+1%253D1&r=&#39;")]
+    segments = {0xC00 + number: env.flow_segments(0xC00 + number, request, close=True)
+                for number, request in enumerate(requests)}
+    env.send(traffic.interleave(segments, env.rng))
+    await env.drain()
+    await env.check_counters(regs.MODEL_COUNTERS + [regs.CNT_FLAG_ENCODED])
+    env.check()
+    for flow in segments:
+        flags = [verdict.flags & regs.ENCODED for verdict in env.verdicts(flow)]
+        assert flags == [0], f"flow {flow:#x}: ENCODED at the reset setting"
 
 
 @cocotb.test()
