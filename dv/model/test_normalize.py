@@ -12,7 +12,7 @@ import pytest
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from tjw_normalize import (  # noqa: E402
-    NAMED_ENTITIES, NORM_ALL, NORM_HTML_ENTITY, NORM_PCT_NESTED, NORM_UTF8_OVERLONG,
+    NAMED_ENTITIES, NORM_ALL, NORM_HTML_ENTITY, NORM_PCT_NESTED, NORM_UTF8_OVERLONG, RunDecoder,
     decode_step3, normalize_run, percent_decode)
 
 unquote = urllib.parse.unquote_to_bytes
@@ -347,3 +347,306 @@ def test_html_unescape_differences(data, reason):
                                   b"&#0000065;", b"&#x00041;", b"a&b", b"&#65;&lt;x"])
 def test_html_unescape_agrees_elsewhere(data):
     assert ours(data) == unescaped(data)
+
+
+# Streaming decoder
+
+def random_run(generator, pieces, longest=14):
+    return b"".join(generator.choice(pieces) for _ in range(generator.randint(0, longest)))
+
+
+RUN_PIECES = [b"%", b"%25", b"%2", b"5", b"3", b"4", b"1", b"7", b"&", b"#", b"x", b"X", b";", b"0", b"6",
+              b"lt", b"am", b"p", b"quot", b"\xc0", b"\xc1", b"\xe0", b"\xf0", b"\x80", b"\x81", b"\xae",
+              b"a", b"F", b"+", b"%26", b"%23", b"%3B", b"%c0", b"%ae", b"%2526", b"%25c0"]
+
+
+def test_run_decoder_matches_normalize_run():
+    generator = random.Random(3)
+    for _ in range(20000):
+        run = random_run(generator, RUN_PIECES)
+        norm_ctrl = generator.randrange(8)
+        plus = generator.random() < 0.5
+        decoder = RunDecoder(norm_ctrl, plus)
+        out = b"".join(decoder.push(value) for value in run) + decoder.finish()
+        assert (out, decoder.encoded) == normalize_run(run, plus, norm_ctrl), (run, norm_ctrl)
+
+
+def test_run_decoder_holds_only_open_sequences():
+    generator = random.Random(4)
+    longest = [0, 0, 0]
+    pieces = RUN_PIECES + [b"&#", b"&#x", b"0000", b"%25%3", b"%32"]
+    runs = [b"&#0000065;", b"&#x00004A;", b"%25%32%37"]
+    runs += [random_run(generator, pieces, 20) for _ in range(2000)]
+    for run in runs:
+        decoder = RunDecoder(NORM_ALL)
+        sent = b""
+        for length, value in enumerate(run, 1):
+            sent += decoder.push(value)
+            stages = (decoder.level1, decoder.level2, decoder.step3)
+            longest = [max(seen, len(stage.held)) for seen, stage in zip(longest, stages)]
+
+            # Whatever follows, the bytes already sent stay the run's first bytes
+            for ending in (b"", b"0", b";", b"%", b"\x80", b"7;"):
+                assert normalize_run(run[:length] + ending, False, NORM_ALL)[0].startswith(sent)
+    assert longest == [2, 2, 9]
+
+
+@pytest.mark.parametrize("run, held", [
+    (b"%25%32%3", b"%2%3"), (b"&#0000065", b"&#0000065"), (b"&#x00004a", b"&#x00004a"),
+    (b"&#256", b""), (b"&#00000001", b""), (b"&quo", b"&quo"), (b"&qx", b""),
+    (b"\xf0\x80\x81", b"\xf0\x80\x81"), (b"\xf0\x81", b""), (b"\xe0\x82", b""), (b"&#x", b"&#x"),
+    (b"&#25", b"&#25"), (b"&#26", b"&#26"), (b"&#2%25%3", b"&#2%%3"), (b"%25%34", b"%4")])
+def test_run_decoder_held_tails(run, held):
+    decoder = RunDecoder(NORM_ALL)
+    for value in run:
+        decoder.push(value)
+    assert decoder.held() == held
+
+
+# The model
+
+from tjw_framing import (  # noqa: E402
+    BODY, DROP, EXPIRED, MALFORMED_LINE, NO_DICT, QUERY, SEP, TRUNCATED, ABORTED, FlowFramer)
+from tjw_model import (  # noqa: E402
+    CNT_FLAG_ENCODED, COUNTER, DICT_COMMIT, ENCODED, NORM_CTRL, OKAY, TIMING_COUNTERS, Model,
+    Verdict, request_tokens)
+
+
+class Capture(Model):
+    """The model with each request's framed bytes and normalized bytes recorded."""
+
+    def __init__(self, **kwargs):
+        super().__init__(**kwargs)
+        self.raw = {}
+        self.out = {}
+        self.requests = []
+
+    def _byte(self, state, item):
+        self.raw.setdefault(id(state), []).append(item)
+        super()._byte(state, item)
+
+    def _token_byte(self, state, value, section):
+        self.out.setdefault(id(state), []).append((value, section))
+        super()._token_byte(state, value, section)
+
+    def _end(self, flow, state, end):
+        verdict = super()._end(flow, state, end)
+        self.requests.append((verdict, self.raw.pop(id(state), []), self.out.pop(id(state), [])))
+        return verdict
+
+
+def expected_bytes(raw, norm_ctrl):
+    """Normalized bytes and ENCODED of one request's framed bytes, run by run."""
+    out = []
+    encoded = False
+    run = bytearray()
+    run_section = None
+
+    def flush():
+        nonlocal encoded
+        if run:
+            data, flag = normalize_run(run, False, norm_ctrl)
+            out.extend((value, run_section) for value in data)
+            encoded |= flag
+        run.clear()
+
+    for item in raw:
+        if item.section == DROP:
+            continue
+        if item.section != run_section:
+            flush()
+            run_section = item.section
+        if item.section == SEP:
+            out.append((item.value, SEP))
+        else:
+            run.append(0x20 if item.plus and item.value == 0x2B else item.value)
+    flush()
+    return out, encoded
+
+
+def check_requests(model, norm_ctrl):
+    for verdict, raw, out in model.requests:
+        expected, encoded = expected_bytes(raw, norm_ctrl)
+        assert out == expected
+        assert bool(verdict.flags & ENCODED) == encoded
+    count = len(model.requests)
+    model.requests = []
+    return count
+
+
+def test_norm_ctrl_register():
+    model = Model()
+    assert model.reg_read(NORM_CTRL) == (0, OKAY)
+    assert model.reg_write(NORM_CTRL, 0xFFFFFFFF) == OKAY
+    assert model.reg_read(NORM_CTRL) == (7, OKAY)
+    model.reg_write(NORM_CTRL, 5)
+    assert model.reg_read(NORM_CTRL) == (5, OKAY)
+    model.reset()
+    assert model.reg_read(NORM_CTRL) == (0, OKAY)
+    assert model.reg_read(0) == (0x544A5703, OKAY)
+    assert CNT_FLAG_ENCODED == 39 and 40 in TIMING_COUNTERS
+
+
+def test_encoded_flag_in_the_record():
+    verdict = Verdict(flow=3, request=1, cls=0, attack=False, image=0, tokens=2, flags=ENCODED | NO_DICT)
+    packed = verdict.pack()
+    assert packed >> 64 & 0x3FF == 0x300
+    assert Verdict.unpack(packed) == verdict
+    assert Verdict.reserved(packed) == 0
+    assert Verdict.reserved(packed | 1 << 74) and Verdict.reserved(packed | 1 << 127)
+    assert not Verdict.reserved(packed | 1 << 73)
+
+
+def query_request(query, norm_ctrl):
+    model = Capture()
+    model.reg_write(NORM_CTRL, norm_ctrl)
+    verdicts = model.beat(1, b"GET /?" + query + b" HTTP/1.1\r\n\r\n", True, True)
+    assert len(verdicts) == 1
+    return model, verdicts[0]
+
+
+@pytest.mark.parametrize("query, norm_ctrl, normalized, encoded", [
+    (b"a=%2541", 0, b"a=%41", False), (b"a=%2541", NORM_PCT_NESTED, b"a=a", True),
+    (b"a=%252541", NORM_ALL, b"a=%41", True), (b"a=%41", NORM_ALL, b"a=a", False),
+    (b"a=&#65;", NORM_HTML_ENTITY, b"a=a", True),
+    (b"a=&#65;", NORM_ALL ^ NORM_HTML_ENTITY, b"a=&#65;", False),
+    (b"a=%c0%ae%c0%ae/", NORM_UTF8_OVERLONG, b"a=../", True), (b"a=%c0%ae", 0, b"a=\xc0\xae", False),
+    (b"a=&LT;", NORM_ALL, b"a=&lt;", False), (b"a=%25%34", NORM_ALL, b"a=%4", False),
+    (b"a=&#65", NORM_ALL, b"a=a", True), (b"a=%C0%A6lt;", NORM_ALL, b"a=&lt;", True)])
+def test_model_query_run(query, norm_ctrl, normalized, encoded):
+    model, verdict = query_request(query, norm_ctrl)
+    _, raw, out = model.requests[0]
+    assert bytes(value for value, section in out if section == QUERY) == normalized
+    assert bool(verdict.flags & ENCODED) == encoded
+    model.verdict_delivered(verdict)
+    assert model.reg_read(COUNTER + 8 * CNT_FLAG_ENCODED) == (int(encoded), OKAY)
+
+
+def test_encoded_anywhere_in_the_request():
+    for text in (b"GET /%2541 HTTP/1.1\r\n\r\n", b"GET / HTTP/1.1\r\nX: &amp;\r\n\r\n",
+                 b"POST / HTTP/1.1\r\nContent-Length: 2\r\n\r\n\xc1\x81", b"G&#69;T / HTTP/1.1\r\n\r\n"):
+        model = Capture()
+        model.reg_write(NORM_CTRL, NORM_ALL)
+        verdicts = model.beat(1, text, True, True)
+        assert verdicts[0].flags & ENCODED, text
+        assert check_requests(model, NORM_ALL) == 1
+
+
+CUT_SEQUENCES = [b"%25%32%37", b"&#0000065;", b"&#x00041;", b"&#X0004a;", b"&quot;", b"&apos;",
+                 b"\xc0\xae", b"\xe0\x81\x81", b"\xf0\x80\x81\x81"]
+CUTS = sorted({cut for sequence in CUT_SEQUENCES for cut in prefixes(sequence) + [sequence]})
+FORM = b"Content-Type: application/x-www-form-urlencoded\r\n"
+
+
+def cut_model(norm_ctrl=NORM_ALL):
+    model = Capture()
+    model.reg_write(NORM_CTRL, norm_ctrl)
+    return model
+
+
+@pytest.mark.parametrize("cut", CUTS)
+def test_cut_by_section_change_and_request_end(cut):
+    model = cut_model()
+    body = b"b=" + cut
+    text = (b"POST /p" + cut + b"?q=" + cut + b" HTTP/1.1\r\nX-A: " + cut + b"\r\n" + FORM
+            + b"Content-Length: " + str(len(body)).encode() + b"\r\n\r\n" + body)
+    for start in range(0, len(text), 5):
+        model.beat(1, text[start:start + 5], start == 0, start + 5 >= len(text))
+    assert check_requests(model, NORM_ALL) == 1
+
+
+@pytest.mark.parametrize("cut", CUTS)
+@pytest.mark.parametrize("ending", ["close", "abort", "reopen", "malformed"])
+def test_cut_by_truncation(cut, ending):
+    model = cut_model()
+    head = b"GET /?q=" + cut
+    if ending == "malformed":
+        head = b"GET /?q=" + b"a" * (8192 - 8 - len(cut)) + cut + b"zzzz"
+    model.beat(2, head[:7], True, False)
+    verdicts = model.beat(2, head[7:], False, True, close=ending == "close", abort=ending == "abort")
+    if ending == "reopen":
+        verdicts = model.beat(2, b"GET / HTTP/1.1\r\n\r\n", True, True, open=True)[:1]
+    flags = {"close": TRUNCATED, "abort": TRUNCATED | ABORTED, "reopen": TRUNCATED,
+             "malformed": MALFORMED_LINE}[ending]
+    assert len(verdicts) == 1 and verdicts[0].flags & flags == flags
+    verdict, raw, out = model.requests[0]
+    if ending == "malformed":
+        assert bytes(item.value for item in raw).endswith(cut)
+    assert check_requests(model, NORM_ALL) >= 1
+
+
+@pytest.mark.parametrize("cut", CUTS)
+def test_release_keeps_or_flushes_tails(cut):
+    model = cut_model()
+    model.reg_write(DICT_COMMIT, 0)
+    model.beat(1, b"GET /?q=" + cut, True, True)
+    model.reg_write(DICT_COMMIT, 1)
+    model.beat(2, b"GET /?q=" + cut, True, True)
+
+    # Flow 1 holds the old image and is cut, flow 2 holds the active one and keeps its tail
+    verdicts = model.release()
+    assert [(verdict.flow, verdict.flags & (TRUNCATED | EXPIRED)) for verdict in verdicts] == \
+        [(1, TRUNCATED | EXPIRED)]
+    assert check_requests(model, NORM_ALL) == 1
+    rest = b"7;" + cut[::-1] + b" HTTP/1.1\r\n\r\n"
+    assert len(model.beat(2, rest, True, True)) == 1
+    (verdict, raw, out), = model.requests
+    assert bytes(item.value for item in raw) == b"GET /?q=" + cut + rest
+    assert check_requests(model, NORM_ALL) == 1
+
+
+def test_release_example_from_the_review():
+    model = cut_model()
+    model.reg_write(DICT_COMMIT, 0)
+    model.beat(1, b"GET /?a=%25%32", True, True)
+    model.beat(3, b"GET /?b=&#6", True, True)
+    assert model.release() == []
+    model.beat(1, b"%37 HTTP/1.1\r\n\r\n", True, True)
+    model.beat(3, b"5; HTTP/1.1\r\n\r\n", True, True)
+    queries = [bytes(value for value, section in out if section == QUERY) for _, _, out in model.requests]
+    assert queries == [b"a='", b"b=a"]
+
+
+def test_tails_cross_segments_of_interleaved_flows():
+    generator = random.Random(12)
+    for norm_ctrl in (0, NORM_ALL, NORM_PCT_NESTED, NORM_HTML_ENTITY | NORM_UTF8_OVERLONG):
+        model = cut_model(norm_ctrl)
+        streams = {}
+        for flow in range(4):
+            text = b""
+            for _ in range(4):
+                query = b"&".join(b"k=" + random_run(generator, RUN_PIECES) for _ in range(3))
+                body = random_run(generator, RUN_PIECES, 30)
+                text += (b"POST /" + random_run(generator, RUN_PIECES, 4) + b"?" + query + b" HTTP/1.1\r\n"
+                         + FORM + b"Content-Length: " + str(len(body)).encode() + b"\r\n\r\n" + body)
+            streams[flow] = text
+        count = 0
+        while streams:
+            flow = generator.choice(sorted(streams))
+            size = generator.randint(1, 70)
+            piece, streams[flow] = streams[flow][:size], streams[flow][size:]
+            count += len(model.beat(flow, piece, True, True))
+            if not streams[flow]:
+                del streams[flow]
+        assert count == 16
+        assert check_requests(model, norm_ctrl) == 16
+
+
+def test_chunk_framing_inside_sequences():
+    text = (b"POST / HTTP/1.1\r\nTransfer-Encoding: chunked\r\n" + FORM + b"\r\n"
+            b"3\r\n%25\r\n2\r\n%3\r\n1\r\n4\r\n2\r\n&#\r\n3;x=1\r\n65;\r\n"
+            b"1\r\n\xe0\r\n2\r\n\x81\x81\r\n0\r\n\r\n")
+    model = cut_model()
+    model.beat(1, text, True, True)
+    (verdict, raw, out), = model.requests
+    assert bytes(value for value, section in out if section == BODY) == b"%4aa"
+    assert check_requests(model, NORM_ALL) == 1
+
+
+def test_tokens_under_each_setting():
+    text = b"GET /?q=%253Cscript%253E&r=&#x3C;b&#62;&s=%c0%ae%c0%ae/etc HTTP/1.1\r\n\r\n"
+    plain = request_tokens(text)
+    assert b"%3cscript%3e" in plain and b"#x3c" in plain and b"\xc0\xae\xc0\xae" in plain
+    assert b"script" in request_tokens(text, norm_ctrl=NORM_PCT_NESTED)
+    assert b"#x3c" not in request_tokens(text, norm_ctrl=NORM_HTML_ENTITY)
+    assert b".." in request_tokens(text, norm_ctrl=NORM_UTF8_OVERLONG)

@@ -8,8 +8,9 @@ import crc32c
 
 import tjw_ecc
 from tjw_framing import (
-    DICT_ERROR, DROP, MALFORMED_CHUNK, MALFORMED_LENGTH, MALFORMED_LINE, NO_DICT, SATURATED, SEP,
-    FByte, FlowFramer)
+    DICT_ERROR, DROP, ENCODED, MALFORMED_CHUNK, MALFORMED_LENGTH, MALFORMED_LINE, NO_DICT, SATURATED,
+    SEP, FByte, FlowFramer)
+from tjw_normalize import NORM_ALL, RunDecoder
 
 # Register map
 ID = 0x000
@@ -25,6 +26,7 @@ IRQ_STATUS = 0x030
 IRQ_ENABLE = 0x034
 SECTION_MASK = 0x040
 MIN_TOKEN_LEN = 0x044
+NORM_CTRL = 0x048
 SCRUB_CTRL = 0x050
 SCRUB_STATUS = 0x054
 ECC_INJECT = 0x058
@@ -33,7 +35,7 @@ THRESH = 0x080
 DELIM_CLASS = 0x400
 COUNTER = 0x800
 
-ID_VALUE = 0x544A5702
+ID_VALUE = 0x544A5703
 NO_IMAGE = 0x80000000
 OKAY = 0
 SLVERR = 2
@@ -91,15 +93,18 @@ CNT_SCRUB_PERSIST = 35
 CNT_SCRUB_UNCORR = 36
 CNT_SCRUB_PASSES = 37
 CNT_SCRUB_HOLDS = 38
-COUNTERS = 39
+CNT_FLAG_ENCODED = 39
+CNT_SLOW_NORMALIZER = 40
+COUNTERS = 41
 
 # Cycle counters read 0 in the model, so testbenches skip them
-TIMING_COUNTERS = frozenset(range(25, 31))
+TIMING_COUNTERS = frozenset(range(25, 31)) | {CNT_SLOW_NORMALIZER}
 
 # Scrubber counters depend on when its slots fall, so they are not counted here
 SCRUB_COUNTERS = frozenset(range(34, 39))
 
 SCORE_MAX = (1 << 32) - 1
+FLAGS_MASK = 0x3FF
 COUNT_MAX = 0xFFFF
 MALFORMED = MALFORMED_LINE | MALFORMED_CHUNK | MALFORMED_LENGTH
 
@@ -182,7 +187,7 @@ class Verdict:
         value |= int(bool(self.attack)) << 35
         value |= (self.image & 1) << 36
         value |= (self.tokens & 0xFFFF) << 48
-        value |= (self.flags & 0x1FF) << 64
+        value |= (self.flags & FLAGS_MASK) << 64
         for cls, score in enumerate(self.scores):
             value |= (score & SCORE_MAX) << (128 + 32 * cls)
         return value
@@ -196,13 +201,13 @@ class Verdict:
             attack=bool((value >> 35) & 1),
             image=(value >> 36) & 1,
             tokens=(value >> 48) & 0xFFFF,
-            flags=(value >> 64) & 0x1FF,
+            flags=(value >> 64) & FLAGS_MASK,
             scores=[(value >> (128 + 32 * c)) & SCORE_MAX for c in range(CLASSES)])
 
     @staticmethod
     def reserved(value):
         """Reserved bits of a packed record (must be zero)."""
-        return ((value >> 37) & 0x7FF) | (((value >> 73) & ((1 << 55) - 1)) << 11)
+        return ((value >> 37) & 0x7FF) | (((value >> 74) & ((1 << 54) - 1)) << 11)
 
 
 class Image:
@@ -230,10 +235,15 @@ class FlowState:
 
     def fresh(self):
         self.run_section = None
-        self.pending = bytearray()
+        self.decoder = None
         self.token = bytearray()
         self.token_section = None
         self.request = None
+
+    @property
+    def pending(self):
+        """Run bytes held back by the decoder."""
+        return self.decoder.held() if self.decoder else b""
 
 
 class Model:
@@ -259,6 +269,7 @@ class Model:
         self.irq_enable = 0
         self.section_mask = 0x1F
         self.min_token_len = 1
+        self.norm_ctrl = 0
         self.thresh = [0] * CLASSES
         self.delim_class = list(DEFAULT_DELIM_CLASS)
         self.counters = [0] * COUNTERS
@@ -290,7 +301,7 @@ class Model:
     def _listed(self, addr):
         if addr in (ID, CONTROL, STATUS, DICT_COMMIT, DICT_ACTIVE, DICT_RELEASE, DICT_VALID,
                     DICT_REFCOUNT0, DICT_REFCOUNT1, IRQ_STATUS, IRQ_ENABLE, SECTION_MASK,
-                    MIN_TOKEN_LEN, SCRUB_CTRL, SCRUB_STATUS, ECC_INJECT, ECC_LOG):
+                    MIN_TOKEN_LEN, NORM_CTRL, SCRUB_CTRL, SCRUB_STATUS, ECC_INJECT, ECC_LOG):
             return True
         return THRESH <= addr < THRESH + 4 * CLASSES or DELIM_CLASS <= addr < COUNTER \
             or COUNTER <= addr < COUNTER + 8 * COUNTERS
@@ -330,6 +341,8 @@ class Model:
             self.section_mask = value & 0x1F
         elif addr == MIN_TOKEN_LEN:
             self.min_token_len = value & 0xFFFF
+        elif addr == NORM_CTRL:
+            self.norm_ctrl = value & NORM_ALL
         elif THRESH <= addr < THRESH + 4 * CLASSES:
             self.thresh[(addr - THRESH) // 4] = value
         elif DELIM_CLASS <= addr < COUNTER:
@@ -360,6 +373,8 @@ class Model:
             return self.section_mask, OKAY
         if addr == MIN_TOKEN_LEN:
             return self.min_token_len, OKAY
+        if addr == NORM_CTRL:
+            return self.norm_ctrl, OKAY
         if addr == SCRUB_CTRL:
             return self.scrub_ctrl, OKAY
         if addr == SCRUB_STATUS:
@@ -599,32 +614,21 @@ class Model:
         value = item.value
         if item.plus and value == 0x2B:
             value = 0x20
-        pending = state.pending
-        if pending or value == 0x25:
-            pending.append(value)
-            self._decode_pending(state)
-        else:
+        if state.decoder is None:
+            state.decoder = RunDecoder(self.norm_ctrl)
+        for value in state.decoder.push(value):
             self._token_byte(state, value, section)
 
-    def _decode_pending(self, state):
-        """Decode the held escape once it is complete; a bad escape leaves its percent literal."""
-        pending = state.pending
-        while pending:
-            if len(pending) >= 2 and not _is_hex(pending[1]) or \
-                    len(pending) >= 3 and not _is_hex(pending[2]):
-                self._token_byte(state, pending.pop(0), state.run_section)
-                while pending and pending[0] != 0x25:
-                    self._token_byte(state, pending.pop(0), state.run_section)
-                continue
-            if len(pending) == 3:
-                self._token_byte(state, int(pending[1:3].decode(), 16), state.run_section)
-                pending.clear()
-            return
-
+    # A run ends at a section change and at the request end, whatever caused it
     def _flush_run(self, state):
-        for value in state.pending:
+        decoder = state.decoder
+        if decoder is None:
+            return
+        for value in decoder.finish():
             self._token_byte(state, value, state.run_section)
-        state.pending.clear()
+        if decoder.encoded:
+            state.request.flags |= ENCODED
+        state.decoder = None
 
     # Tokenization
 
@@ -717,6 +721,8 @@ class Model:
         for flag in range(9):
             if verdict.flags >> flag & 1:
                 self._count(CNT_FLAG0 + flag)
+        if verdict.flags & ENCODED:
+            self._count(CNT_FLAG_ENCODED)
         self._count(CNT_REQUESTS)
         if verdict.attack:
             self._count(CNT_ATTACKS)
@@ -724,10 +730,6 @@ class Model:
             self.irq_status |= IRQ_SATURATED
         if verdict.flags & MALFORMED:
             self.irq_status |= IRQ_MALFORMED
-
-
-def _is_hex(value):
-    return value in b"0123456789abcdefABCDEF"
 
 
 class TokenCollector(Model):
@@ -742,8 +744,9 @@ class TokenCollector(Model):
         self.collected.append(token)
 
 
-def request_tokens(data, **kwargs):
-    """Kept tokens of a flow's payload under the reset register values."""
+def request_tokens(data, norm_ctrl=0, **kwargs):
+    """Kept tokens of a flow's payload under the reset register values but NORM_CTRL."""
     collector = TokenCollector(**kwargs)
+    collector.reg_write(NORM_CTRL, norm_ctrl)
     collector.beat(0, data, True, True, close=True)
     return collector.collected

@@ -19,6 +19,7 @@ AMPERSAND = 0x26
 HASH = 0x23
 SEMICOLON = 0x3B
 PLUS = 0x2B
+PERCENT = 0x25
 SPACE = 0x20
 
 
@@ -126,3 +127,146 @@ def normalize_run(raw, plus, norm_ctrl):
     data, decoded = decode_step3(data, bool(norm_ctrl & NORM_UTF8_OVERLONG),
                                  bool(norm_ctrl & NORM_HTML_ENTITY))
     return fold(data), nested or decoded
+
+
+# Streaming form, for the model and the unit testbenches
+
+class PercentStage:
+    """One level of percent-decoding that holds only an escape that is not yet complete."""
+
+    def __init__(self):
+        self.held = bytearray()
+        self.decoded = False
+
+    def push(self, value, out):
+        held = self.held
+        held.append(value)
+        while held:
+            if held[0] != PERCENT:
+                out.append(held.pop(0))
+                continue
+            if len(held) >= 2 and held[1] not in HEX_DIGITS or \
+                    len(held) >= 3 and held[2] not in HEX_DIGITS:
+                out.append(held.pop(0))
+                continue
+            if len(held) == 3:
+                out.append(int(bytes(held[1:]), 16))
+                held.clear()
+                self.decoded = True
+            return
+
+    def finish(self, out):
+        out += self.held
+        self.held.clear()
+
+
+def step3_undecided(data, overlong, entity):
+    """True while bytes yet to come in the run could change what starts at data[0]."""
+    size = len(data)
+    lead = data[0]
+    if overlong:
+        if lead in (0xC0, 0xC1):
+            return size < 2
+        if lead == 0xE0:
+            return size < 2 or size < 3 and data[1] in (0x80, 0x81)
+        if lead == 0xF0:
+            return size < 2 or size < 3 and data[1] == 0x80 or \
+                size < 4 and data[1] == 0x80 and data[2] in (0x80, 0x81)
+    if not entity or lead != AMPERSAND:
+        return False
+    if size < 2:
+        return True
+    if data[1] != HASH:
+        return any(len(name) > size and name.startswith(bytes(data)) for name in NAMED_ENTITIES)
+
+    # Numeric: open while the digit run reaches the end and can still decode
+    start = 2
+    if size > 2 and data[2] in b"xX":
+        start = 3
+    digits, limit, base = (HEX_DIGITS, HEX_DIGITS_MAX, 16) if start == 3 else \
+        (DECIMAL_DIGITS, DECIMAL_DIGITS_MAX, 10)
+    if size == start:
+        return True
+    if any(value not in digits for value in data[start:]):
+        return False
+    return size - start <= limit and int(bytes(data[start:]), base) <= 0xFF
+
+
+class Step3Stage:
+    """The overlong and entity pass, holding a sequence whose outcome is still open."""
+
+    def __init__(self, overlong, entity):
+        self.overlong = overlong
+        self.entity = entity
+        self.held = bytearray()
+        self.decoded = False
+
+    def push(self, value, out):
+        self.held.append(value)
+        self._drain(out, False)
+
+    def finish(self, out):
+        self._drain(out, True)
+
+    def _drain(self, out, final):
+        held = self.held
+        while held:
+            if not final and step3_undecided(held, self.overlong, self.entity):
+                return
+            found = None
+            if self.overlong:
+                found = overlong_at(held, 0)
+            if found is None and self.entity:
+                found = entity_at(held, 0)
+            if found is None:
+                out.append(held.pop(0))
+                continue
+            value, length = found
+            out.append(value)
+            del held[:length]
+            self.decoded = True
+
+
+class RunDecoder:
+    """normalize_run on a run that arrives byte by byte; a byte leaves once nothing later in
+    the run can change it. The setting is taken at the run's first byte."""
+
+    def __init__(self, norm_ctrl, plus=False):
+        self.plus = plus
+        self.level1 = PercentStage()
+        self.level2 = PercentStage() if norm_ctrl & NORM_PCT_NESTED else None
+        self.step3 = Step3Stage(bool(norm_ctrl & NORM_UTF8_OVERLONG), bool(norm_ctrl & NORM_HTML_ENTITY))
+
+    @property
+    def encoded(self):
+        return bool(self.level2 and self.level2.decoded) or self.step3.decoded
+
+    def held(self):
+        """Bytes not yet out, oldest first, each stage's in its own terms."""
+        stages = [self.step3, self.level2, self.level1]
+        return b"".join(bytes(stage.held) for stage in stages if stage)
+
+    def push(self, value):
+        if self.plus and value == PLUS:
+            value = SPACE
+        return self._pass(lambda stage, out: stage.push(value, out), first=True)
+
+    def finish(self):
+        return self._pass(lambda stage, out: stage.finish(out), first=False)
+
+    def _pass(self, action, first):
+        data = bytearray()
+        action(self.level1, data)
+        if self.level2:
+            level2 = bytearray()
+            for value in data:
+                self.level2.push(value, level2)
+            if not first:
+                self.level2.finish(level2)
+            data = level2
+        out = bytearray()
+        for value in data:
+            self.step3.push(value, out)
+        if not first:
+            self.step3.finish(out)
+        return fold(out)
