@@ -650,3 +650,80 @@ def test_tokens_under_each_setting():
     assert b"script" in request_tokens(text, norm_ctrl=NORM_PCT_NESTED)
     assert b"#x3c" not in request_tokens(text, norm_ctrl=NORM_HTML_ENTITY)
     assert b".." in request_tokens(text, norm_ctrl=NORM_UTF8_OVERLONG)
+
+
+# Builder, corpus and cosine reference under a setting
+
+import argparse  # noqa: E402
+
+from tjw_corpus import PAYLOADS, Encoder, Wire, generate  # noqa: E402
+from tjw_cosine import CosineClassifier, agreement  # noqa: E402
+from tjw_dict import Statistics, add_norm_options, norm_setting  # noqa: E402
+
+
+@pytest.mark.parametrize("style", Encoder.STYLES)
+def test_encoded_attack_strings_decode_back(style):
+    encoder = Encoder(1)
+    generator = random.Random(2)
+    for cls in range(1, len(PAYLOADS)):
+        for _ in range(20):
+            value = PAYLOADS[cls](generator)
+            wire = encoder.encode(value, style)
+            assert isinstance(wire, Wire) and wire.isascii()
+
+            # Escapes inside the attack string itself would be decoded a second time
+            if "%" in value:
+                continue
+            assert normalize_run(wire.encode(), False, NORM_ALL) == (value.lower().encode(), True)
+            assert normalize_run(wire.encode(), False, 0)[0] != value.lower().encode()
+
+
+@pytest.fixture(scope="module")
+def encoded_corpus():
+    return generate("train", 60, encoded=True), generate("heldout", 20, encoded=True)
+
+
+def test_encoded_corpus(encoded_corpus):
+    train, heldout = encoded_corpus
+    assert generate("heldout", 20, encoded=True) == heldout
+    assert generate("heldout", 20) != heldout
+    for requests in (train, heldout):
+        text = b"".join(data for _, data in requests)
+        for mark in (b"%2527", b"%26%23", b"%26%23x", b"%26%23X", b"%26lt%3B", b"%C0%", b"%E0%80%", b"%F0%80%80%"):
+            assert mark.lower() in text.lower(), mark
+
+
+def test_encoded_flag_on_the_corpus(encoded_corpus):
+    _, heldout = encoded_corpus
+    model = Model()
+    model.reg_write(NORM_CTRL, NORM_ALL)
+    flagged = [0] * len(PAYLOADS)
+    for number, (cls, data) in enumerate(heldout):
+        verdict, = model.beat(number, data, True, True, open=True, close=True)
+        flagged[cls] += bool(verdict.flags & ENCODED)
+    assert flagged[0] == 0 and all(count >= 2 for count in flagged[1:])
+
+
+def test_statistics_tokenize_under_the_setting():
+    data = b"GET /?q=%253Cscript%253E&r=%26%2360%3Bb%26gt%3B HTTP/1.1\r\n\r\n"
+    plain = Statistics([(1, data)])
+    nested = Statistics([(1, data)], NORM_ALL)
+    assert b"%3cscript%3e" in plain.index and b"script" not in plain.index
+    assert b"script" in nested.index and b"gt" not in nested.index
+    assert CosineClassifier(nested).stats.tokens(data) == request_tokens(data, NORM_ALL)
+
+
+def test_norm_options():
+    parser = argparse.ArgumentParser()
+    add_norm_options(parser)
+    assert norm_setting(parser.parse_args([])) == 0
+    assert norm_setting(parser.parse_args(["--pct-nested"])) == NORM_PCT_NESTED
+    assert norm_setting(parser.parse_args(["--utf8-overlong", "--html-entity"])) == \
+        NORM_UTF8_OVERLONG | NORM_HTML_ENTITY
+
+
+def test_accuracy_on_the_encoded_corpus():
+    train, heldout = generate("train", 300, encoded=True), generate("heldout", 100, encoded=True)
+    rate, misses, results = agreement(train, heldout, norm_ctrl=NORM_ALL)
+    assert len(results) == 800
+    assert rate >= 0.95, f"{len(misses)} misses"

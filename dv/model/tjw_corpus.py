@@ -19,6 +19,10 @@ from tjw_dict import CLASS_NAMES  # noqa: E402
 
 SEEDS = {"train": 1, "heldout": 2}
 
+# The encoded variants draw from their own generator, so the requests around them stay as they are
+ENCODER_SEED_OFFSET = 1000
+ENCODED_SHARE = 0.5
+
 # Template pools
 PATHS = ["/index.php", "/search", "/shop/item", "/cart/add", "/account/profile", "/news/view",
          "/login", "/api/v1/orders", "/blog/post", "/forum/thread", "/catalog/list",
@@ -185,11 +189,94 @@ def ssi(generator):
 PAYLOADS = [valid_value, xss, sqli, ldapi, xpathi, traversal, cmdexec, ssi]
 
 
+# Encoded variants
+
+class Wire(str):
+    """A value already encoded for the wire, sent as it is."""
+
+
+def _hex_case(generator, text):
+    return text.upper() if generator.random() < 0.5 else text.lower()
+
+
+def _percent(generator, values):
+    return "".join(_hex_case(generator, "%%%02X" % value) for value in values)
+
+
+def _character_reference(generator, char, style):
+    """A reference to char, and the characters that must not follow it when it has no semicolon."""
+    code = ord(char)
+    named = {"<": "lt", ">": "gt", "&": "amp", '"': "quot", "'": "apos"}
+    if style == "named" and char in named:
+        return f"&{named[char]};", ""
+    zeros = generator.choice([0, 0, 1, 3])
+    if style == "hex":
+        text = "&#" + generator.choice("xX") + _hex_case(generator, "%x" % code).rjust(zeros + 2, "0")
+        digits = "0123456789abcdefABCDEF"
+    else:
+        text = "&#" + str(code).rjust(zeros + 2, "0")
+        digits = "0123456789"
+    if generator.random() < 0.15:
+        return text, digits + ";"
+    return text + ";", ""
+
+
+def _overlong(char, form):
+    code = ord(char)
+    if form == 2:
+        return [0xC0 | code >> 6, 0x80 | code & 0x3F]
+    if form == 3:
+        return [0xE0, 0x80 | code >> 6, 0x80 | code & 0x3F]
+    return [0xF0, 0x80, 0x80 | code >> 6, 0x80 | code & 0x3F]
+
+
+class Encoder:
+    """Rewrites some attack strings as an evasive client would: double percent-encoding, HTML
+    character references (decimal, hex, named) and overlong UTF-8."""
+
+    STYLES = ["double", "decimal", "hex", "named", "overlong"]
+
+    def __init__(self, seed):
+        self.generator = random.Random(seed)
+
+    def maybe(self, value):
+        if self.generator.random() >= ENCODED_SHARE:
+            return value
+        return self.encode(value, self.generator.choice(self.STYLES))
+
+    def encode(self, value, style):
+        generator = self.generator
+        if style == "double":
+            return Wire(urllib.parse.quote(urllib.parse.quote(value, safe=""), safe=""))
+        out = []
+        open_digits = ""
+        encoded = False
+
+        # The first special character is always encoded, later ones mostly
+        for char in value:
+            special = not char.isalnum() and char != " "
+            if not special or encoded and generator.random() < 0.2:
+                if char in open_digits:
+                    out.append("%3B")
+                open_digits = ""
+                out.append(urllib.parse.quote(char, safe=""))
+            elif style == "overlong":
+                open_digits = ""
+                out.append(_percent(generator, _overlong(char, generator.choice([2, 2, 3, 4]))))
+            else:
+                text, open_digits = _character_reference(generator, char, style)
+                out.append(urllib.parse.quote(text, safe=""))
+            encoded |= special
+        return Wire("".join(out))
+
+
 # Requests
 
 def encode(generator, value, form):
     """Percent-encode as a client would, with some variation in what is kept literal."""
     safe = pick(generator, ["", "/", "/()", "'*"])
+    if isinstance(value, Wire):
+        return value
     if form:
         return urllib.parse.quote_plus(value, safe=safe)
     return urllib.parse.quote(value, safe=safe)
@@ -221,12 +308,13 @@ def fields(generator, templates, values):
     return list(zip(names, values))
 
 
-def request(generator, templates, cls):
+def request(generator, templates, cls, encoder=None):
     payload = PAYLOADS[cls]
     count = generator.randint(1, 3)
     values = [valid_value(generator) for _ in range(count)]
     if cls:
-        values[generator.randrange(count)] = payload(generator)
+        value = payload(generator)
+        values[generator.randrange(count)] = encoder.maybe(value) if encoder else value
     pairs = fields(generator, templates, values)
     headers = {
         "Host": pick(generator, templates.hosts).encode(),
@@ -241,7 +329,11 @@ def request(generator, templates, cls):
         headers["X_Request_ID"] = b"%08x-%04x" % (generator.getrandbits(32), generator.getrandbits(16))
     path = pick(generator, templates.paths)
     if cls == 5 and generator.random() < 0.3:
-        path = path.rsplit("/", 1)[0] + "/" + urllib.parse.quote(payload(generator), safe="/.")
+        text = payload(generator)
+        wire = encoder.maybe(text) if encoder else text
+        if not isinstance(wire, Wire):
+            wire = urllib.parse.quote(text, safe="/.")
+        path = path.rsplit("/", 1)[0] + "/" + wire
     shape = generator.randrange(4)
     body = None
     unknown = {}
@@ -281,11 +373,13 @@ def request(generator, templates, cls):
     return bytes(packet)
 
 
-def generate(split, per_class, seed=None):
-    """(class, request) pairs of one set, classes interleaved."""
-    generator = random.Random(SEEDS[split] if seed is None else seed)
+def generate(split, per_class, seed=None, encoded=False):
+    """(class, request) pairs of one set, classes interleaved; encoded adds the encoded variants."""
+    seed = SEEDS[split] if seed is None else seed
+    generator = random.Random(seed)
+    encoder = Encoder(seed + ENCODER_SEED_OFFSET) if encoded else None
     templates = Templates(split)
-    return [(cls, request(generator, templates, cls))
+    return [(cls, request(generator, templates, cls, encoder))
             for _ in range(per_class) for cls in range(len(PAYLOADS))]
 
 
@@ -302,9 +396,11 @@ def main(argv=None):
     parser.add_argument("--out", required=True)
     parser.add_argument("--train", type=int, default=300, help="training requests per class")
     parser.add_argument("--heldout", type=int, default=100, help="held-out requests per class")
+    parser.add_argument("--encoded", action="store_true",
+                        help="rewrite half the attack strings with nested escapes, entities or overlong UTF-8")
     args = parser.parse_args(argv)
     for split, count in (("train", args.train), ("heldout", args.heldout)):
-        write(args.out, split, generate(split, count))
+        write(args.out, split, generate(split, count, encoded=args.encoded))
     print(f"wrote {8 * args.train} training and {8 * args.heldout} held-out requests "
           f"under {args.out}")
 

@@ -9,8 +9,9 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from tjw_dict import CLASS_NAMES, Statistics, build, read_corpus  # noqa: E402
-from tjw_model import DICT_COMMIT, Model, request_tokens  # noqa: E402
+from tjw_dict import (  # noqa: E402
+    CLASS_NAMES, Statistics, add_norm_options, build, norm_setting, read_corpus)
+from tjw_model import DICT_COMMIT, NORM_CTRL, Model  # noqa: E402
 
 TARGET = 0.95
 
@@ -25,7 +26,7 @@ class CosineClassifier:
         self.references = tf * stats.idf
 
     def similarities(self, data):
-        counts = self.stats.vector(request_tokens(data))
+        counts = self.stats.vector(self.stats.tokens(data))
         total = counts.sum()
         if total == 0:
             return np.zeros(len(self.references))
@@ -39,9 +40,10 @@ class CosineClassifier:
         return int(np.argmax(self.similarities(data)))
 
 
-def model_labels(image, requests, dict_addr_width=11, beat_bytes=32):
+def model_labels(image, requests, dict_addr_width=11, beat_bytes=32, norm_ctrl=0):
     """Verdicts of the model with the image loaded, one flow per request."""
     model = Model(dict_addr_width=dict_addr_width)
+    model.reg_write(NORM_CTRL, norm_ctrl)
     model.load_image(1, image)
     model.reg_write(DICT_COMMIT, 1)
     verdicts = []
@@ -60,14 +62,14 @@ def model_labels(image, requests, dict_addr_width=11, beat_bytes=32):
     return verdicts
 
 
-def agreement(train, heldout, image=None, dict_addr_width=11):
+def agreement(train, heldout, image=None, dict_addr_width=11, norm_ctrl=0):
     """Agreement of the model with the cosine classifier, and the misses."""
     if image is None:
-        image, stats, _ = build(train, dict_addr_width=dict_addr_width)
+        image, stats, _ = build(train, dict_addr_width=dict_addr_width, norm_ctrl=norm_ctrl)
     else:
-        stats = Statistics(train)
+        stats = Statistics(train, norm_ctrl)
     cosine = CosineClassifier(stats)
-    verdicts = model_labels(image, heldout, dict_addr_width)
+    verdicts = model_labels(image, heldout, dict_addr_width, norm_ctrl=norm_ctrl)
     results = []
     for number, ((label, data), verdict) in enumerate(zip(heldout, verdicts)):
         results.append((number, label, cosine.classify(data), verdict.cls, verdict))
@@ -82,6 +84,7 @@ def main(argv=None):
     parser.add_argument("--heldout", required=True)
     parser.add_argument("--dict", help="image file; built from --train when left out")
     parser.add_argument("--dict-addr-width", type=int, default=11)
+    add_norm_options(parser)
     args = parser.parse_args(argv)
 
     train = read_corpus(args.train)
@@ -90,7 +93,7 @@ def main(argv=None):
     if args.dict:
         with open(args.dict, "rb") as handle:
             image = handle.read()
-    rate, misses, results = agreement(train, heldout, image, args.dict_addr_width)
+    rate, misses, results = agreement(train, heldout, image, args.dict_addr_width, norm_setting(args))
 
     cosine_right = sum(label == reference for _, label, reference, _, _ in results)
     model_right = sum(label == hardware for _, label, _, hardware, _ in results)

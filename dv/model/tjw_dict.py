@@ -24,6 +24,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from tjw_model import (  # noqa: E402
     CLASSES, CODEBOOK, IMAGE_BYTES, LEVELS, PARTITION_SPAN, PARTITIONS, VECTORS,
     request_tokens, token_indices)
+from tjw_normalize import NORM_HTML_ENTITY, NORM_PCT_NESTED, NORM_UTF8_OVERLONG  # noqa: E402
 
 CLASS_NAMES = ["valid", "xss", "sqli", "ldapi", "xpathi", "traversal", "cmdexec", "ssi"]
 
@@ -47,10 +48,11 @@ def read_corpus(root):
 
 
 class Statistics:
-    """Full, unquantized TF-IDF statistics of a training set."""
+    """Full, unquantized TF-IDF statistics of a training set, tokenized under one NORM_CTRL."""
 
-    def __init__(self, requests):
-        documents = [(cls, Counter(request_tokens(data))) for cls, data in requests]
+    def __init__(self, requests, norm_ctrl=0):
+        self.norm_ctrl = norm_ctrl
+        documents = [(cls, Counter(request_tokens(data, norm_ctrl))) for cls, data in requests]
         vocabulary = sorted(set().union(*(counts for _, counts in documents)))
         self.terms = vocabulary
         self.index = {term: position for position, term in enumerate(vocabulary)}
@@ -71,6 +73,9 @@ class Statistics:
                           where=totals > 0) * self.idf
         norms = np.linalg.norm(tfidf, axis=1, keepdims=True)
         self.weights = np.divide(tfidf, norms, out=np.zeros_like(tfidf), where=norms > 0)
+
+    def tokens(self, data):
+        return request_tokens(data, self.norm_ctrl)
 
     def vector(self, tokens):
         """Term counts of a request over the vocabulary (unknown terms dropped)."""
@@ -198,10 +203,22 @@ def build_image(quantized, k=3, dict_addr_width=11):
     return bytes(image)
 
 
-def build(requests, terms=4096, levels=8, k=3, dict_addr_width=11):
-    stats = Statistics(requests)
+def build(requests, terms=4096, levels=8, k=3, dict_addr_width=11, norm_ctrl=0):
+    stats = Statistics(requests, norm_ctrl)
     quantized = Quantized(stats, select_terms(stats, terms), levels)
     return build_image(quantized, k, dict_addr_width), stats, quantized
+
+
+# The image only matches a block whose NORM_CTRL is set the same way
+def add_norm_options(parser):
+    parser.add_argument("--pct-nested", action="store_true", help="NORM_CTRL.PCT_NESTED")
+    parser.add_argument("--utf8-overlong", action="store_true", help="NORM_CTRL.UTF8_OVERLONG")
+    parser.add_argument("--html-entity", action="store_true", help="NORM_CTRL.HTML_ENTITY")
+
+
+def norm_setting(args):
+    return (NORM_PCT_NESTED * args.pct_nested | NORM_UTF8_OVERLONG * args.utf8_overlong
+            | NORM_HTML_ENTITY * args.html_entity)
 
 
 def main(argv=None):
@@ -211,6 +228,7 @@ def main(argv=None):
     parser.add_argument("--levels", type=int, default=8)
     parser.add_argument("--k", type=int, default=3, help="partitions a term is inserted in")
     parser.add_argument("--dict-addr-width", type=int, default=11)
+    add_norm_options(parser)
     parser.add_argument("--out", required=True)
     args = parser.parse_args(argv)
     if not 1 <= args.levels <= LEVELS:
@@ -223,12 +241,13 @@ def main(argv=None):
     requests = read_corpus(args.train)
     if not requests:
         parser.error(f"no requests under {args.train}")
+    norm_ctrl = norm_setting(args)
     image, stats, quantized = build(requests, args.terms, args.levels, args.k,
-                                    args.dict_addr_width)
+                                    args.dict_addr_width, norm_ctrl)
     with open(args.out, "wb") as handle:
         handle.write(image)
     print(f"{len(requests)} requests, {len(stats.terms)} terms, {len(quantized.terms)} kept, "
-          f"{len(image)} bytes to {args.out}")
+          f"NORM_CTRL {norm_ctrl}, {len(image)} bytes to {args.out}")
 
 
 if __name__ == "__main__":
