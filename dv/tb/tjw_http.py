@@ -119,40 +119,58 @@ def _mixed_case(rng, word):
     return bytes(c ^ 0x20 if 0x61 <= c <= 0x7A and rng.random() < 0.3 else c for c in word)
 
 
-def _escaped(rng, word):
+# Nested escapes, references and overlong forms, whole, cut short and malformed
+ENCODED_PIECES = [
+    b"%2527", b"%25%32%37", b"%25%34", b"%25%3", b"%252541", b"%25%", b"%2526lt;", b"%2526%2365",
+    b"&#39;", b"&#0000039", b"&#x27", b"&#X3C;", b"&#256;", b"&#00000065;", b"&#;", b"&#x;", b"&#6",
+    b"&lt;", b"&LT;", b"&amp", b"&quot;", b"&apos;", b"&#x0000041;",
+    b"%c0%ae", b"%C1%81", b"%e0%80%af", b"%f0%80%81%81", b"\xc0\xae", b"\xe0\x81", b"\xf0\x80",
+    b"\xc0\xa6lt;", b"%26%2365%3B"]
+
+
+def _escaped(rng, word, encoded=False):
     out = bytearray()
     for c in word:
         roll = rng.random()
         if roll < 0.15:
             out += b"%" + (b"%02X" if rng.random() < 0.5 else b"%02x") % c
         elif roll < 0.18:
-            out += rng.choice([b"%", b"%4", b"%zz", b"%%", b"+", b"%2B", b"%25", b"%e9", b"\xe9"])
+            if encoded and rng.random() < 0.7:
+                out += rng.choice(ENCODED_PIECES)
+            else:
+                out += rng.choice([b"%", b"%4", b"%zz", b"%%", b"+", b"%2B", b"%25", b"%e9", b"\xe9"])
         else:
             out.append(c)
     return bytes(out)
 
 
-def nasty_request(rng):
-    """A request with odd escapes, case, line endings and body framing, sometimes malformed."""
+def nasty_request(rng, encoded=False):
+    """A request with odd escapes, case, line endings and body framing, sometimes malformed.
+    With encoded, some escapes are nested escapes, character references or overlong forms."""
     eol = b"\n" if rng.random() < 0.2 else CRLF
     method = rng.choice([b"GET", b"POST", b"post", b"PUT", b"DELETE", b"OPTIONS"])
-    path = b"/" + b"/".join(_escaped(rng, _mixed_case(rng, random_word(rng, 1, 8)))
+    path = b"/" + b"/".join(_escaped(rng, _mixed_case(rng, random_word(rng, 1, 8)), encoded)
                             for _ in range(rng.randint(0, 3)))
     if rng.random() < 0.6:
-        path += b"?" + b"&".join(_escaped(rng, random_word(rng, 1, 6)) + b"=" +
-                                 _escaped(rng, random_word(rng, 1, 12) + b" union" * rng.randint(0, 1))
-                                 .replace(b" ", b"+") for _ in range(rng.randint(1, 3)))
+        path += b"?" + b"&".join(_escaped(rng, random_word(rng, 1, 6), encoded) + b"=" +
+                                 _escaped(rng, random_word(rng, 1, 12) + b" union" * rng.randint(0, 1),
+                                          encoded).replace(b" ", b"+") for _ in range(rng.randint(1, 3)))
         if rng.random() < 0.2:
             path += b"?again=1"
     version = rng.choice([b" HTTP/1.1", b" HTTP/1.0", b"  HTTP/1.1", b"", b" HTTP/1.1\r"])
     lines = [method + b" " + path + version]
-    body = rng.choice([b"", b"a=1&b=%27+or+1%3D1", b"<script>alert(1)</script>", b"x" * rng.randint(1, 90),
-                       b"cmd=cat+%2Fetc%2Fpasswd&q=" + random_word(rng)])
+    bodies = [b"", b"a=1&b=%27+or+1%3D1", b"<script>alert(1)</script>", b"x" * rng.randint(1, 90),
+              b"cmd=cat+%2Fetc%2Fpasswd&q=" + random_word(rng)]
+    if encoded:
+        bodies += [b"a=1&b=%2527+or+1%253D1", b"&#60;script&#62;alert(1)&#x3C;/script&#x3e;",
+                   b"f=%c0%ae%c0%ae%c0%afetc%e0%80%afpasswd", b"q=&lt;svg&gt;&#0000065&#x4"]
+    body = rng.choice(bodies)
     form = rng.random() < 0.6
     framing = rng.random()
     headers = [(b"Host", b"h" + random_word(rng, 1, 6) + b".test")]
     if rng.random() < 0.3:
-        headers.append((b"X-" + random_word(rng, 1, 5), b"  " + _escaped(rng, random_word(rng)) + b" \t"))
+        name = b"X-" + random_word(rng, 1, 5)
+        headers.append((name, b"  " + _escaped(rng, random_word(rng), encoded) + b" \t"))
     if form:
         headers.append((rng.choice([b"Content-Type", b"content-type", b"CONTENT-TYPE"]),
                         rng.choice([FORM, FORM.upper() + b"; charset=utf-8", b" " + FORM + b" ;q=1",
