@@ -1,4 +1,4 @@
-"""Self-tests of run decoding: percent levels, overlong UTF-8, HTML entities."""
+"""Self-tests of run decoding."""
 
 import html
 import os
@@ -406,7 +406,7 @@ def test_run_decoder_held_tails(run, held):
 # The model
 
 from tjw_framing import (  # noqa: E402
-    BODY, DROP, EXPIRED, MALFORMED_LINE, NO_DICT, QUERY, SEP, TRUNCATED, ABORTED, FlowFramer)
+    ABORTED, BODY, DROP, EXPIRED, MALFORMED_LINE, NO_DICT, QUERY, SEP, TRUNCATED)
 from tjw_model import (  # noqa: E402
     CNT_FLAG_ENCODED, COUNTER, DICT_COMMIT, ENCODED, NORM_CTRL, OKAY, TIMING_COUNTERS, Model,
     Verdict, request_tokens)

@@ -1,4 +1,4 @@
-"""Decoding of one run: plus-to-space, percent levels, overlong UTF-8, HTML entities, case."""
+"""Decoding of one run of a request's bytes."""
 
 import urllib.parse
 
@@ -228,8 +228,8 @@ class Step3Stage:
 
 
 class RunDecoder:
-    """normalize_run on a run that arrives byte by byte; a byte leaves once nothing later in
-    the run can change it. The setting is taken at the run's first byte."""
+    """normalize_run on a run that arrives byte by byte. A byte leaves as soon as nothing
+    later in the run can change it."""
 
     def __init__(self, norm_ctrl, plus=False):
         self.plus = plus
