@@ -13,7 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from tjw_normalize import (  # noqa: E402
     NAMED_ENTITIES, NORM_ALL, NORM_HTML_ENTITY, NORM_PCT_NESTED, NORM_UTF8_OVERLONG, RunDecoder,
-    decode_step3, normalize_run, percent_decode)
+    decode_step3, fold, normalize_run, percent_decode)
 
 unquote = urllib.parse.unquote_to_bytes
 
@@ -239,15 +239,17 @@ def test_level_two_cut_examples():
 @pytest.mark.parametrize("sequence, value", [
     (b"&#0000065;", 0x41), (b"&#x00004A;", 0x4A), (b"&#X0000fF;", 0xFF), (b"&#255;", 0xFF)])
 def test_reference_cut_at_run_end(sequence, value):
-    for cut in prefixes(sequence) + [sequence]:
-        digits = cut.lstrip(b"&#").lstrip(b"xX").rstrip(b";")
-        out, decoded = normalize_run(cut, False, NORM_HTML_ENTITY)
-        if digits:
-            assert (out, decoded) == (bytes([value if cut == sequence else
-                                              int(digits, 16 if cut[2:3] in b"xX" else 10)]).lower(),
-                                      True), cut
-        else:
-            assert (out, decoded) == (cut.lower(), False), cut
+    hexadecimal = sequence[2:3] in (b"x", b"X")
+    start = 3 if hexadecimal else 2
+    for length in range(1, len(sequence) + 1):
+        cut = sequence[:length]
+        digits = cut[start:].rstrip(b";")
+        if not digits:
+            assert normalize_run(cut, False, NORM_HTML_ENTITY) == (cut.lower(), False)
+            continue
+        expected = fold(bytes([int(digits, 16 if hexadecimal else 10)]))
+        assert normalize_run(cut, False, NORM_HTML_ENTITY) == (expected, True), cut
+    assert normalize_run(sequence, False, NORM_HTML_ENTITY) == (fold(bytes([value])), True)
 
 
 def test_named_entity_cut_at_run_end():
