@@ -9,7 +9,7 @@ from cocotb.triggers import FallingEdge, Timer
 
 import tjw_model
 
-MK_W = 32
+MK_W = 33
 VECTORS = 9
 LEVELS = 8
 CLASSES = 8
@@ -19,6 +19,7 @@ HIT_CORRECTED = 36
 HIT_UNCORRECTABLE = 39
 HIT_IMAGE = 42
 FLAG_NO_DICT = 8
+FLAG_ENCODED = 9
 COUNT_MAX = 0xFFFF
 
 # The model reports a lookup's errors as a list once it knows the dictionary code
@@ -132,7 +133,7 @@ class ScoreBench:
                         tuple(scores >> (SCORE_W * cls) & 0xFFFFFFFF for cls in range(CLASSES)),
                         value >> (width + 272) & 0xFFFF,
                         value >> (width + 288) & 1,
-                        value >> (width + 289) & 0x1FF,
+                        value >> (width + 289) & 0x3FF,
                     ))
 
     # Item stream, scored by the model as it is made
@@ -169,6 +170,7 @@ class ScoreBench:
     def marker(self):
         request = self.request()
         flags = self.rng.getrandbits(6) if self.rng.random() < 0.3 else 0
+        flags |= int(self.rng.random() < 0.2) << FLAG_ENCODED
         flags |= int(request.no_dict) << FLAG_NO_DICT
         reqnum = self.rng.getrandbits(16)
         self.expected.append((self.flow, reqnum, tuple(request.scores),
