@@ -1,8 +1,9 @@
 // Decision unit. Score records land in a flop FIFO that takes two a cycle and
 // is sized for every credit, so it can never refuse one. One record a cycle
-// is popped into a two-stage verdict path (thresholds, then pairwise
-// compares with the winner and record build) that ends in a skid buffer on
-// m_axis_verdict. The whole verdict path holds when the skid buffer is full.
+// enters a single verdict stage (thresholds, pairwise compares, winner and
+// record build) that ends in a skid buffer on m_axis_verdict. A record that
+// finds the FIFO empty while the stage moves goes straight into the stage,
+// and the stage holds when the skid buffer is full.
 
 `include "tjw_defs.vh"
 
@@ -54,35 +55,33 @@ module tjw_decision #(
   reg [FIFO_DEPTH*SR_W-1:0] fifo_reg;
   reg [PTR_W-1:0] write_ptr_reg;
   reg [PTR_W-1:0] read_ptr_reg;
+  reg [FIFO_DEPTH-1:0] read_select_reg;
 
   wire empty = write_ptr_reg == read_ptr_reg;
   wire advance;
   wire pop = advance && !empty;
+
+  // A record that finds the FIFO empty and the path moving skips the FIFO.
+  // The second record of that cycle then takes the first write slot.
+  wire fall_through = advance && empty && s_sr_valid[0];
+  wire take = pop || fall_through;
+  wire [1:0] write_valid = fall_through ? {1'b0, s_sr_valid[1]} : s_sr_valid;
+  wire [SR_W-1:0] write_first = fall_through ? s_sr1 : s_sr0;
+
   wire [ADDR_W-1:0] write_addr = write_ptr_reg[ADDR_W-1:0];
   wire [ADDR_W-1:0] write_addr_next = write_addr + 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      write_ptr_reg <= {PTR_W{1'b0}};
-      read_ptr_reg  <= {PTR_W{1'b0}};
+      write_ptr_reg   <= {PTR_W{1'b0}};
+      read_ptr_reg    <= {PTR_W{1'b0}};
+      read_select_reg <= {{(FIFO_DEPTH - 1) {1'b0}}, 1'b1};
     end else begin
-      write_ptr_reg <= write_ptr_reg + {{(PTR_W - 1) {1'b0}}, s_sr_valid[0]} +
-          {{(PTR_W - 1) {1'b0}}, s_sr_valid[1]};
+      write_ptr_reg <= write_ptr_reg + {{(PTR_W - 1) {1'b0}}, write_valid[0]} +
+          {{(PTR_W - 1) {1'b0}}, write_valid[1]};
       if (pop) begin
-        read_ptr_reg <= read_ptr_reg + 1'b1;
-      end
-    end
-  end
-
-  // Entries and read mux, decoded per entry
-  reg [SR_W-1:0] head;
-  integer slot;
-
-  always @(*) begin
-    head = {SR_W{1'b0}};
-    for (slot = 0; slot < FIFO_DEPTH; slot = slot + 1) begin
-      if (read_ptr_reg[ADDR_W-1:0] == slot[ADDR_W-1:0]) begin
-        head = fifo_reg[slot*SR_W+:SR_W];
+        read_ptr_reg    <= read_ptr_reg + 1'b1;
+        read_select_reg <= {read_select_reg[FIFO_DEPTH-2:0], read_select_reg[FIFO_DEPTH-1]};
       end
     end
   end
@@ -93,43 +92,64 @@ module tjw_decision #(
       localparam [ADDR_W-1:0] ENTRY = entry;
 
       always @(posedge clk) begin
-        if (s_sr_valid[0] && write_addr == ENTRY) begin
-          fifo_reg[entry*SR_W+:SR_W] <= s_sr0;
-        end else if (s_sr_valid[1] && write_addr_next == ENTRY) begin
+        if (write_valid[0] && write_addr == ENTRY) begin
+          fifo_reg[entry*SR_W+:SR_W] <= write_first;
+        end else if (write_valid[1] && write_addr_next == ENTRY) begin
           fifo_reg[entry*SR_W+:SR_W] <= s_sr1;
         end
       end
     end
   endgenerate
 
-  // Stage 1: effective scores
-  reg                        valid1_reg;
-  reg  [           SR_W-1:0] record1_reg;
-  reg  [CLASSES*SCORE_W-1:0] effective1_reg;
+  // Head as a flat AND-OR on the one-hot read select, which keeps the read
+  // mux shallow in front of the compares
+  reg [SR_W-1:0] head;
+  integer slot;
 
-  wire [CLASSES*SCORE_W-1:0] head_scores = head[`TJW_SR_SCORES(FLOW_ID_WIDTH)];
-  wire [CLASSES*SCORE_W-1:0] effective;
+  always @(*) begin
+    head = {SR_W{1'b0}};
+    for (slot = 0; slot < FIFO_DEPTH; slot = slot + 1) begin
+      head = head | (fifo_reg[slot*SR_W+:SR_W] & {SR_W{read_select_reg[slot]}});
+    end
+  end
+
+  wire [SR_W-1:0] record = empty ? s_sr0 : head;
+  wire [CLASSES*SCORE_W-1:0] scores = record[`TJW_SR_SCORES(FLOW_ID_WIDTH)];
+
+  // Thresholds and pairwise compares side by side on the raw scores
+  wire [CLASSES-1:0] passed;
+  wire [PAIRS-1:0] raw_greater;
 
   genvar high;
   genvar low;
   generate
     for (high = 0; high < CLASSES; high = high + 1) begin : g_threshold
-      wire [SCORE_W-1:0] score = head_scores[high*SCORE_W+:SCORE_W];
+      wire [SCORE_W-1:0] score = scores[high*SCORE_W+:SCORE_W];
 
-      assign effective[high*SCORE_W+:SCORE_W] =
-          score >= cfg_thresh[high*SCORE_W+:SCORE_W] ? score : {SCORE_W{1'b0}};
+      assign passed[high] = score >= cfg_thresh[high*SCORE_W+:SCORE_W];
+    end
+
+    for (high = 1; high < CLASSES; high = high + 1) begin : g_high
+      for (low = 0; low < high; low = low + 1) begin : g_low
+        localparam PAIR = pair(high, low);
+
+        assign raw_greater[PAIR] = scores[high*SCORE_W+:SCORE_W] > scores[low*SCORE_W+:SCORE_W];
+      end
     end
   endgenerate
 
-  // Stage 2: every pair compared, then the winner and the verdict record
+  // Compare of the effective scores, where a score below its threshold
+  // counts as zero
   wire [PAIRS-1:0] greater;
 
   generate
-    for (high = 1; high < CLASSES; high = high + 1) begin : g_high
-      for (low = 0; low < high; low = low + 1) begin : g_low
-        assign greater[pair(
-            high, low
-        )] = effective1_reg[high*SCORE_W+:SCORE_W] > effective1_reg[low*SCORE_W+:SCORE_W];
+    for (high = 1; high < CLASSES; high = high + 1) begin : g_effective_high
+      wire nonzero = |scores[high*SCORE_W+:SCORE_W];
+
+      for (low = 0; low < high; low = low + 1) begin : g_effective_low
+        localparam PAIR = pair(high, low);
+
+        assign greater[PAIR] = passed[high] && nonzero && (!passed[low] || raw_greater[PAIR]);
       end
     end
   endgenerate
@@ -159,44 +179,37 @@ module tjw_decision #(
     end
   end
 
-  wire [FLAG_W-1:0] flags1 = record1_reg[`TJW_SR_FLAGS(FLOW_ID_WIDTH)];
+  // Verdict record
+  wire [FLAG_W-1:0] flags = record[`TJW_SR_FLAGS(FLOW_ID_WIDTH)];
   reg [VERDICT_W-1:0] verdict;
 
   always @(*) begin
     verdict = {VERDICT_W{1'b0}};
-    verdict[`TJW_VD_FLOW] = {
-      {(16 - FLOW_ID_WIDTH) {1'b0}}, record1_reg[`TJW_SR_FLOW(FLOW_ID_WIDTH)]
-    };
-    verdict[`TJW_VD_REQNUM] = record1_reg[`TJW_SR_REQNUM(FLOW_ID_WIDTH)];
+    verdict[`TJW_VD_FLOW] = {{(16 - FLOW_ID_WIDTH) {1'b0}}, record[`TJW_SR_FLOW(FLOW_ID_WIDTH)]};
+    verdict[`TJW_VD_REQNUM] = record[`TJW_SR_REQNUM(FLOW_ID_WIDTH)];
     verdict[`TJW_VD_CLASS] = winner_class;
     verdict[`TJW_VD_ATTACK] = winner_class != 3'd0;
-    verdict[`TJW_VD_IMAGE] = record1_reg[
-    `TJW_SR_IMAGE(FLOW_ID_WIDTH)
-    ] && !flags1[`TJW_FLAG_NO_DICT];
-    verdict[`TJW_VD_TOKENS] = record1_reg[`TJW_SR_TOKENS(FLOW_ID_WIDTH)];
-    verdict[`TJW_VD_FLAGS] = flags1;
-    verdict[`TJW_VD_SCORES] = record1_reg[`TJW_SR_SCORES(FLOW_ID_WIDTH)];
+    verdict[`TJW_VD_IMAGE] = record[`TJW_SR_IMAGE(FLOW_ID_WIDTH)] && !flags[`TJW_FLAG_NO_DICT];
+    verdict[`TJW_VD_TOKENS] = record[`TJW_SR_TOKENS(FLOW_ID_WIDTH)];
+    verdict[`TJW_VD_FLAGS] = flags;
+    verdict[`TJW_VD_SCORES] = scores;
   end
 
-  reg                 valid2_reg;
-  reg [VERDICT_W-1:0] verdict2_reg;
+  // Verdict stage, moves or holds with the output buffer's ready
+  reg                 verdict_valid_reg;
+  reg [VERDICT_W-1:0] verdict_reg;
 
-  // Pipeline control, the whole path moves or holds together
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid1_reg <= 1'b0;
-      valid2_reg <= 1'b0;
+      verdict_valid_reg <= 1'b0;
     end else if (advance) begin
-      valid1_reg <= !empty;
-      valid2_reg <= valid1_reg;
+      verdict_valid_reg <= take;
     end
   end
 
   always @(posedge clk) begin
     if (advance) begin
-      record1_reg    <= head;
-      effective1_reg <= effective;
-      verdict2_reg   <= verdict;
+      verdict_reg <= verdict;
     end
   end
 
@@ -208,9 +221,9 @@ module tjw_decision #(
   ) u_output (
       .clk            (clk),
       .rst_n          (rst_n),
-      .s_valid        (valid2_reg),
+      .s_valid        (verdict_valid_reg),
       .s_ready        (skid_ready),
-      .s_data         (verdict2_reg),
+      .s_data         (verdict_reg),
       .m_valid        (m_axis_verdict_tvalid),
       .m_ready        (m_axis_verdict_tready),
       .m_data         (m_axis_verdict_tdata),
@@ -219,7 +232,7 @@ module tjw_decision #(
 
   assign advance = skid_ready;
 
-  // Credits and events, one cycle after the pop or the transfer
+  // Credits and events, one cycle after the take or the transfer
   wire              verdict_fire = m_axis_verdict_tvalid && m_axis_verdict_tready;
   wire [FLAG_W-1:0] verdict_flags = m_axis_verdict_tdata[`TJW_VD_FLAGS];
   reg               credit_reg;
@@ -236,7 +249,7 @@ module tjw_decision #(
       release_reg <= 1'b0;
       event_reg   <= 1'b0;
     end else begin
-      credit_reg  <= pop;
+      credit_reg  <= take;
       release_reg <= verdict_fire && !verdict_flags[`TJW_FLAG_NO_DICT];
       event_reg   <= verdict_fire;
     end

@@ -1,4 +1,4 @@
-// Assertions on the decision unit: record FIFO, verdict stream and verdict order
+// Assertions on the decision unit: record FIFO, credits, verdict stream and verdict order
 
 `include "tjw_defs.vh"
 
@@ -25,9 +25,11 @@ module tjw_decision_checker #(
     input logic img_release,
     input logic ev_verdict,
 
-    input logic [PTR_W-1:0] write_ptr_reg,
-    input logic [PTR_W-1:0] read_ptr_reg,
-    input logic             pop
+    input logic [     PTR_W-1:0] write_ptr_reg,
+    input logic [     PTR_W-1:0] read_ptr_reg,
+    input logic [FIFO_DEPTH-1:0] read_select_reg,
+    input logic                  pop,
+    input logic                  fall_through
 );
 
   localparam TAG_W = FLOW_ID_WIDTH + 16;
@@ -51,13 +53,62 @@ module tjw_decision_checker #(
         "score record FIFO overflow (%0d held, %0d arriving)", $sampled(used), $sampled(arriving)
     );
 
-  a_credit_per_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |=> credit_return)
-  else $error("pop without a credit");
+  a_read_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_select_reg == FIFO_DEPTH'(1) << read_ptr_reg[PTR_W-2:0])
+  else $error("read select does not match the read pointer");
 
-  a_credit_only_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_return |-> $past(pop))
-  else $error("credit without a pop");
+  // Credits: one per record that leaves the FIFO or falls through it
+  wire take = pop || fall_through;
+
+  a_one_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pop && fall_through))
+  else $error("pop and fall-through in one cycle");
+
+  a_fall_through_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) fall_through |-> used == '0 && s_sr_valid[0])
+  else $error("fall-through past a held record");
+
+  a_credit_per_take :
+  assert property (@(posedge clk) disable iff (!rst_n) take |=> credit_return)
+  else $error("record taken without a credit");
+
+  a_credit_only_take :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_return |-> $past(take))
+  else $error("credit without a record taken");
+
+  // Records in, less credits out, is what the FIFO holds plus this cycle's
+  // credit
+  logic [PTR_W:0] outstanding_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_reg <= '0;
+    end else begin
+      outstanding_reg <= outstanding_reg + arriving - {{PTR_W{1'b0}}, credit_return};
+    end
+  end
+
+  a_credit_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outstanding_reg == {1'b0, used} + {{PTR_W{1'b0}}, credit_return})
+  else
+    $error(
+        "credit count off: %0d outstanding, %0d held, credit %0d",
+        $sampled(
+            outstanding_reg
+        ),
+        $sampled(
+            used
+        ),
+        $sampled(
+            credit_return
+        )
+    );
+
+  a_credit_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding_reg <= FIFO_DEPTH)
+  else $error("more records outstanding than credits");
 
   // Verdict stream
   a_valid_held :
@@ -150,6 +201,12 @@ module tjw_decision_checker #(
         )
     );
 
+  c_fall_through :
+  cover property (@(posedge clk) disable iff (!rst_n) fall_through);
+
+  c_fall_through_second_held :
+  cover property (@(posedge clk) disable iff (!rst_n) fall_through && s_sr_valid[1]);
+
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) used == FIFO_DEPTH);
 
@@ -177,5 +234,7 @@ bind tjw_decision tjw_decision_checker #(
     .ev_verdict           (ev_verdict),
     .write_ptr_reg        (write_ptr_reg),
     .read_ptr_reg         (read_ptr_reg),
-    .pop                  (pop)
+    .read_select_reg      (read_select_reg),
+    .pop                  (pop),
+    .fall_through         (fall_through)
 );

@@ -18,8 +18,8 @@ module tjw_decision_proof (
   localparam SR_W = `TJW_SR_W(FLOW_ID_WIDTH);
   localparam PROGRESS_LIMIT = 8;
 
-  // Two verdict stages and two output buffer entries
-  localparam PATH = 4;
+  // One verdict stage and two output buffer entries
+  localparam PATH = 3;
 
   // Reset in the first cycle
   reg started = 1'b0;
