@@ -1,4 +1,4 @@
-# Verdict order through the record FIFO and output path, four flows, four-record FIFO.
+# Verdict order and the credit count through the record FIFO and output path, four flows, four-record FIFO.
 # The file paths are relative, so run sby from this folder.
 
 [tasks]

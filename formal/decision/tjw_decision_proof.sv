@@ -96,6 +96,8 @@ module tjw_decision_proof (
       .ev_verdict_flags     ()
   );
 
+  wire [2:0] fifo_used = dut.write_ptr_reg - dut.read_ptr_reg;
+
   // Progress: with tready high, something held leaves within the limit
   reg [3:0] stalled_reg;
 
@@ -134,6 +136,9 @@ module tjw_decision_proof (
       // Nothing beyond the credits and the verdict path is ever held
       assert (held_reg <= DEPTH + PATH);
       assert (credits <= DEPTH);
+
+      // Every credit not held upstream sits in the FIFO or is on its way back
+      assert ({1'b0, credits} + {1'b0, fifo_used} + {3'b0, credit_return} == DEPTH);
       assert (stalled_reg < PROGRESS_LIMIT);
       if (held_reg == 4'd0) begin
         assert (!tvalid);
