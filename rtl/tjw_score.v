@@ -144,13 +144,18 @@ module tjw_score #(
   reg [FLOW_ID_WIDTH-1:0] flow1_reg;
   reg [FLOW_ID_WIDTH-1:0] switch_flow1_reg;
 
+  reg                     lookup1_reg;
+  reg [FLOW_ID_WIDTH-1:0] lookup_flow1_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
+      lookup1_reg     <= 1'b0;
       valid1_reg      <= 1'b0;
       mark_valid1_reg <= {MARKERS{1'b0}};
       start1_reg      <= 1'b0;
       switch1_reg     <= 1'b0;
     end else begin
+      lookup1_reg <= s_hit_valid && (s_hit_start && !s_hit_init || switch_in && !s_hit_switch_init);
       valid1_reg <= s_hit_valid;
       mark_valid1_reg <= mark_valid_in;
       start1_reg <= s_hit_valid && s_hit_start;
@@ -165,21 +170,15 @@ module tjw_score #(
     mark1_reg         <= tag_in;
     flow1_reg         <= s_hit_flow;
     switch_flow1_reg  <= s_hit_switch_flow;
+    lookup_flow1_reg  <= s_hit_start ? s_hit_flow : s_hit_switch_flow;
   end
 
-  // Slice lookup, straight from the group. A switch that only splits the
-  // segment looks up too, which keeps the flow compare off the macro pins.
-  // Its result is never used, and the start spacing still leaves a port
-  // cycle for every write-back.
-  wire lookup_valid = s_hit_valid &&
-      (s_hit_start && !s_hit_init || s_hit_switch && !s_hit_switch_init);
-  wire [FLOW_ID_WIDTH-1:0] lookup_flow = s_hit_start ? s_hit_flow : s_hit_switch_flow;
-
-  // Stage 1: codebook values, lane regions and products
+  // Stage 1: codebook values and lane regions
   reg [LANES-1:0] count1_reg;
   reg [LANES-1:0] dict_error1_reg;
   reg [LANES*PIECES-1:0] piece1_reg;
-  reg [LANES*CLASSES*PRODUCT_W-1:0] product1_reg;
+  reg [LANES*8-1:0] idf1_reg;
+  reg [LANES*CLASSES*8-1:0] weight1_reg;
 
   genvar lane;
   genvar category;
@@ -189,7 +188,6 @@ module tjw_score #(
       wire lane_valid = s_hit_valid && s_hit_lane_valid[lane];
       wire image = hit[`TJW_HIT_IMAGE];
       wire [`TJW_CB_W-1:0] idf_book = codebook_reg[image?VECTORS : 0];
-      wire [7:0] idf = (lane_valid && hit[3]) ? idf_book[hit[2:0]*8+:8] : 8'd0;
       wire [POS_W-1:0] lane_pos = lane;
       integer piece_index;
 
@@ -211,30 +209,85 @@ module tjw_score #(
           piece1_reg[piece_index*LANES+lane] <=
               region == piece_region[piece_index*REGION_W+:REGION_W];
         end
+        idf1_reg[lane*8+:8] <= (lane_valid && hit[3]) ? idf_book[hit[2:0]*8+:8] : 8'd0;
       end
 
       for (category = 0; category < CLASSES; category = category + 1) begin : g_category
         localparam VECTOR = category + 1;
-        localparam PRODUCT = lane * CLASSES + category;
         wire [`TJW_CB_W-1:0] class_book = codebook_reg[image?VECTORS+VECTOR : VECTOR];
         wire class_hit = hit[4*VECTOR+3];
         wire [2:0] class_level = hit[4*VECTOR+:3];
-        wire [7:0] weight = class_hit ? class_book[class_level*8+:8] : 8'd0;
 
         always @(posedge clk) begin
-          product1_reg[PRODUCT*PRODUCT_W+:PRODUCT_W] <= idf * weight;
+          weight1_reg[(lane*CLASSES+category)*8+:8] <=
+              class_hit ? class_book[class_level*8+:8] : 8'd0;
         end
       end
     end
   endgenerate
 
-  // Stage 2: piece sums
+  // Stage 2: products
+  reg                               valid2_reg;
+  reg [                MARKERS-1:0] mark_valid2_reg;
+  reg                               start2_reg;
+  reg                               switch2_reg;
+  reg [                MARKERS-1:0] after_switch2_reg;
+  reg                               init2_reg;
+  reg                               switch_init2_reg;
+  reg [          MARKERS*TAG_W-1:0] mark2_reg;
+  reg [          FLOW_ID_WIDTH-1:0] flow2_reg;
+  reg [          FLOW_ID_WIDTH-1:0] switch_flow2_reg;
+  reg [                  LANES-1:0] count2_reg;
+  reg [                  LANES-1:0] dict_error2_reg;
+  reg [           LANES*PIECES-1:0] piece2_reg;
+  reg [LANES*CLASSES*PRODUCT_W-1:0] product2_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid2_reg      <= 1'b0;
+      mark_valid2_reg <= {MARKERS{1'b0}};
+      start2_reg      <= 1'b0;
+      switch2_reg     <= 1'b0;
+      count2_reg      <= {LANES{1'b0}};
+    end else begin
+      valid2_reg      <= valid1_reg;
+      mark_valid2_reg <= mark_valid1_reg;
+      start2_reg      <= start1_reg;
+      switch2_reg     <= switch1_reg;
+      count2_reg      <= count1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    after_switch2_reg <= after_switch1_reg;
+    init2_reg         <= init1_reg;
+    switch_init2_reg  <= switch_init1_reg;
+    mark2_reg         <= mark1_reg;
+    flow2_reg         <= flow1_reg;
+    switch_flow2_reg  <= switch_flow1_reg;
+    dict_error2_reg   <= dict_error1_reg;
+    piece2_reg        <= piece1_reg;
+  end
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_product
+      for (category = 0; category < CLASSES; category = category + 1) begin : g_category
+        localparam PRODUCT = lane * CLASSES + category;
+
+        always @(posedge clk) begin
+          product2_reg[PRODUCT*PRODUCT_W+:PRODUCT_W] <= idf1_reg[lane*8+:8] * weight1_reg[PRODUCT*8+:8];
+        end
+      end
+    end
+  endgenerate
+
+  // Stage 3: piece sums
   wire [PIECE_W-1:0] piece_sum[0:PIECES-1];
 
   genvar piece;
   generate
     for (piece = 0; piece < PIECES; piece = piece + 1) begin : g_piece
-      wire [LANES-1:0] member = piece1_reg[piece*LANES+:LANES];
+      wire [LANES-1:0] member = piece2_reg[piece*LANES+:LANES];
 
       for (category = 0; category < CLASSES; category = category + 1) begin : g_category
         // Balanced adder tree, leaves at LANES to 2 * LANES - 1
@@ -245,7 +298,7 @@ module tjw_score #(
           for (index = 0; index < LANES; index = index + 1) begin
             node[LANES+index] = member[index] ?
                 {{(SUM_W - PRODUCT_W) {1'b0}},
-                 product1_reg[(index*CLASSES+category)*PRODUCT_W+:PRODUCT_W]} :
+                 product2_reg[(index*CLASSES+category)*PRODUCT_W+:PRODUCT_W]} :
                 {SUM_W{1'b0}};
           end
           for (index = LANES - 1; index > 0; index = index - 1) begin
@@ -262,69 +315,68 @@ module tjw_score #(
       always @(*) begin
         lanes = {LANE_COUNT_W{1'b0}};
         for (count_index = 0; count_index < LANES; count_index = count_index + 1) begin
-          lanes = lanes + {{(LANE_COUNT_W - 1) {1'b0}}, member[count_index] && count1_reg[count_index]};
+          lanes = lanes + {{(LANE_COUNT_W - 1) {1'b0}}, member[count_index] && count2_reg[count_index]};
         end
       end
 
       assign piece_sum[piece][CLASSES*SUM_W+:LANE_COUNT_W] = lanes;
-      assign piece_sum[piece][PIECE_W-1] = |(member & count1_reg & dict_error1_reg);
+      assign piece_sum[piece][PIECE_W-1] = |(member & count2_reg & dict_error2_reg);
     end
   endgenerate
 
-  wire first_marked = mark_valid1_reg[0] && !after_switch1_reg[0];
-  wire second_marked = mark_valid1_reg[0] && after_switch1_reg[0] ||
-      mark_valid1_reg[1] && after_switch1_reg[1];
+  wire first_marked = mark_valid2_reg[0] && !after_switch2_reg[0];
+  wire second_marked = mark_valid2_reg[0] && after_switch2_reg[0] ||
+      mark_valid2_reg[1] && after_switch2_reg[1];
 
-  reg valid2_reg;
-  reg [MARKERS-1:0] mark_valid2_reg;
-  reg start2_reg;
-  reg switch2_reg;
-  reg [MARKERS-1:0] after_switch2_reg;
-  reg switch_init2_reg;
-  reg [MARKERS*TAG_W-1:0] mark2_reg;
-  reg [FLOW_ID_WIDTH-1:0] flow2_reg;
-  reg [FLOW_ID_WIDTH-1:0] switch_flow2_reg;
-  reg first_marked2_reg;
-  reg second_marked2_reg;
-  reg [PIECE_W-1:0] first_head2_reg;
-  reg [PIECE_W-1:0] first_open2_reg;
-  reg [PIECE_W-1:0] second_head2_reg;
-  reg [PIECE_W-1:0] second_open2_reg;
-  reg [PIECE_W-1:0] extra2_reg;
+  reg valid3_reg;
+  reg [MARKERS-1:0] mark_valid3_reg;
+  reg start3_reg;
+  reg switch3_reg;
+  reg [MARKERS-1:0] after_switch3_reg;
+  reg switch_init3_reg;
+  reg [MARKERS*TAG_W-1:0] mark3_reg;
+  reg [FLOW_ID_WIDTH-1:0] flow3_reg;
+  reg [FLOW_ID_WIDTH-1:0] switch_flow3_reg;
+  reg first_marked3_reg;
+  reg second_marked3_reg;
+  reg [PIECE_W-1:0] first_head3_reg;
+  reg [PIECE_W-1:0] first_open3_reg;
+  reg [PIECE_W-1:0] second_head3_reg;
+  reg [PIECE_W-1:0] second_open3_reg;
+  reg [PIECE_W-1:0] extra3_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid2_reg      <= 1'b0;
-      mark_valid2_reg <= {MARKERS{1'b0}};
-      start2_reg      <= 1'b0;
-      switch2_reg     <= 1'b0;
+      valid3_reg      <= 1'b0;
+      mark_valid3_reg <= {MARKERS{1'b0}};
+      start3_reg      <= 1'b0;
+      switch3_reg     <= 1'b0;
     end else begin
-      valid2_reg      <= valid1_reg;
-      mark_valid2_reg <= mark_valid1_reg;
-      start2_reg      <= start1_reg;
-      switch2_reg     <= switch1_reg;
+      valid3_reg      <= valid2_reg;
+      mark_valid3_reg <= mark_valid2_reg;
+      start3_reg      <= start2_reg;
+      switch3_reg     <= switch2_reg;
     end
   end
 
   always @(posedge clk) begin
-    after_switch2_reg  <= after_switch1_reg;
-    switch_init2_reg   <= switch_init1_reg;
-    mark2_reg          <= mark1_reg;
-    flow2_reg          <= flow1_reg;
-    switch_flow2_reg   <= switch_flow1_reg;
-    first_marked2_reg  <= first_marked;
-    second_marked2_reg <= second_marked;
-    first_head2_reg    <= piece_sum[FIRST_HEAD];
-    first_open2_reg    <= piece_sum[FIRST_OPEN];
-    second_head2_reg   <= piece_sum[SECOND_HEAD];
-    second_open2_reg   <= piece_sum[SECOND_OPEN];
-    extra2_reg         <= piece_sum[EXTRA];
+    after_switch3_reg  <= after_switch2_reg;
+    switch_init3_reg   <= switch_init2_reg;
+    mark3_reg          <= mark2_reg;
+    flow3_reg          <= flow2_reg;
+    switch_flow3_reg   <= switch_flow2_reg;
+    first_marked3_reg  <= first_marked;
+    second_marked3_reg <= second_marked;
+    first_head3_reg    <= piece_sum[FIRST_HEAD];
+    first_open3_reg    <= piece_sum[FIRST_OPEN];
+    second_head3_reg   <= piece_sum[SECOND_HEAD];
+    second_open3_reg   <= piece_sum[SECOND_OPEN];
+    extra3_reg         <= piece_sum[EXTRA];
   end
 
-  // Context slice. We look up straight from the group and register the
-  // result in stage 2, which keeps the slice's forwarding muxes out of the
-  // accumulate loop. Stores go out the cycle after stage 3, at most one per
-  // two cycles.
+  // Context slice. We look up from stage 1 and register the result in stage
+  // 3, which keeps the slice's forwarding muxes out of the accumulate loop.
+  // Stores go out the cycle after stage 4, at most one per two cycles.
   wire [STATE_W-1:0] ctx_data;
 
   // Only watched by the checker
@@ -342,8 +394,8 @@ module tjw_score #(
   ) u_slice (
       .clk         (clk),
       .rst_n       (rst_n),
-      .lookup_valid(lookup_valid),
-      .lookup_flow (lookup_flow),
+      .lookup_valid(lookup1_reg),
+      .lookup_flow (lookup_flow1_reg),
       .lookup_ready(lookup_ready),
       .ctx_data    (ctx_data),
       .store_valid (store_valid_reg),
@@ -352,31 +404,31 @@ module tjw_score #(
       .wait_event  (wait_event)
   );
 
-  // Stage 3: accumulate
+  // Stage 4: accumulate
   reg active_reg;
   reg [FLOW_ID_WIDTH-1:0] work_flow_reg;
   reg [STATE_W-1:0] work_reg;
 
-  wire active_next = active_reg || valid2_reg && (start2_reg || switch2_reg);
-  wire [FLOW_ID_WIDTH-1:0] work_flow_next = !valid2_reg ? work_flow_reg :
-      switch2_reg ? switch_flow2_reg : (start2_reg ? flow2_reg : work_flow_reg);
+  wire active_next = active_reg || valid3_reg && (start3_reg || switch3_reg);
+  wire [FLOW_ID_WIDTH-1:0] work_flow_next = !valid3_reg ? work_flow_reg :
+      switch3_reg ? switch_flow3_reg : (start3_reg ? flow3_reg : work_flow_reg);
 
-  // Base of the first segment, chosen in stage 2. A start on the flow we
+  // Base of the first segment, chosen in stage 3. A start on the flow we
   // are just leaving takes our own registers, because the slice only gets
   // that state two cycles later.
-  reg [STATE_W-1:0] ctx2_reg;
-  reg first_ctx2_reg;
-  reg first_zero2_reg;
+  reg [STATE_W-1:0] ctx3_reg;
+  reg first_ctx3_reg;
+  reg first_zero3_reg;
 
   always @(posedge clk) begin
-    ctx2_reg        <= ctx_data;
-    first_ctx2_reg  <= start1_reg && !init1_reg && !(active_next && work_flow_next == flow1_reg);
-    first_zero2_reg <= start1_reg && init1_reg;
+    ctx3_reg        <= ctx_data;
+    first_ctx3_reg  <= start2_reg && !init2_reg && !(active_next && work_flow_next == flow2_reg);
+    first_zero3_reg <= start2_reg && init2_reg;
   end
 
-  wire [STATE_W-1:0] first_base = first_ctx2_reg ? ctx2_reg :
-      (first_zero2_reg ? {STATE_W{1'b0}} : work_reg);
-  wire [STATE_W-1:0] second_base = switch_init2_reg ? {STATE_W{1'b0}} : ctx2_reg;
+  wire [STATE_W-1:0] first_base = first_ctx3_reg ? ctx3_reg :
+      (first_zero3_reg ? {STATE_W{1'b0}} : work_reg);
+  wire [STATE_W-1:0] second_base = switch_init3_reg ? {STATE_W{1'b0}} : ctx3_reg;
 
   // Adds a piece to an open request, saturating each field
   function [STATE_W-1:0] accumulate;
@@ -418,10 +470,10 @@ module tjw_score #(
     end
   endfunction
 
-  wire [STATE_W-1:0] first_total = accumulate(first_base, first_head2_reg);
-  wire [STATE_W-1:0] second_total = accumulate(second_base, second_head2_reg);
-  wire [STATE_W-1:0] first_close = first_marked2_reg ? fresh(first_open2_reg) : first_total;
-  wire [STATE_W-1:0] second_close = second_marked2_reg ? fresh(second_open2_reg) : second_total;
+  wire [STATE_W-1:0] first_total = accumulate(first_base, first_head3_reg);
+  wire [STATE_W-1:0] second_total = accumulate(second_base, second_head3_reg);
+  wire [STATE_W-1:0] first_close = first_marked3_reg ? fresh(first_open3_reg) : first_total;
+  wire [STATE_W-1:0] second_close = second_marked3_reg ? fresh(second_open3_reg) : second_total;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -430,18 +482,18 @@ module tjw_score #(
       work_reg        <= {STATE_W{1'b0}};
       store_valid_reg <= 1'b0;
     end else begin
-      store_valid_reg <= valid2_reg && active_reg && (start2_reg || switch2_reg);
+      store_valid_reg <= valid3_reg && active_reg && (start3_reg || switch3_reg);
       active_reg    <= active_next;
       work_flow_reg <= work_flow_next;
-      if (valid2_reg) begin
-        work_reg <= switch2_reg ? second_close : first_close;
+      if (valid3_reg) begin
+        work_reg <= switch3_reg ? second_close : first_close;
       end
     end
   end
 
   always @(posedge clk) begin
-    store_flow_reg <= switch2_reg ? flow2_reg : work_flow_reg;
-    store_data_reg <= switch2_reg ? first_close : work_reg;
+    store_flow_reg <= switch3_reg ? flow3_reg : work_flow_reg;
+    store_data_reg <= switch3_reg ? first_close : work_reg;
   end
 
   // Score records, one per marker
@@ -465,15 +517,15 @@ module tjw_score #(
     end
   endfunction
 
-  wire [MK_W-1:TAG_LSB] mark0 = mark2_reg[0+:TAG_W];
-  wire [MK_W-1:TAG_LSB] mark1 = mark2_reg[TAG_W+:TAG_W];
+  wire [MK_W-1:TAG_LSB] mark0 = mark3_reg[0+:TAG_W];
+  wire [MK_W-1:TAG_LSB] mark1 = mark3_reg[TAG_W+:TAG_W];
 
   // The second marker is the head of its segment unless both sit in one
-  wire second_is_head = after_switch2_reg[1] && !after_switch2_reg[0];
-  wire [STATE_W-1:0] state0 = after_switch2_reg[0] ? second_total : first_total;
-  wire [STATE_W-1:0] state1 = second_is_head ? second_total : fresh(extra2_reg);
-  wire [FLOW_ID_WIDTH-1:0] flow0 = after_switch2_reg[0] ? switch_flow2_reg : flow2_reg;
-  wire [FLOW_ID_WIDTH-1:0] flow1 = after_switch2_reg[1] ? switch_flow2_reg : flow2_reg;
+  wire second_is_head = after_switch3_reg[1] && !after_switch3_reg[0];
+  wire [STATE_W-1:0] state0 = after_switch3_reg[0] ? second_total : first_total;
+  wire [STATE_W-1:0] state1 = second_is_head ? second_total : fresh(extra3_reg);
+  wire [FLOW_ID_WIDTH-1:0] flow0 = after_switch3_reg[0] ? switch_flow3_reg : flow3_reg;
+  wire [FLOW_ID_WIDTH-1:0] flow1 = after_switch3_reg[1] ? switch_flow3_reg : flow3_reg;
 
   reg [MARKERS-1:0] sr_valid_reg;
   reg [   SR_W-1:0] sr0_reg;
@@ -483,7 +535,7 @@ module tjw_score #(
     if (!rst_n) begin
       sr_valid_reg <= {MARKERS{1'b0}};
     end else begin
-      sr_valid_reg <= mark_valid2_reg;
+      sr_valid_reg <= mark_valid3_reg;
     end
   end
 

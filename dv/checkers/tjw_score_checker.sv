@@ -28,7 +28,7 @@ module tjw_score_checker #(
     input logic lookup_ready
 );
 
-  localparam DELAY = 3;
+  localparam DELAY = 4;
   localparam POS_W = `TJW_LANE_POS_W;
 
   wire segment_start = s_hit_valid && (s_hit_start || s_hit_switch);
@@ -139,6 +139,6 @@ bind tjw_score tjw_score_checker #(
     .m_sr_valid      (m_sr_valid),
     .m_sr0           (m_sr0),
     .m_sr1           (m_sr1),
-    .lookup_valid    (lookup_valid),
+    .lookup_valid    (lookup1_reg),
     .lookup_ready    (lookup_ready)
 );
