@@ -1,9 +1,8 @@
 // Decision unit. Score records land in a flop FIFO that takes two a cycle and
 // is sized for every credit, so it can never refuse one. One record a cycle
-// enters a single verdict stage (thresholds, pairwise compares, winner and
-// record build) that ends in a skid buffer on m_axis_verdict. A record that
-// finds the FIFO empty while the stage moves goes straight into the stage,
-// and the stage holds when the skid buffer is full.
+// has its thresholds, pairwise compares, winner and verdict record worked out
+// straight into the output register of the skid buffer on m_axis_verdict. A
+// record that finds the FIFO empty while the buffer takes one skips the FIFO.
 
 `include "tjw_defs.vh"
 
@@ -195,25 +194,7 @@ module tjw_decision #(
     verdict[`TJW_VD_SCORES] = scores;
   end
 
-  // Verdict stage, moves or holds with the output buffer's ready
-  reg                 verdict_valid_reg;
-  reg [VERDICT_W-1:0] verdict_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      verdict_valid_reg <= 1'b0;
-    end else if (advance) begin
-      verdict_valid_reg <= take;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (advance) begin
-      verdict_reg <= verdict;
-    end
-  end
-
-  // Output buffer
+  // Output buffer, whose output register is the verdict stage
   wire skid_ready;
 
   tjw_skid #(
@@ -221,9 +202,9 @@ module tjw_decision #(
   ) u_output (
       .clk            (clk),
       .rst_n          (rst_n),
-      .s_valid        (verdict_valid_reg),
+      .s_valid        (take),
       .s_ready        (skid_ready),
-      .s_data         (verdict_reg),
+      .s_data         (verdict),
       .m_valid        (m_axis_verdict_tvalid),
       .m_ready        (m_axis_verdict_tready),
       .m_data         (m_axis_verdict_tdata),

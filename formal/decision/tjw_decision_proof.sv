@@ -18,8 +18,8 @@ module tjw_decision_proof (
   localparam SR_W = `TJW_SR_W(FLOW_ID_WIDTH);
   localparam PROGRESS_LIMIT = 8;
 
-  // One verdict stage and two output buffer entries
-  localparam PATH = 3;
+  // The two output buffer entries, the first of them the verdict stage
+  localparam PATH = 2;
 
   // Reset in the first cycle
   reg started = 1'b0;
