@@ -36,26 +36,24 @@ Units
 5  ``tjw_hash``        CRC-32 and CRC-32C per token, three indices                  64 bits  6
 6  ``tjw_lane_sched``  Token queue, lane groups, credits                            none     3
 7  ``tjw_dict_lookup`` Dictionary memories, decoders, AND, level encoders, scrubber none     3
-8  ``tjw_score``       Codebooks, multipliers, adder trees, accumulators            274 bits 3
-9  ``tjw_decision``    Thresholds, arg-max, verdict FIFO                            none     1 + 1
+8  ``tjw_score``       Codebooks, multipliers, adder trees, accumulators            274 bits 4
+9  ``tjw_decision``    Thresholds, arg-max, verdict FIFO                            none     1
 10 ``tjw_ctrl``        Registers, loader, commit, reference counts, counters, irq   none     --
 == =================== ============================================================ ======== =======
 
 The latencies add up to 41 cycles against the 48-cycle target. The plan gave
 the framer 6 cycles, but a framer that meets 384 MHz needs 12 (see below),
 and the normalizer and tokenizer each take one cycle more than planned to
-register their context data. The dictionary lookup, the scoring unit and the
-decision unit give cycles back. The lookup decodes and ANDs the words and
-encodes the levels in the cycle after the read (the macros' read data
-arrives about 0.2 ns after the clock). The scoring unit picks its codebook
-values and multiplies in one stage, and looks its slice up straight from the
-lane group. The decision unit applies the thresholds, compares every pair of
-classes and picks the winner in one stage, followed by its output buffer. A
-score record that finds the verdict FIFO empty goes straight into that stage
-and returns its credit as if it had been popped. Only a record that waits
-behind another spends a cycle in the FIFO. The normalizer sends
-a beat as soon as it holds a request end and fits one beat, so a request end
-never waits behind beats whose bytes were all removed.
+register their context data. The dictionary lookup and the decision unit
+give cycles back. The lookup decodes and ANDs the words and encodes the
+levels in the cycle after the read (the macros' read data arrives about
+0.2 ns after the clock). The decision unit applies the thresholds, compares
+every pair of classes and picks the winner in one cycle, straight into the
+output register of its skid buffer. A score record that finds the verdict
+FIFO empty skips it and returns its credit as if it had been popped, and
+only a record that waits behind another spends cycles in the FIFO. The
+normalizer sends a beat as soon as it holds a request end and fits one beat,
+so a request end never waits behind beats whose bytes were all removed.
 
 The framer works in three parts. Four table stages pack the kept bytes and
 judge every line of the beat ahead of time (blank line, header kind,
