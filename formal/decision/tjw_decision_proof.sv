@@ -150,6 +150,9 @@ module tjw_decision_proof (
   always @(posedge clk) begin
     if (started && rst_n) begin
       cover (picked_reg == LEFT && held_reg == DEPTH + PATH);
+
+      // A record falls through while the second of its pair is written
+      cover (dut.fall_through && valid == 2'b11);
     end
   end
 
