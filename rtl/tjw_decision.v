@@ -194,22 +194,28 @@ module tjw_decision #(
     verdict[`TJW_VD_SCORES] = scores;
   end
 
-  // Output buffer, whose output register is the verdict stage
+  // Output buffer, whose output register is the verdict stage. We take its
+  // ready before the rst_n gate, because through the fall-through it reaches
+  // every FIFO write enable and reset arrives late. A record taken in reset
+  // goes nowhere, because the buffer gates its own input and the pointers
+  // and credit are reset.
   wire skid_ready;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   tjw_skid #(
       .WIDTH(VERDICT_W)
   ) u_output (
       .clk            (clk),
       .rst_n          (rst_n),
       .s_valid        (take),
-      .s_ready        (skid_ready),
+      .s_ready        (),
       .s_data         (verdict),
       .m_valid        (m_axis_verdict_tvalid),
       .m_ready        (m_axis_verdict_tready),
       .m_data         (m_axis_verdict_tdata),
-      .s_ready_ungated()
+      .s_ready_ungated(skid_ready)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign advance = skid_ready;
 
