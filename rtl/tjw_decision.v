@@ -50,6 +50,52 @@ module tjw_decision #(
     end
   endfunction
 
+  // Score compares built from byte compares. Area recovery would otherwise
+  // turn each into a 32-bit ripple, which is too slow on the fall-through
+  // path from s_sr0.
+  function [3:0] byte_greater;
+    input [SCORE_W-1:0] left;
+    input [SCORE_W-1:0] right;
+    integer part;
+    begin
+      for (part = 0; part < 4; part = part + 1) begin
+        byte_greater[part] = left[part*8+:8] > right[part*8+:8];
+      end
+    end
+  endfunction
+
+  function [3:0] byte_equal;
+    input [SCORE_W-1:0] left;
+    input [SCORE_W-1:0] right;
+    integer part;
+    begin
+      for (part = 0; part < 4; part = part + 1) begin
+        byte_equal[part] = left[part*8+:8] == right[part*8+:8];
+      end
+    end
+  endfunction
+
+  function at_least;
+    input [SCORE_W-1:0] left;
+    input [SCORE_W-1:0] right;
+    reg [3:0] greater;
+    reg [3:0] equal;
+    begin
+      greater = byte_greater(left, right);
+      equal = byte_equal(left, right);
+      at_least = greater[3] || equal[3] && (greater[2] || equal[2] &&
+          (greater[1] || equal[1] && (greater[0] || equal[0])));
+    end
+  endfunction
+
+  function above;
+    input [SCORE_W-1:0] left;
+    input [SCORE_W-1:0] right;
+    begin
+      above = !at_least(right, left);
+    end
+  endfunction
+
   // Record FIFO, one flat vector so that synthesis builds flops and no memory
   reg [FIFO_DEPTH*SR_W-1:0] fifo_reg;
   reg [PTR_W-1:0] write_ptr_reg;
@@ -125,14 +171,16 @@ module tjw_decision #(
     for (high = 0; high < CLASSES; high = high + 1) begin : g_threshold
       wire [SCORE_W-1:0] score = scores[high*SCORE_W+:SCORE_W];
 
-      assign passed[high] = score >= cfg_thresh[high*SCORE_W+:SCORE_W];
+      assign passed[high] = at_least(score, cfg_thresh[high*SCORE_W+:SCORE_W]);
     end
 
     for (high = 1; high < CLASSES; high = high + 1) begin : g_high
       for (low = 0; low < high; low = low + 1) begin : g_low
         localparam PAIR = pair(high, low);
 
-        assign raw_greater[PAIR] = scores[high*SCORE_W+:SCORE_W] > scores[low*SCORE_W+:SCORE_W];
+        assign raw_greater[PAIR] = above(
+            scores[high*SCORE_W+:SCORE_W], scores[low*SCORE_W+:SCORE_W]
+        );
       end
     end
   endgenerate
