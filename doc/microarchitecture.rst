@@ -355,7 +355,9 @@ The scrubber decides on a slot in a cycle in which ``s_grp_valid`` is low,
 and every lane registers the slot (read, write enable per partition, image
 and address) next to its loader write register, so both reach the memories
 in the following cycle. The log candidate is picked from the decoder
-outputs in the decode cycle and registered with the events.
+outputs in the decode cycle and registered with the events. The lookup and
+the scrubber each pick theirs with a ``tjw_dict_log_pick``, which takes the
+lowest copy of the more severe of two copy masks and packs the entry.
 
 When a loader write is presented in the cycle in which the scrubber claims
 a slot on the same image, the write goes into a one-entry holding register

@@ -444,74 +444,38 @@ module tjw_dict_lookup #(
   );
 
   // Lookup log candidate: the lowest uncorrectable copy, else the lowest corrected
-  reg     [           1:0] lookup_kind;
-  reg     [           2:0] lookup_lane;
-  reg     [           1:0] lookup_part;
-  reg                      lookup_image;
-  reg     [SYNDROME_W-1:0] lookup_syndrome;
-  reg     [    ADDR_W-1:0] lookup_addr;
+  wire [COPIES-1:0] copy_image;
 
-  integer                  lane_index;
-  integer                  part_index;
-
-  always @* begin
-    lookup_kind = `TJW_ECC_KIND_CORRECTED;
-    lookup_lane = 3'd0;
-    lookup_part = 2'd0;
-    lookup_image = 1'b0;
-    lookup_syndrome = {SYNDROME_W{1'b0}};
-    lookup_addr = {ADDR_W{1'b0}};
-    for (lane_index = LANES - 1; lane_index >= 0; lane_index = lane_index - 1) begin
-      for (part_index = PARTS - 1; part_index >= 0; part_index = part_index - 1) begin
-        if (copy_corrected[PARTS*lane_index+part_index]) begin
-          lookup_lane = lane_index[2:0];
-          lookup_part = part_index[1:0];
-          lookup_image = lane_image[lane_index];
-          lookup_syndrome = copy_syndrome[(PARTS*lane_index+part_index)*SYNDROME_W+:SYNDROME_W];
-          lookup_addr = copy_addr[(PARTS*lane_index+part_index)*ADDR_W+:ADDR_W];
-        end
-      end
-    end
-    if (|copy_uncorrectable) begin
-      for (lane_index = LANES - 1; lane_index >= 0; lane_index = lane_index - 1) begin
-        for (part_index = PARTS - 1; part_index >= 0; part_index = part_index - 1) begin
-          if (copy_uncorrectable[PARTS*lane_index+part_index]) begin
-            lookup_kind = `TJW_ECC_KIND_UNCORRECTABLE;
-            lookup_lane = lane_index[2:0];
-            lookup_part = part_index[1:0];
-            lookup_image = lane_image[lane_index];
-            lookup_syndrome = copy_syndrome[(PARTS*lane_index+part_index)*SYNDROME_W+:SYNDROME_W];
-            lookup_addr = copy_addr[(PARTS*lane_index+part_index)*ADDR_W+:ADDR_W];
-          end
-        end
-      end
-    end
-  end
-
-  wire [COPIES-1:0] lookup_errors = copy_corrected | copy_uncorrectable;
-  wire lookup_valid = |lookup_errors;
-  wire lookup_multiple = |(lookup_errors & (lookup_errors - 1'b1));
-
-  wire [`TJW_LOG_W-1:0] lookup_entry;
-
-  assign lookup_entry[`TJW_LOG_KIND] = lookup_kind;
-  assign lookup_entry[`TJW_LOG_SOURCE] = `TJW_ECC_SOURCE_LOOKUP;
-  assign lookup_entry[`TJW_LOG_LANE] = lookup_lane;
-  assign lookup_entry[`TJW_LOG_IMAGE] = lookup_image;
-  assign lookup_entry[`TJW_LOG_PART] = lookup_part;
-  assign lookup_entry[`TJW_LOG_SYNDROME] = lookup_syndrome;
-
+  genvar copy;
   generate
-    if (ADDR_W < `TJW_ECC_ADDR_W) begin : g_addr_pad
-      assign lookup_entry[`TJW_LOG_ADDR] = {{(`TJW_ECC_ADDR_W - ADDR_W) {1'b0}}, lookup_addr};
-    end else begin : g_addr_direct
-      assign lookup_entry[`TJW_LOG_ADDR] = lookup_addr;
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy_image
+      assign copy_image[copy] = lane_image[copy/PARTS];
     end
   endgenerate
 
+  wire                  lookup_valid;
+  wire                  lookup_multiple;
+  wire [`TJW_LOG_W-1:0] lookup_entry;
+
+  tjw_dict_log_pick #(
+      .LANES          (LANES),
+      .DICT_ADDR_WIDTH(DICT_ADDR_WIDTH),
+      .SOURCE         (`TJW_ECC_SOURCE_LOOKUP)
+  ) u_log_pick (
+      .low_mask     (copy_corrected),
+      .high_mask    (copy_uncorrectable),
+      .low_kind     (`TJW_ECC_KIND_CORRECTED),
+      .place_image  (copy_image),
+      .copy_syndrome(copy_syndrome),
+      .place_addr   (copy_addr),
+      .valid        (lookup_valid),
+      .multiple     (lookup_multiple),
+      .entry        (lookup_entry)
+  );
+
   // Most severe kind first, the lookup ahead of the scrubber on a tie
   wire lookup_first = lookup_valid && (!scrub_log_valid ||
-      lookup_kind >= scrub_log_entry[`TJW_LOG_KIND]);
+      lookup_entry[`TJW_LOG_KIND] >= scrub_log_entry[`TJW_LOG_KIND]);
 
   always @(posedge clk) begin
     if (!rst_n) begin

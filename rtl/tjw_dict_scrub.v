@@ -56,7 +56,6 @@ module tjw_dict_scrub #(
   localparam PARTS = `TJW_PARTS;
   localparam COPIES = PARTS * LANES;
   localparam CODE_W = `TJW_CODE_W;
-  localparam SYNDROME_W = `TJW_SYNDROME_W;
   localparam INTERVAL_W = `TJW_SCRUB_INTERVAL_W;
   localparam [DICT_ADDR_WIDTH-1:0] LAST_ADDR = {DICT_ADDR_WIDTH{1'b1}};
 
@@ -260,57 +259,23 @@ module tjw_dict_scrub #(
     end
   end
 
-  // Log candidate: an uncorrectable partition, else the lowest copy
-  reg [1:0] log_kind;
-  reg [2:0] log_lane;
-  reg [1:0] log_part;
-  reg [SYNDROME_W-1:0] log_syndrome;
-
-  always @* begin
-    log_kind = `TJW_ECC_KIND_CORRECTED;
-    log_lane = 3'd0;
-    log_part = 2'd0;
-    log_syndrome = {SYNDROME_W{1'b0}};
-    for (lane = LANES - 1; lane >= 0; lane = lane - 1) begin
-      for (part = PARTS - 1; part >= 0; part = part - 1) begin
-        if (repair[PARTS*lane+part] || persist[PARTS*lane+part]) begin
-          log_lane = lane[2:0];
-          log_part = part[1:0];
-          log_syndrome = copy_syndrome[(PARTS*lane+part)*SYNDROME_W+:SYNDROME_W];
-        end
-      end
-    end
-    if (check_result) begin
-      log_kind = `TJW_ECC_KIND_PERSISTENT;
-    end
-    for (part = PARTS - 1; part >= 0; part = part - 1) begin
-      if (lost[part]) begin
-        log_kind = `TJW_ECC_KIND_UNCORRECTABLE;
-        log_lane = 3'd0;
-        log_part = part[1:0];
-        log_syndrome = copy_syndrome[part*SYNDROME_W+:SYNDROME_W];
-      end
-    end
-  end
-
-  wire [COPIES+PARTS-1:0] errors = {lost, repair | persist};
-
-  assign log_valid = |errors;
-  assign log_multiple = |(errors & (errors - 1'b1));
-
-  assign log_entry[`TJW_LOG_KIND] = log_kind;
-  assign log_entry[`TJW_LOG_SOURCE] = `TJW_ECC_SOURCE_SCRUB;
-  assign log_entry[`TJW_LOG_LANE] = log_lane;
-  assign log_entry[`TJW_LOG_IMAGE] = image_reg;
-  assign log_entry[`TJW_LOG_PART] = log_part;
-  assign log_entry[`TJW_LOG_SYNDROME] = log_syndrome;
-
-  generate
-    if (DICT_ADDR_WIDTH < `TJW_ECC_ADDR_W) begin : g_addr_pad
-      assign log_entry[`TJW_LOG_ADDR] = {{(`TJW_ECC_ADDR_W - DICT_ADDR_WIDTH) {1'b0}}, addr_reg};
-    end else begin : g_addr_direct
-      assign log_entry[`TJW_LOG_ADDR] = addr_reg;
-    end
-  endgenerate
+  // Log candidate: an uncorrectable partition, logged as lane 0's copy, else
+  // the lowest copy
+  tjw_dict_log_pick #(
+      .LANES          (LANES),
+      .DICT_ADDR_WIDTH(DICT_ADDR_WIDTH),
+      .SOURCE         (`TJW_ECC_SOURCE_SCRUB),
+      .PLACES         (1)
+  ) u_log_pick (
+      .low_mask     (repair | persist),
+      .high_mask    ({{(COPIES - PARTS) {1'b0}}, lost}),
+      .low_kind     (check_result ? `TJW_ECC_KIND_PERSISTENT : `TJW_ECC_KIND_CORRECTED),
+      .place_image  (image_reg),
+      .copy_syndrome(copy_syndrome),
+      .place_addr   (addr_reg),
+      .valid        (log_valid),
+      .multiple     (log_multiple),
+      .entry        (log_entry)
+  );
 
 endmodule

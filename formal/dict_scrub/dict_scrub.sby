@@ -20,7 +20,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -I. tjw_ram_sp_free.v tjw_ecc_encode.v tjw_ecc_decode.v tjw_dict_scrub.v tjw_dict_lookup.v tjw_dict_scrub_proof.sv --top tjw_dict_scrub_proof
+read_slang -I. tjw_ram_sp_free.v tjw_ecc_encode.v tjw_ecc_decode.v tjw_dict_log_pick.v tjw_dict_scrub.v tjw_dict_lookup.v tjw_dict_scrub_proof.sv --top tjw_dict_scrub_proof
 prep -top tjw_dict_scrub_proof
 setundef -undriven -anyseq
 opt -full
@@ -30,6 +30,7 @@ opt -full
 ../../rtl/tjw_ecc_columns.vh
 ../../rtl/tjw_ecc_encode.v
 ../../rtl/tjw_ecc_decode.v
+../../rtl/tjw_dict_log_pick.v
 ../../rtl/tjw_dict_scrub.v
 ../../rtl/tjw_dict_lookup.v
 tjw_ram_sp_free.v
