@@ -4,3 +4,7 @@
 lint_off -rule UNUSEDSIGNAL -file "*tjw_ctrl_loader.v" -match "*beat_addr_reg*"
 // Units whose stages run from the skid buffer's gated ready leave its ungated copy empty
 lint_off -rule PINCONNECTEMPTY -file "*.v" -match "*'s_ready_ungated'*"
+// The framer's pack stage takes its output buffer's ungated ready and leaves the gated one empty
+lint_off -rule PINCONNECTEMPTY -file "*tjw_framer.v" -match "*'s_ready'*"
+// The hash engine's stage enables take its output buffer's ungated ready and leave the gated one empty
+lint_off -rule PINCONNECTEMPTY -file "*tjw_hash.v" -match "*'s_ready'*"

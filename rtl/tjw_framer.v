@@ -568,7 +568,6 @@ module tjw_framer #(
 
   // The pack stage takes the buffer's ready before its rst_n gate, because
   // reset arrives late and that ready reaches back through the walk stages.
-  /* verilator lint_off PINCONNECTEMPTY */
   tjw_skid #(
       .WIDTH(OUT_W)
   ) u_out (
@@ -582,7 +581,6 @@ module tjw_framer #(
       .m_ready        (m_byte_ready),
       .m_data         (m_beat)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign {m_byte_data, m_byte_keep, m_byte_section, m_byte_plus, m_byte_image, m_byte_no_dict,
           m_byte_mark_valid, m_byte_mark, m_byte_flow, m_byte_first, m_byte_last, m_byte_init,

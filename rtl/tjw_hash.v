@@ -542,7 +542,6 @@ module tjw_hash #(
   // the late reset input off every stage register. The stages may then move
   // in reset, which does no harm because every control register they feed
   // is reset in that cycle.
-  /* verilator lint_off PINCONNECTEMPTY */
   tjw_skid #(
       .WIDTH(OUT_W)
   ) u_out (
@@ -556,7 +555,6 @@ module tjw_hash #(
       .m_ready        (m_rec_ready),
       .m_data         (rec_data)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign {
     m_rec_close,
