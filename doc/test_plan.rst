@@ -870,8 +870,10 @@ delimiter lookup, so that both copies take the same arbitrary token flag for
 every lane, and starts the registers that reset leaves alone at zero in
 both copies. The m34 proof assumes that ``dict_wr_wait`` is never high in
 two cycles in a row, which a second script in its folder proves of the
-lookup with every input free, and starts both copies of the loader in the
-same arbitrary state.
+lookup at the design's sizes, and starts both copies of the loader in the
+same arbitrary state. That script runs the ``formal/dict_scrub`` harness
+with its loader rules off, so every input is free except the group fields
+that only ride along to the hit outputs.
 
 m33 starts the scrubber's due timer two cycles late after reset. It is
 caught by unit/dict_lookup ``test_scrub_due_after_reset``, which times the

@@ -1,11 +1,13 @@
-// Proof harness for the scrubber's memory port use at two lanes and four words
+// Proof harness for the lookup's memory port use and its loader write wait
 
 `include "tjw_defs.vh"
 
 module tjw_dict_scrub_proof #(
     parameter FLOW_ID_WIDTH   = 2,
     parameter DICT_ADDR_WIDTH = 2,
-    parameter LANES           = 2
+    parameter LANES           = 2,
+    // 1: the loader follows its rules, 0: every input is free
+    parameter LOADER_RULES    = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -115,15 +117,18 @@ module tjw_dict_scrub_proof #(
   always @* begin
     if (!started) begin
       assume (!rst_n);
-    end else begin
-      assume (load_image == load_image_reg);
     end
-    assume (!dict_wr_valid || dict_wr_image == load_image);
-    assume (!(dict_wr_valid && dict_wr_wait));
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      assume (!s_grp_valid || !s_grp_lane_valid[lane] ||
-              s_grp_lane[lane*TR_W+`TJW_TR_IMAGE(DICT_ADDR_WIDTH)] != load_image ||
-              s_grp_lane[lane*TR_W+`TJW_TR_NO_DICT(DICT_ADDR_WIDTH)]);
+    if (LOADER_RULES) begin
+      if (started) begin
+        assume (load_image == load_image_reg);
+      end
+      assume (!dict_wr_valid || dict_wr_image == load_image);
+      assume (!(dict_wr_valid && dict_wr_wait));
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        assume (!s_grp_valid || !s_grp_lane_valid[lane] ||
+                s_grp_lane[lane*TR_W+`TJW_TR_IMAGE(DICT_ADDR_WIDTH)] != load_image ||
+                s_grp_lane[lane*TR_W+`TJW_TR_NO_DICT(DICT_ADDR_WIDTH)]);
+      end
     end
   end
 
@@ -162,7 +167,7 @@ module tjw_dict_scrub_proof #(
   end
 
   always @* begin
-    if (started && rst_n) begin
+    if (started && rst_n && LOADER_RULES) begin
       // Port exclusion
       assert ((dut.ram_scrub & (dut.ram_lookup | dut.ram_loader)) == 0);
       assert ((dut.ram_read & dut.ram_write) == 0);
@@ -170,11 +175,15 @@ module tjw_dict_scrub_proof #(
       // No write-back after a loader write within its visit
       assert (!((scrub_write & image_rams[0]) != 0 && loader_since_read[0]));
       assert (!((scrub_write & image_rams[1]) != 0 && loader_since_read[1]));
+    end
 
-      // A held write always issues in the next cycle
+    // A held write always issues in the next cycle
+    if (started) begin
       assert (!(dict_wr_wait && wait_last_reg));
+    end
 
-      // Reachability
+    // Reachability
+    if (started && rst_n) begin
       cover (scrub_write != 0);
       cover (dict_wr_wait);
       cover (dut.u_scrub.wait_drop);
