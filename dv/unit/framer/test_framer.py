@@ -16,7 +16,7 @@ from tjw_framing import (BODY, DROP, HDR, LINE, QUERY, SEP, URI, FByte, FEnd,  #
                          FlowFramer)
 
 SECTION_BITS = 3
-MARK_BITS = 32
+MARK_BITS = 33
 
 
 class Segment:
@@ -211,7 +211,7 @@ class Harness:
                 if beat["mark_valid"] >> slot:
                     self.error(f"flow {flow:#x}: marker valid bits not dense")
                 break
-            word = (beat["mark"] >> (MARK_BITS * slot)) & 0xFFFFFFFF
+            word = (beat["mark"] >> (MARK_BITS * slot)) & ((1 << MARK_BITS) - 1)
             position = word & 0x3F
             if position > 32 or position < previous:
                 self.error(f"flow {flow:#x}: marker position {position} out of order")

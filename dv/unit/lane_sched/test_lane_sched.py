@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge, Timer
 
 TOKEN_ENDS = 16
 MARKERS = 4
-MK_W = 32
+MK_W = 33
 CREDITS = 64
 
 
