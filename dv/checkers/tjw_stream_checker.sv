@@ -39,8 +39,10 @@ module tjw_stream_checker #(
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_ready);
 
+  // Written forward from a sampled reset cycle, like the tokenizer's
+  // reset check, so the first clock edge is never judged.
   a_ready_after_reset :
-  assert property (@(posedge clk) $past(!rst_n) && rst_n |-> s_ready);
+  assert property (@(posedge clk) !rst_n ##1 rst_n |-> s_ready);
 
   // Output handshake
   a_out_stable :

@@ -62,8 +62,10 @@ module tjw_tokenizer_checker #(
       .m_close     (m_tok_close)
   );
 
+  // Written forward from a sampled reset cycle, so the first clock edge,
+  // which still sees the random start state, is never judged.
   a_valid_low_after_reset :
-  assert property (@(posedge clk) $past(!rst_n) |-> !m_tok_valid);
+  assert property (@(posedge clk) !rst_n |=> !m_tok_valid);
 
   // Token starts and ends
   a_start_in_member :

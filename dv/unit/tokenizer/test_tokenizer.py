@@ -240,12 +240,7 @@ class Bench:
         self.idle_inputs()
         self.configure(list(DEFAULT_DELIM_CLASS), 0x1F, 1)
         self.dut.m_tok_ready.value = 0
-        await Timer(500, unit="ps")
-        # The checker takes reset as already applied at the first clock edge and checks
-        # the output valid there, which still holds its random start value. Reset clears
-        # it at that edge anyway, so we deposit the cleared value ahead of it.
-        self.dut.m_tok_valid.value = 0
-        await Timer(500, unit="ps")
+        await Timer(1, unit="ns")
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
         await self.reset()
 
