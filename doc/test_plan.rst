@@ -33,6 +33,10 @@ one bin per value. Verilator counts plain bins and crosses but ignores
 ``binsof`` and returns 0 from ``get_coverage()``, so ``summary.py`` reads the
 bins from the coverage data and fails on any bin left at zero.
 
+The control unit's cover module takes the same ports as its checker
+(``tjw_ctrl_ports.svh``) and is placed inside it, so one bind by name serves
+both.
+
 A split beat cannot be seen in one output beat, because a beat leaves with
 at most four markers (framer) or sixteen token ends (tokenizer). Both cover
 checkers count the beats of each segment on the way in and out with

@@ -1,3 +1,4 @@
++incdir+.
 tjw_ctrl_checker.sv
 tjw_ctx_slice_checker.sv
 tjw_decision_checker.sv

@@ -3,89 +3,11 @@
 `include "tjw_defs.vh"
 
 module tjw_ctrl_checker #(
-    parameter DICT_ID_WIDTH = 4,
-    parameter LANES         = 8
+    parameter FLOW_ID_WIDTH = 12,
+    parameter LANES         = 8,
+    parameter DICT_ID_WIDTH = 4
 ) (
-    input logic clk,
-    input logic rst_n,
-
-    input logic        s_axil_awvalid,
-    input logic        s_axil_awready,
-    input logic [11:0] s_axil_awaddr,
-    input logic        s_axil_wvalid,
-    input logic        s_axil_wready,
-    input logic [31:0] s_axil_wdata,
-    input logic        s_axil_bvalid,
-    input logic        s_axil_bready,
-    input logic [ 1:0] s_axil_bresp,
-    input logic        s_axil_arvalid,
-    input logic        s_axil_arready,
-    input logic [11:0] s_axil_araddr,
-    input logic        s_axil_rvalid,
-    input logic        s_axil_rready,
-    input logic [31:0] s_axil_rdata,
-    input logic [ 1:0] s_axil_rresp,
-
-    input logic                     s_axi_dict_awvalid,
-    input logic                     s_axi_dict_awready,
-    input logic [DICT_ID_WIDTH-1:0] s_axi_dict_awid,
-    input logic [             17:0] s_axi_dict_awaddr,
-    input logic [              7:0] s_axi_dict_awlen,
-    input logic [              2:0] s_axi_dict_awsize,
-    input logic [              1:0] s_axi_dict_awburst,
-    input logic                     s_axi_dict_wvalid,
-    input logic                     s_axi_dict_wready,
-    input logic [             63:0] s_axi_dict_wdata,
-    input logic [              7:0] s_axi_dict_wstrb,
-    input logic                     s_axi_dict_wlast,
-    input logic                     s_axi_dict_bvalid,
-    input logic                     s_axi_dict_bready,
-    input logic [DICT_ID_WIDTH-1:0] s_axi_dict_bid,
-    input logic [              1:0] s_axi_dict_bresp,
-
-    input logic        dict_active_valid,
-    input logic        dict_active_image,
-    input logic [ 5:0] img_acquire,
-    input logic        img_acquire_image,
-    input logic        img_release,
-    input logic        img_release_image,
-    input logic        dict_wr_valid,
-    input logic        dict_wr_image,
-    input logic        dict_wr_wait,
-    input logic        cb_wr_valid,
-    input logic        cb_wr_image,
-    input logic [15:0] refcount0,
-    input logic [15:0] refcount1,
-
-    input logic        counter_clear,
-    input logic        read_finish,
-    input logic        read_counter,
-    input logic        read_high_word,
-    input logic [31:0] read_low,
-    input logic [31:0] read_high,
-    input logic [ 2:0] read_carry,
-    input logic [31:0] rdata,
-    input logic [31:0] counter_latch,
-
-    input logic                  ev_log_valid,
-    input logic                  ev_log_multiple,
-    input logic [`TJW_LOG_W-1:0] ev_log_entry,
-    input logic                  log_clear,
-    input logic                  log_valid,
-    input logic                  log_overflow,
-    input logic [`TJW_LOG_W-1:0] log_entry,
-
-    input logic [3*LANES-1:0] ev_ecc_corrected,
-    input logic [3*LANES-1:0] ev_ecc_uncorr,
-    input logic [3*LANES-1:0] ev_scrub_written,
-    input logic [3*LANES-1:0] ev_scrub_persist,
-    input logic [        5:0] step_ecc_corrected,
-    input logic [        5:0] step_ecc_uncorr,
-    input logic [        5:0] step_scrub_written,
-    input logic [        5:0] step_scrub_persist,
-    input logic [        5:0] step_scrub_uncorr,
-    input logic [        5:0] step_scrub_passes,
-    input logic [        5:0] step_scrub_holds
+`include "tjw_ctrl_ports.svh"
 );
 
   // Reset
@@ -204,9 +126,9 @@ module tjw_ctrl_checker #(
   else $error("s_axi_dict B without a finished burst");
 
   // Reference counts
-  wire [15:0] release_count = img_release_image ? refcount1 : refcount0;
-  wire [15:0] word_image_count = dict_wr_image ? refcount1 : refcount0;
-  wire [15:0] codebook_image_count = cb_wr_image ? refcount1 : refcount0;
+  wire [15:0] release_count = img_release_image ? refcount1_reg : refcount0_reg;
+  wire [15:0] word_image_count = dict_wr_image ? refcount1_reg : refcount0_reg;
+  wire [15:0] codebook_image_count = cb_wr_image ? refcount1_reg : refcount0_reg;
 
   a_refcount_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -243,15 +165,15 @@ module tjw_ctrl_checker #(
   else $error("dictionary write presented while the lookup waits");
 
   // Error log
-  wire log_held = log_valid && !log_clear;
-  wire held_uncorrectable = log_entry[`TJW_LOG_KIND] == `TJW_ECC_KIND_UNCORRECTABLE;
+  wire log_held = log_valid_reg && !log_clear;
+  wire held_uncorrectable = log_entry_reg[`TJW_LOG_KIND] == `TJW_ECC_KIND_UNCORRECTABLE;
   wire candidate_uncorrectable = ev_log_entry[`TJW_LOG_KIND] == `TJW_ECC_KIND_UNCORRECTABLE;
 
   a_log_empty_takes_candidate :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ev_log_valid && !log_held |=> log_valid && log_entry == $past(
+      ev_log_valid && !log_held |=> log_valid_reg && log_entry_reg == $past(
       ev_log_entry
-  ) && log_overflow == $past(
+  ) && log_overflow_reg == $past(
       ev_log_multiple
   ))
   else $error("empty error log did not take the candidate");
@@ -259,30 +181,30 @@ module tjw_ctrl_checker #(
   a_log_uncorrectable_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
       ev_log_valid && candidate_uncorrectable && !(log_held && held_uncorrectable) |=>
-      log_valid && log_entry == $past(
+      log_valid_reg && log_entry_reg == $past(
       ev_log_entry
   ))
   else $error("uncorrectable error not in the log entry");
 
   a_log_second_error_overflows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ev_log_valid && log_held |=> log_valid && log_overflow)
+      ev_log_valid && log_held |=> log_valid_reg && log_overflow_reg)
   else $error("error on a full log without OVERFLOW");
 
   a_log_kept_unless_uncorrectable :
   assert property (@(posedge clk) disable iff (!rst_n)
       log_held && !(ev_log_valid && candidate_uncorrectable && !held_uncorrectable) |=>
       $stable(
-      log_entry
+      log_entry_reg
   ))
   else $error("log entry changed without a clear or an uncorrectable takeover");
 
   a_log_valid_until_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) log_valid && !log_clear |=> log_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) log_valid_reg && !log_clear |=> log_valid_reg)
   else $error("log VALID dropped without a clear");
 
   a_log_overflow_until_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) log_overflow && !log_clear |=> log_overflow)
+  assert property (@(posedge clk) disable iff (!rst_n) log_overflow_reg && !log_clear |=> log_overflow_reg)
   else $error("log OVERFLOW dropped without a clear");
 
   // Counter steps. Word events reach the step two cycles after they happen,
@@ -322,9 +244,9 @@ module tjw_ctrl_checker #(
 
   // Counter reads: the low word and the latched high word together give
   // the 64-bit value seen at the read, pending carries included
-  wire [63:0] counter_value = {read_high, read_low} +
-      {15'd0, read_carry[2], 15'd0, read_carry[1], 15'd0, read_carry[0], 16'd0};
-  wire low_read = read_finish && read_counter && !read_high_word;
+  wire [63:0] counter_value = {read_high_reg, read_low_reg} +
+      {15'd0, read_carry_reg[2], 15'd0, read_carry_reg[1], 15'd0, read_carry_reg[0], 16'd0};
+  wire low_read = read_finish_reg && read_counter && !read_high_word_reg;
   logic low_wait_reg;
   logic [1:0] latch_wait_reg;
   logic [63:0] expect_value_reg;
@@ -335,7 +257,7 @@ module tjw_ctrl_checker #(
       latch_wait_reg <= 2'b00;
     end else begin
       low_wait_reg <= low_read;
-      if (counter_clear) begin
+      if (counter_clear_reg) begin
         latch_wait_reg <= 2'b00;
       end else begin
         latch_wait_reg <= {latch_wait_reg[0], low_read};
@@ -348,87 +270,30 @@ module tjw_ctrl_checker #(
 
   a_counter_low_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-      low_wait_reg |-> rdata == expect_value_reg[31:0])
-  else $error("counter low word %0h, expected %0h", rdata, expect_value_reg[31:0]);
+      low_wait_reg |-> rdata_reg == expect_value_reg[31:0])
+  else $error("counter low word %0h, expected %0h", rdata_reg, expect_value_reg[31:0]);
 
   a_counter_high_latch :
   assert property (@(posedge clk) disable iff (!rst_n)
-      latch_wait_reg[1] |-> counter_latch == expect_value_reg[63:32])
-  else $error("counter high latch %0h, expected %0h", counter_latch, expect_value_reg[63:32]);
+      latch_wait_reg[1] |-> counter_latch_reg == expect_value_reg[63:32])
+  else $error("counter high latch %0h, expected %0h", counter_latch_reg, expect_value_reg[63:32]);
+
+  // Cover points, on the same ports
+  tjw_ctrl_cover #(
+      .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
+      .LANES        (LANES),
+      .DICT_ID_WIDTH(DICT_ID_WIDTH)
+  ) u_cover (.*);
 
 endmodule
 
 bind tjw_ctrl tjw_ctrl_checker #(
-    .DICT_ID_WIDTH(DICT_ID_WIDTH),
-    .LANES        (LANES)
+    .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
+    .LANES        (LANES),
+    .DICT_ID_WIDTH(DICT_ID_WIDTH)
 ) u_tjw_ctrl_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .s_axil_awvalid    (s_axil_awvalid),
-    .s_axil_awready    (s_axil_awready),
-    .s_axil_awaddr     (s_axil_awaddr),
-    .s_axil_wvalid     (s_axil_wvalid),
-    .s_axil_wready     (s_axil_wready),
-    .s_axil_wdata      (s_axil_wdata),
-    .s_axil_bvalid     (s_axil_bvalid),
-    .s_axil_bready     (s_axil_bready),
-    .s_axil_bresp      (s_axil_bresp),
-    .s_axil_arvalid    (s_axil_arvalid),
-    .s_axil_arready    (s_axil_arready),
-    .s_axil_araddr     (s_axil_araddr),
-    .s_axil_rvalid     (s_axil_rvalid),
-    .s_axil_rready     (s_axil_rready),
-    .s_axil_rdata      (s_axil_rdata),
-    .s_axil_rresp      (s_axil_rresp),
-    .s_axi_dict_awvalid(s_axi_dict_awvalid),
-    .s_axi_dict_awready(s_axi_dict_awready),
-    .s_axi_dict_awid   (s_axi_dict_awid),
-    .s_axi_dict_awaddr (s_axi_dict_awaddr),
-    .s_axi_dict_awlen  (s_axi_dict_awlen),
-    .s_axi_dict_awsize (s_axi_dict_awsize),
-    .s_axi_dict_awburst(s_axi_dict_awburst),
-    .s_axi_dict_wvalid (s_axi_dict_wvalid),
-    .s_axi_dict_wready (s_axi_dict_wready),
-    .s_axi_dict_wdata  (s_axi_dict_wdata),
-    .s_axi_dict_wstrb  (s_axi_dict_wstrb),
-    .s_axi_dict_wlast  (s_axi_dict_wlast),
-    .s_axi_dict_bvalid (s_axi_dict_bvalid),
-    .s_axi_dict_bready (s_axi_dict_bready),
-    .s_axi_dict_bid    (s_axi_dict_bid),
-    .s_axi_dict_bresp  (s_axi_dict_bresp),
-    .dict_active_valid (dict_active_valid),
-    .dict_active_image (dict_active_image),
-    .img_acquire       (img_acquire),
-    .img_acquire_image (img_acquire_image),
-    .img_release       (img_release),
-    .img_release_image (img_release_image),
-    .dict_wr_valid     (dict_wr_valid),
-    .dict_wr_image     (dict_wr_image),
-    .dict_wr_wait      (dict_wr_wait),
-    .cb_wr_valid       (cb_wr_valid),
-    .cb_wr_image       (cb_wr_image),
-    .refcount0         (refcount0_reg),
-    .refcount1         (refcount1_reg),
-    .counter_clear     (counter_clear_reg),
-    .read_finish       (read_finish_reg),
+    .*,
     .read_counter      (read_source_reg == SOURCE_COUNTER),
-    .read_high_word    (read_high_word_reg),
-    .read_low          (read_low_reg),
-    .read_high         (read_high_reg),
-    .read_carry        (read_carry_reg),
-    .rdata             (rdata_reg),
-    .counter_latch     (counter_latch_reg),
-    .ev_log_valid      (ev_log_valid),
-    .ev_log_multiple   (ev_log_multiple),
-    .ev_log_entry      (ev_log_entry),
-    .log_clear         (log_clear),
-    .log_valid         (log_valid_reg),
-    .log_overflow      (log_overflow_reg),
-    .log_entry         (log_entry_reg),
-    .ev_ecc_corrected  (ev_ecc_corrected),
-    .ev_ecc_uncorr     (ev_ecc_uncorr),
-    .ev_scrub_written  (ev_scrub_written),
-    .ev_scrub_persist  (ev_scrub_persist),
     .step_ecc_corrected(u_counters.step_reg[`TJW_CNT_ECC_CORRECTED]),
     .step_ecc_uncorr   (u_counters.step_reg[`TJW_CNT_ECC_UNCORRECTABLE]),
     .step_scrub_written(u_counters.step_reg[`TJW_CNT_SCRUB_WRITTEN]),

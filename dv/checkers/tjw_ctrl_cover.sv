@@ -4,55 +4,10 @@
 
 module tjw_ctrl_cover #(
     parameter FLOW_ID_WIDTH = 12,
-    parameter LANES         = 8
+    parameter LANES         = 8,
+    parameter DICT_ID_WIDTH = 4
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        s_axil_awvalid,
-    input logic        s_axil_awready,
-    input logic [11:0] s_axil_awaddr,
-    input logic        s_axil_wvalid,
-    input logic        s_axil_wready,
-    input logic [31:0] s_axil_wdata,
-    input logic        s_axil_arvalid,
-    input logic        s_axil_arready,
-    input logic [11:0] s_axil_araddr,
-    input logic        s_axil_rvalid,
-    input logic        s_axil_rready,
-    input logic [31:0] s_axil_rdata,
-    input logic        s_axi_dict_bvalid,
-    input logic        s_axi_dict_bready,
-    input logic [ 1:0] s_axi_dict_bresp,
-    input logic        dict_active_valid,
-    input logic        dict_active_image,
-    input logic [ 2:0] img_acquire,
-    input logic        img_acquire_image,
-    input logic        img_release,
-    input logic        img_release_image,
-    input logic        release_busy,
-
-    input logic                   dict_wr_valid,
-    input logic [`TJW_CODE_W-1:0] dict_wr_flip,
-    input logic [      LANES-1:0] dict_wr_flip_lanes,
-    input logic                   ev_log_valid,
-    input logic                   ev_log_multiple,
-    input logic [ `TJW_LOG_W-1:0] ev_log_entry,
-    input logic                   log_clear,
-    input logic                   log_valid,
-    input logic [ `TJW_LOG_W-1:0] log_entry,
-    input logic [ `TJW_IRQ_W-1:0] irq_set,
-    input logic [    3*LANES-1:0] ev_ecc_uncorr,
-    input logic [    3*LANES-1:0] ev_ecc_corrected,
-    input logic [    3*LANES-1:0] ev_scrub_corrected,
-    input logic [    3*LANES-1:0] ev_scrub_persist,
-    input logic [            2:0] ev_scrub_uncorr,
-    input logic [            5:0] step_ecc_corrected,
-    input logic [            5:0] step_ecc_uncorr,
-    input logic [            5:0] step_scrub_written,
-    input logic [            5:0] step_scrub_persist,
-    input logic [            5:0] step_scrub_uncorr,
-    input logic [            5:0] step_scrub_passes,
-    input logic [            5:0] step_scrub_holds
+`include "tjw_ctrl_ports.svh"
 );
 
   localparam FLOWS = 1 << FLOW_ID_WIDTH;
@@ -213,12 +168,12 @@ module tjw_ctrl_cover #(
   ) == 2);
 
   // Error log
-  wire log_held = log_valid && !log_clear;
-  wire held_uncorrectable = log_entry[`TJW_LOG_KIND] == `TJW_ECC_KIND_UNCORRECTABLE;
+  wire log_held = log_valid_reg && !log_clear;
+  wire held_uncorrectable = log_entry_reg[`TJW_LOG_KIND] == `TJW_ECC_KIND_UNCORRECTABLE;
   wire candidate_uncorrectable = ev_log_entry[`TJW_LOG_KIND] == `TJW_ECC_KIND_UNCORRECTABLE;
 
   c_log_first_error :
-  cover property (@(posedge clk) disable iff (!rst_n) ev_log_valid && !log_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) ev_log_valid && !log_valid_reg);
 
   c_log_takeover :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -231,7 +186,7 @@ module tjw_ctrl_cover #(
   cover property (@(posedge clk) disable iff (!rst_n) ev_log_valid && !log_held && ev_log_multiple);
 
   c_log_clear_with_error :
-  cover property (@(posedge clk) disable iff (!rst_n) log_clear && log_valid && ev_log_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) log_clear && log_valid_reg && ev_log_valid);
 
   // New counters
   c_count_ecc_corrected :
@@ -280,55 +235,3 @@ module tjw_ctrl_cover #(
       irq_set[`TJW_IRQ_ECC_CORRECTED] && ev_scrub_persist != 0);
 
 endmodule
-
-bind tjw_ctrl tjw_ctrl_cover #(
-    .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
-    .LANES        (LANES)
-) u_ctrl_cover (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .s_axil_awvalid    (s_axil_awvalid),
-    .s_axil_awready    (s_axil_awready),
-    .s_axil_awaddr     (s_axil_awaddr),
-    .s_axil_wvalid     (s_axil_wvalid),
-    .s_axil_wready     (s_axil_wready),
-    .s_axil_wdata      (s_axil_wdata),
-    .s_axil_arvalid    (s_axil_arvalid),
-    .s_axil_arready    (s_axil_arready),
-    .s_axil_araddr     (s_axil_araddr),
-    .s_axil_rvalid     (s_axil_rvalid),
-    .s_axil_rready     (s_axil_rready),
-    .s_axil_rdata      (s_axil_rdata),
-    .s_axi_dict_bvalid (s_axi_dict_bvalid),
-    .s_axi_dict_bready (s_axi_dict_bready),
-    .s_axi_dict_bresp  (s_axi_dict_bresp),
-    .dict_active_valid (dict_active_valid),
-    .dict_active_image (dict_active_image),
-    .img_acquire       (img_acquire),
-    .img_acquire_image (img_acquire_image),
-    .img_release       (img_release),
-    .img_release_image (img_release_image),
-    .release_busy      (release_busy),
-    .dict_wr_valid     (dict_wr_valid),
-    .dict_wr_flip      (dict_wr_flip),
-    .dict_wr_flip_lanes(dict_wr_flip_lanes),
-    .ev_log_valid      (ev_log_valid),
-    .ev_log_multiple   (ev_log_multiple),
-    .ev_log_entry      (ev_log_entry),
-    .log_clear         (log_clear),
-    .log_valid         (log_valid_reg),
-    .log_entry         (log_entry_reg),
-    .irq_set           (irq_set),
-    .ev_ecc_uncorr     (ev_ecc_uncorr),
-    .ev_ecc_corrected  (ev_ecc_corrected),
-    .ev_scrub_corrected(ev_scrub_corrected),
-    .ev_scrub_persist  (ev_scrub_persist),
-    .ev_scrub_uncorr   (ev_scrub_uncorr),
-    .step_ecc_corrected(u_counters.step_reg[`TJW_CNT_ECC_CORRECTED]),
-    .step_ecc_uncorr   (u_counters.step_reg[`TJW_CNT_ECC_UNCORRECTABLE]),
-    .step_scrub_written(u_counters.step_reg[`TJW_CNT_SCRUB_WRITTEN]),
-    .step_scrub_persist(u_counters.step_reg[`TJW_CNT_SCRUB_PERSISTENT]),
-    .step_scrub_uncorr (u_counters.step_reg[`TJW_CNT_SCRUB_UNCORRECTABLE]),
-    .step_scrub_passes (u_counters.step_reg[`TJW_CNT_SCRUB_PASSES]),
-    .step_scrub_holds  (u_counters.step_reg[`TJW_CNT_SCRUB_HOLDS])
-);
