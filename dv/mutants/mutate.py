@@ -10,9 +10,10 @@ copy of rtl/ under the build folder, never to the product.
   mutate.py run [--jobs J] [--only ID...]  run the rows of units whose tests pass
 
 A row listed in proved.txt is not simulated. Its proofs, every .eqy, .sby and .ys (Yosys
-equivalence script) file in proofs/<id>/, are run on the row's copy instead, with @GOLD@ and
-@GATE@ standing for the original and the mutated rtl/ folders and @PROOF@ for the proof's own
-folder, and the row counts as proved only when all of them pass.
+equivalence script) file in proofs/<id>/, or in the folder that proofs/shared.txt names for the
+row, are run on the row's copy instead, with @GOLD@ and @GATE@ standing for the original and the
+mutated rtl/ folders and @PROOF@ for the proof's own folder, and the row counts as proved only
+when all of them pass.
 """
 import argparse
 import concurrent.futures
@@ -29,6 +30,7 @@ HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\n"
 WALL_LIMIT = 1500
 PROOF_LIMIT = 900
 PROOFS = ROOT / "dv/mutants/proofs"
+SHARED_PROOFS = PROOFS / "shared.txt"
 
 # Fault operators, tried in this order on a drawn line; the first that applies is used
 OPERATORS = [
@@ -172,12 +174,22 @@ def apply_row(row, work):
     return True
 
 
+def proof_folder(mutant):
+    """The row's own proof folder, or the shared one that shared.txt names for it."""
+    if SHARED_PROOFS.exists():
+        for line in SHARED_PROOFS.read_text().splitlines():
+            parts = line.split()
+            if len(parts) == 2 and not line.startswith("#") and parts[0] == mutant:
+                return PROOFS / parts[1]
+    return PROOFS / mutant
+
+
 def prove_one(row, build):
     """Run the row's proofs on its copy. Only a pass of every proof counts."""
     work = build / row["id"]
     if not apply_row(row, work):
         return row["id"], "line gone"
-    scripts = sorted(path for path in (PROOFS / row["id"]).glob("*") if path.suffix in (".eqy", ".sby", ".ys"))
+    scripts = sorted(path for path in proof_folder(row["id"]).glob("*") if path.suffix in (".eqy", ".sby", ".ys"))
     if not scripts:
         return row["id"], "no proof"
     log = []

@@ -36,27 +36,10 @@ module score_reset #(
       .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
       .LANES        (LANES)
   ) dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_hit_valid      (s_hit_valid),
-      .s_hit_lane_valid (s_hit_lane_valid),
-      .s_hit_lane       (s_hit_lane),
-      .s_hit_mark_valid (s_hit_mark_valid),
-      .s_hit_mark       (s_hit_mark),
-      .s_hit_start      (s_hit_start),
-      .s_hit_flow       (s_hit_flow),
-      .s_hit_init       (s_hit_init),
-      .s_hit_switch     (s_hit_switch),
-      .s_hit_switch_pos (s_hit_switch_pos),
-      .s_hit_switch_flow(s_hit_switch_flow),
-      .s_hit_switch_init(s_hit_switch_init),
-      .cb_wr_valid      (cb_wr_valid),
-      .cb_wr_image      (cb_wr_image),
-      .cb_wr_vector     (cb_wr_vector),
-      .cb_wr_data       (cb_wr_data),
-      .m_sr_valid       (sr_valid),
-      .m_sr0            (sr0),
-      .m_sr1            (sr1)
+      .*,
+      .m_sr_valid(sr_valid),
+      .m_sr0     (sr0),
+      .m_sr1     (sr1)
   );
 
   // Reset in the first cycle

@@ -1,4 +1,4 @@
-# The fault widens the zero padding of one counter step by two bits. The assignment keeps
+# The fault widens the zero padding of a counter step by two bits. The assignment keeps
 # only the low bits, so the counter block is the same circuit: both sides are read, mapped to
 # the same cells, and proved equal register by register.
 read_verilog -I @GOLD@ @GOLD@/tjw_ctrl_counters.v
