@@ -1,9 +1,10 @@
-// Normalizer: DROP removal, plus-to-space, percent-decoding and case folding,
-// repacked into dense beats.
-// A beat is first compacted, then decoded behind up to two bytes of an escape
-// that the flow's previous beat or segment left unfinished, and the decoded
-// bytes are merged into 32-byte beats that never mix segments. The unfinished
-// escape is the whole per-flow state and sits in the context slice.
+// Normalizer: DROP removal, plus-to-space and percent-decoding in the front
+// half, overlong UTF-8 and character references, case folding and repacking
+// in the back half. The front half compacts each beat, finds the escapes that
+// lie wholly inside it, then decodes it behind up to eight bytes of an escape
+// that the flow left unfinished, and sends one chunk of up to 40 bytes per
+// beat. The unfinished escape and the request's ENCODED bit are the front
+// half's per-flow state and sit in its context slice.
 
 `include "tjw_defs.vh"
 
@@ -51,36 +52,43 @@ module tjw_normalizer #(
 );
 
   localparam BYTES = `TJW_BEAT_BYTES;
-  localparam LANES = BYTES + 2;
+  localparam TAIL = 8;
+  localparam LANES = BYTES + TAIL;
   localparam SEC_W = `TJW_SEC_W;
   localparam POS_W = `TJW_POS_W;
   localparam MARKERS = `TJW_MARKERS;
   localparam MK_W = `TJW_MK_W;
-  localparam POS_LANES = 1 << POS_W;
-  localparam HOLD_W = 15;
+  localparam MK_ENCODED = MK_W - `TJW_FLAG_W + `TJW_FLAG_ENCODED;
+  localparam TAG_W = 8;
+  localparam HOLD_W = TAIL * 8 + 4 + SEC_W + 3;
   localparam PREFIX_W = (BYTES + 1) * POS_W;
   localparam PRESET = 2;
-  localparam SKID_W = `TJW_DATA_W + BYTES * (SEC_W + 5 + 2 * PRESET) + PREFIX_W +
+  localparam SKID_W = `TJW_DATA_W + BYTES * (SEC_W + 3 + TAG_W + 2 * PRESET) + PREFIX_W +
       MARKERS * (MK_W + 1) + FLOW_ID_WIDTH + 4;
-  localparam ESC_W = 4;
-  localparam MAX_ESCAPES = 11;
   localparam PLUS = 8'h2B;
   localparam SPACE = 8'h20;
-  localparam PERCENT = 8'h25;
 
-  function is_hex;
+  function [TAG_W-1:0] classes;
     input [7:0] value;
     begin
-      is_hex = ((value >= 8'h30) && (value <= 8'h39)) || ((value >= 8'h41) && (value <= 8'h46)) ||
-          ((value >= 8'h61) && (value <= 8'h66));
+      classes[0] = value == 8'h25;
+      classes[1] = ((value >= 8'h30) && (value <= 8'h39)) ||
+          ((value >= 8'h41) && (value <= 8'h46)) || ((value >= 8'h61) && (value <= 8'h66));
+      classes[2] = value == 8'h32;
+      classes[3] = value == 8'h35;
+      classes[4] = value == 8'h33;
+      classes[5] = (value == 8'h34) || (value == 8'h36);
+      classes[6] = (value >= 8'h30) && (value <= 8'h39);
+      classes[7] = (value >= 8'h31) && (value <= 8'h36);
     end
   endfunction
 
-  // Surviving bytes and the dead lanes before each lane are found ahead of the
-  // skid buffer, because compaction alone fills the cycle behind it.
+  // Surviving bytes, their classes and the dead lanes before each lane are
+  // found ahead of the skid buffer, because compaction alone fills the cycle
+  // behind it.
   reg     [`TJW_DATA_W-1:0] entry_data;
   reg     [      BYTES-1:0] entry_alive;
-  reg     [    BYTES*2-1:0] entry_kind;
+  reg     [BYTES*TAG_W-1:0] entry_tag;
   wire    [   PREFIX_W-1:0] entry_dead;
   integer                   i;
 
@@ -89,7 +97,7 @@ module tjw_normalizer #(
       entry_alive[i] = s_byte_keep[i] && (s_byte_section[i*SEC_W+:SEC_W] != `TJW_SEC_DROP);
       entry_data[i*8+:8] = (s_byte_plus[i] && (s_byte_data[i*8+:8] == PLUS)) ? SPACE :
           s_byte_data[i*8+:8];
-      entry_kind[i*2+:2] = {entry_data[i*8+:8] == PERCENT, is_hex(entry_data[i*8+:8])};
+      entry_tag[i*TAG_W+:TAG_W] = classes(entry_data[i*8+:8]);
     end
   end
 
@@ -120,7 +128,7 @@ module tjw_normalizer #(
   wire [       SKID_W-1:0] in_bus;
   wire [  `TJW_DATA_W-1:0] in_data;
   wire [        BYTES-1:0] in_alive;
-  wire [      BYTES*2-1:0] in_kind;
+  wire [  BYTES*TAG_W-1:0] in_tag;
   wire [     PREFIX_W-1:0] in_dead;
   wire [ BYTES*PRESET-1:0] in_stay;
   wire [ BYTES*PRESET-1:0] in_take;
@@ -145,7 +153,7 @@ module tjw_normalizer #(
       .s_data({
         entry_data,
         entry_alive,
-        entry_kind,
+        entry_tag,
         entry_dead,
         entry_stay,
         entry_take,
@@ -166,7 +174,7 @@ module tjw_normalizer #(
       .s_ready_ungated()
   );
 
-  assign {in_data, in_alive, in_kind, in_dead, in_stay, in_take, in_section, in_image, in_no_dict,
+  assign {in_data, in_alive, in_tag, in_dead, in_stay, in_take, in_section, in_image, in_no_dict,
           in_mark_valid, in_mark, in_flow, in_first, in_last, in_init, in_close} = in_bus;
 
   // Compaction, first three steps. The last two follow the stage register.
@@ -176,7 +184,7 @@ module tjw_normalizer #(
   wire [       BYTES-1:0] compact_no_dict;
   wire [       BYTES-1:0] compact_alive;
   wire [ BYTES*POS_W-1:0] compact_distance;
-  wire [     BYTES*2-1:0] compact_kind;
+  wire [ BYTES*TAG_W-1:0] compact_tag;
   reg  [       POS_W-1:0] compact_count;
   reg  [MARKERS*MK_W-1:0] compact_mark;
   reg  [       POS_W-1:0] mark_pos;
@@ -185,7 +193,7 @@ module tjw_normalizer #(
       .LANES (BYTES),
       .FIRST (0),
       .STEPS (3),
-      .TAG_W (2),
+      .TAG_W (TAG_W),
       .PRESET(PRESET)
   ) u_compact_low (
       .in_data     (in_data),
@@ -194,7 +202,7 @@ module tjw_normalizer #(
       .in_no_dict  (in_no_dict),
       .in_alive    (in_alive),
       .in_distance (in_dead[BYTES*POS_W-1:0]),
-      .in_tag      (in_kind),
+      .in_tag      (in_tag),
       .in_stay     (in_stay),
       .in_take     (in_take),
       .out_data    (compact_data),
@@ -203,10 +211,11 @@ module tjw_normalizer #(
       .out_no_dict (compact_no_dict),
       .out_alive   (compact_alive),
       .out_distance(compact_distance),
-      .out_tag     (compact_kind)
+      .out_tag     (compact_tag)
   );
 
   // Markers count surviving lanes
+  localparam POS_LANES = 1 << POS_W;
   wire [POS_LANES*POS_W-1:0] dead_pad = {{((POS_LANES - BYTES - 1) * POS_W) {1'b0}}, in_dead};
 
   always @* begin
@@ -221,152 +230,49 @@ module tjw_normalizer #(
     end
   end
 
-  // Stage registers
-  reg                        a_valid_reg;
-  reg  [    `TJW_DATA_W-1:0] a_data_reg;
-  reg  [    BYTES*SEC_W-1:0] a_section_reg;
-  reg  [          BYTES-1:0] a_image_reg;
-  reg  [          BYTES-1:0] a_no_dict_reg;
-  reg  [          POS_W-1:0] a_count_reg;
-  reg  [          BYTES-1:0] a_alive_reg;
-  reg  [    BYTES*POS_W-1:0] a_distance_reg;
-  reg  [        BYTES*2-1:0] a_kind_reg;
-  reg  [        MARKERS-1:0] a_mark_valid_reg;
-  reg  [   MARKERS*MK_W-1:0] a_mark_reg;
-  reg  [  FLOW_ID_WIDTH-1:0] a_flow_reg;
-  reg                        a_first_reg;
-  reg                        a_last_reg;
-  reg                        a_init_reg;
-  reg                        a_close_reg;
-
-  reg                        h_valid_reg;
-  reg  [    `TJW_DATA_W-1:0] h_data_reg;
-  reg  [    BYTES*SEC_W-1:0] h_section_reg;
-  reg  [          BYTES-1:0] h_image_reg;
-  reg  [          BYTES-1:0] h_no_dict_reg;
-  reg  [          POS_W-1:0] h_count_reg;
-  reg  [        MARKERS-1:0] h_mark_valid_reg;
-  reg  [   MARKERS*MK_W-1:0] h_mark_reg;
-  reg  [  FLOW_ID_WIDTH-1:0] h_flow_reg;
-  reg                        h_last_reg;
-  reg                        h_close_reg;
-  reg                        h_first_reg;
-  reg                        h_init_reg;
-  reg  [          BYTES-1:0] h_escape_reg;
-  reg  [        BYTES*2-1:0] h_kind_reg;
-  reg  [            BYTES:0] h_break_reg;
-  reg  [            BYTES:0] h_mark_at_reg;
-
-  reg                        b_valid_reg;
-  reg  [        LANES*8-1:0] b_data_reg;
-  reg  [    LANES*SEC_W-1:0] b_section_reg;
-  reg  [          LANES-1:0] b_image_reg;
-  reg  [          LANES-1:0] b_no_dict_reg;
-  reg  [          LANES-1:0] b_alive_reg;
-  reg  [(LANES+1)*ESC_W-1:0] b_escapes_before_reg;
-  reg                        b_held_escape_reg;
-  reg  [        MARKERS-1:0] b_mark_valid_reg;
-  reg  [   MARKERS*MK_W-1:0] b_mark_reg;
-  reg  [  FLOW_ID_WIDTH-1:0] b_flow_reg;
-  reg                        b_first_reg;
-  reg                        b_last_reg;
-  reg                        b_init_reg;
-  reg                        b_close_reg;
-
-  reg                        p_valid_reg;
-  reg  [        LANES*8-1:0] p_data_reg;
-  reg  [    LANES*SEC_W-1:0] p_section_reg;
-  reg  [          LANES-1:0] p_image_reg;
-  reg  [          LANES-1:0] p_no_dict_reg;
-  reg  [          POS_W-1:0] p_count_reg;
-  reg  [                2:0] p_mark_count_reg;
-  reg  [        MARKERS-1:0] p_mark_valid_reg;
-  reg  [   MARKERS*MK_W-1:0] p_mark_reg;
-  reg  [  FLOW_ID_WIDTH-1:0] p_flow_reg;
-  reg                        p_first_reg;
-  reg                        p_last_reg;
-  reg                        p_init_reg;
-  reg                        p_close_reg;
-
   // Handshakes between stages
-  wire                       repack_take;
-  wire                       lookup_ready;
-  wire                       p_free = !p_valid_reg || repack_take;
-  wire                       b_move = b_valid_reg && p_free;
-  wire                       b_free = !b_valid_reg || b_move;
-  wire                       h_move = h_valid_reg && b_free;
-  wire                       h_free = !h_valid_reg || h_move;
-  wire                       a_move = a_valid_reg && h_free;
-  wire                       a_free = !a_valid_reg || a_move;
+  wire chunk_ready;
+  wire lookup_ready;
+  reg  a_valid_reg;
+  reg  a_first_reg;
+  reg  x_valid_reg;
+  reg  h_valid_reg;
+  reg  b_valid_reg;
+  reg  p_valid_reg;
+  wire p_free = !p_valid_reg || chunk_ready;
+  wire b_move = b_valid_reg && p_free;
+  wire b_free = !b_valid_reg || b_move;
+  wire h_move = h_valid_reg && b_free;
+  wire h_free = !h_valid_reg || h_move;
+  wire x_move = x_valid_reg && h_free;
+  wire x_free = !x_valid_reg || x_move;
+  wire a_move = a_valid_reg && x_free && (!a_first_reg || lookup_ready);
+  wire a_free = !a_valid_reg || a_move;
+  wire a_load = in_valid && a_free;
 
-  assign in_ready = a_free && (!in_first || lookup_ready);
-
-  wire a_load = in_valid && in_ready;
-
-  // Held escape of the flow, looked up as a segment's first beat enters stage A
-  wire [HOLD_W-1:0] hold_in;
-  wire [HOLD_W-1:0] hold_out;
-
-  tjw_ctx_stage #(
-      .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
-      .DATA_WIDTH   (HOLD_W)
-  ) u_context (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .lookup_valid(in_valid && in_first && a_free),
-      .lookup_flow (in_flow),
-      .lookup_ready(lookup_ready),
-      .wait_event  (ev_slice_wait),
-      .load        (a_move),
-      .load_flow   (a_flow_reg),
-      .load_first  (a_first_reg),
-      .load_init   (a_init_reg),
-      .stage_flow  (h_flow_reg),
-      .advance     (h_move),
-      .advance_last(h_last_reg),
-      .state_next  (hold_out),
-      .state_in    (hold_in)
-  );
-
-  // Decoding
-  wire [LANES*8-1:0] decode_data;
-  wire [LANES*SEC_W-1:0] decode_section;
-  wire [LANES-1:0] decode_image;
-  wire [LANES-1:0] decode_no_dict;
-  wire [LANES-1:0] decode_alive;
-  wire front_escape;
-  wire [MARKERS*MK_W-1:0] decode_mark;
-
-  tjw_normalizer_decode #(
-      .HOLD_W(HOLD_W)
-  ) u_decode (
-      .in_data         (h_data_reg),
-      .in_section      (h_section_reg),
-      .in_image        (h_image_reg),
-      .in_no_dict      (h_no_dict_reg),
-      .in_count        (h_count_reg),
-      .in_kind         (h_kind_reg),
-      .in_break        (h_break_reg),
-      .in_mark_at      (h_mark_at_reg),
-      .in_mark         (h_mark_reg),
-      .flush           (h_last_reg && h_close_reg),
-      .hold_in         (hold_in),
-      .out_data        (decode_data),
-      .out_section     (decode_section),
-      .out_image       (decode_image),
-      .out_no_dict     (decode_no_dict),
-      .out_alive       (decode_alive),
-      .out_front_escape(front_escape),
-      .out_mark        (decode_mark),
-      .hold_out        (hold_out)
-  );
+  assign in_ready = a_free;
 
   // Stage A: compacted beat
+  reg [  `TJW_DATA_W-1:0] a_data_reg;
+  reg [  BYTES*SEC_W-1:0] a_section_reg;
+  reg [        BYTES-1:0] a_image_reg;
+  reg [        BYTES-1:0] a_no_dict_reg;
+  reg [        POS_W-1:0] a_count_reg;
+  reg [        BYTES-1:0] a_alive_reg;
+  reg [  BYTES*POS_W-1:0] a_distance_reg;
+  reg [  BYTES*TAG_W-1:0] a_tag_reg;
+  reg [      MARKERS-1:0] a_mark_valid_reg;
+  reg [ MARKERS*MK_W-1:0] a_mark_reg;
+  reg [FLOW_ID_WIDTH-1:0] a_flow_reg;
+  reg                     a_last_reg;
+  reg                     a_init_reg;
+  reg                     a_close_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       a_valid_reg <= 1'b0;
     end else if (a_free) begin
-      a_valid_reg <= a_load;
+      a_valid_reg <= in_valid;
     end
   end
 
@@ -379,7 +285,7 @@ module tjw_normalizer #(
       a_count_reg      <= compact_count;
       a_alive_reg      <= compact_alive;
       a_distance_reg   <= compact_distance;
-      a_kind_reg       <= compact_kind;
+      a_tag_reg        <= compact_tag;
       a_mark_valid_reg <= in_mark_valid;
       a_mark_reg       <= compact_mark;
       a_flow_reg       <= in_flow;
@@ -395,7 +301,7 @@ module tjw_normalizer #(
   wire [BYTES*SEC_W-1:0] packed_section;
   wire [      BYTES-1:0] packed_image;
   wire [      BYTES-1:0] packed_no_dict;
-  wire [    BYTES*2-1:0] packed_kind;
+  wire [BYTES*TAG_W-1:0] packed_tag;
   /* verilator lint_off UNUSEDSIGNAL */
   // Survivor flags and distances are spent once the last step is done.
   wire [      BYTES-1:0] packed_alive;
@@ -406,7 +312,7 @@ module tjw_normalizer #(
       .LANES(BYTES),
       .FIRST(3),
       .STEPS(2),
-      .TAG_W(2)
+      .TAG_W(TAG_W)
   ) u_compact_high (
       .in_data     (a_data_reg),
       .in_section  (a_section_reg),
@@ -414,7 +320,7 @@ module tjw_normalizer #(
       .in_no_dict  (a_no_dict_reg),
       .in_alive    (a_alive_reg),
       .in_distance (a_distance_reg),
-      .in_tag      (a_kind_reg),
+      .in_tag      (a_tag_reg),
       .in_stay     ({BYTES{1'b0}}),
       .in_take     ({BYTES{1'b0}}),
       .out_data    (packed_data),
@@ -423,105 +329,352 @@ module tjw_normalizer #(
       .out_no_dict (packed_no_dict),
       .out_alive   (packed_alive),
       .out_distance(packed_distance),
-      .out_tag     (packed_kind)
+      .out_tag     (packed_tag)
   );
 
-  // Run breaks and escapes inside the compacted beat. They do not depend on
-  // the held bytes, so they are found here, ahead of the decoder, and the
-  // escapes are counted beside it.
-  reg [  BYTES:0] beat_mark_at;
-  reg [BYTES-1:0] beat_escape;
-  reg [  BYTES:0] beat_break;
-  reg [POS_W-1:0] beat_mark_pos;
+  // Escapes inside the beat. NORM_CTRL is sampled once per beat, here, and
+  // travels with it, so a beat never mixes two settings.
+  wire             nested = norm_ctrl[`TJW_NORM_PCT_NESTED];
+  wire [  BYTES:0] scan_mark_at;
+  wire [BYTES-1:0] scan_run_break;
+  wire [BYTES-1:0] scan_escape_one;
+  wire [BYTES-1:0] scan_escape_two;
+  wire [ TAIL-1:0] scan_level_one_hex;
 
-  always @* begin
-    beat_mark_at = {(BYTES + 1) {1'b0}};
-    for (i = 0; i < MARKERS; i = i + 1) begin
-      beat_mark_pos = a_mark_reg[i*MK_W+:POS_W];
-      if (a_mark_valid_reg[i] && (beat_mark_pos <= BYTES[POS_W-1:0])) begin
-        beat_mark_at[beat_mark_pos] = 1'b1;
-      end
-    end
-    beat_break[0] = beat_mark_at[0];
-    for (i = 1; i <= BYTES; i = i + 1) begin
-      if (i < BYTES) begin
-        beat_break[i] = (packed_section[i*SEC_W+:SEC_W] != packed_section[(i-1)*SEC_W+:SEC_W]) ||
-            beat_mark_at[i];
-      end else begin
-        beat_break[i] = (packed_section[(i-1)*SEC_W+:SEC_W] != {SEC_W{1'b0}}) || beat_mark_at[i];
-      end
-    end
-    beat_escape = {BYTES{1'b0}};
-    for (i = 0; i + 2 < BYTES; i = i + 1) begin
-      beat_escape[i] = (i + 2 < a_count_reg) && packed_kind[i*2+1] &&
-          (packed_section[i*SEC_W+:SEC_W] != `TJW_SEC_SEP) && packed_kind[(i+1)*2] &&
-          packed_kind[(i+2)*2] &&
-          (packed_section[(i+1)*SEC_W+:SEC_W] == packed_section[i*SEC_W+:SEC_W]) &&
-          (packed_section[(i+2)*SEC_W+:SEC_W] == packed_section[i*SEC_W+:SEC_W]) &&
-          !beat_mark_at[i+1] && !beat_mark_at[i+2];
-    end
-  end
+  tjw_normalizer_scan u_scan (
+      .in_section   (packed_section),
+      .in_tag       (packed_tag),
+      .in_mark_valid(a_mark_valid_reg),
+      .in_mark      (a_mark_reg),
+      .nested       (nested),
+      .mark_at      (scan_mark_at),
+      .run_break    (scan_run_break),
+      .escape_one   (scan_escape_one),
+      .escape_two   (scan_escape_two),
+      .level_one_hex(scan_level_one_hex)
+  );
 
-  // Stage H: compacted beat and the held escape it starts from. The slice
-  // result is registered here, so its forwarding path never feeds the decoder.
+  // Stage X: compacted beat and its escapes
+  reg [  `TJW_DATA_W-1:0] x_data_reg;
+  reg [  BYTES*SEC_W-1:0] x_section_reg;
+  reg [        BYTES-1:0] x_image_reg;
+  reg [        BYTES-1:0] x_no_dict_reg;
+  reg [  BYTES*TAG_W-1:0] x_tag_reg;
+  reg [        POS_W-1:0] x_count_reg;
+  reg [          BYTES:0] x_mark_at_reg;
+  reg [        BYTES-1:0] x_run_break_reg;
+  reg [        BYTES-1:0] x_escape_one_reg;
+  reg [        BYTES-1:0] x_escape_two_reg;
+  reg [         TAIL-1:0] x_level_one_hex_reg;
+  reg                     x_nested_reg;
+  reg [      MARKERS-1:0] x_mark_valid_reg;
+  reg [ MARKERS*MK_W-1:0] x_mark_reg;
+  reg [FLOW_ID_WIDTH-1:0] x_flow_reg;
+  reg                     x_first_reg;
+  reg                     x_last_reg;
+  reg                     x_init_reg;
+  reg                     x_close_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      h_valid_reg <= 1'b0;
-    end else if (h_free) begin
-      h_valid_reg <= a_move;
+      x_valid_reg <= 1'b0;
+    end else if (x_free) begin
+      x_valid_reg <= a_move;
     end
   end
 
   always @(posedge clk) begin
     if (a_move) begin
-      h_data_reg       <= packed_data;
-      h_section_reg    <= packed_section;
-      h_image_reg      <= packed_image;
-      h_no_dict_reg    <= packed_no_dict;
-      h_count_reg      <= a_count_reg;
-      h_mark_valid_reg <= a_mark_valid_reg;
-      h_mark_reg       <= a_mark_reg;
-      h_flow_reg       <= a_flow_reg;
-      h_first_reg      <= a_first_reg;
-      h_last_reg       <= a_last_reg;
-      h_init_reg       <= a_init_reg;
-      h_close_reg      <= a_close_reg;
-      h_escape_reg     <= beat_escape;
-      h_kind_reg       <= packed_kind;
-      h_break_reg      <= beat_break;
-      h_mark_at_reg    <= beat_mark_at;
+      x_data_reg          <= packed_data;
+      x_section_reg       <= packed_section;
+      x_image_reg         <= packed_image;
+      x_no_dict_reg       <= packed_no_dict;
+      x_tag_reg           <= packed_tag;
+      x_count_reg         <= a_count_reg;
+      x_mark_at_reg       <= scan_mark_at;
+      x_run_break_reg     <= scan_run_break;
+      x_escape_one_reg    <= scan_escape_one;
+      x_escape_two_reg    <= scan_escape_two;
+      x_level_one_hex_reg <= scan_level_one_hex;
+      x_nested_reg        <= nested;
+      x_mark_valid_reg    <= a_mark_valid_reg;
+      x_mark_reg          <= a_mark_reg;
+      x_flow_reg          <= a_flow_reg;
+      x_first_reg         <= a_first_reg;
+      x_last_reg          <= a_last_reg;
+      x_init_reg          <= a_init_reg;
+      x_close_reg         <= a_close_reg;
     end
   end
 
-  // Escapes before each lane of the decoded chunk: those inside the beat,
-  // moved behind the held bytes. The held escape, if any, is kept apart and
-  // added in the pack stage, to spare its late flag a wide increment.
-  reg [(BYTES+1)*ESC_W-1:0] beat_escapes_before;
-  integer d;
-  reg [(LANES+1)*ESC_W-1:0] escapes_before;
-  wire [1:0] held_count = hold_in[1:0];
-  wire held_escape = (held_count != 2'd0) && front_escape;
+  // Decoded bytes and dead lanes of the beat's own escapes
+  wire [`TJW_DATA_W-1:0] values_data;
+  wire [BYTES-1:0] values_alive;
+  wire [(BYTES+1)*POS_W-1:0] values_before;
+  wire [TAIL*4-1:0] values_first;
+  wire [TAIL*8-1:0] values_window_data;
+  wire [TAIL*TAG_W-1:0] values_window_tag;
+  wire [TAIL-1:0] values_window_break;
+  wire [SEC_W-1:0] values_last_section;
+  wire values_last_image;
+  wire values_last_no_dict;
+  wire values_mark_at_end;
+  wire [MARKERS-1:0] values_mark_encoded;
+  wire values_encoded_after;
+
+  tjw_normalizer_values u_values (
+      .in_data          (x_data_reg),
+      .in_tag           (x_tag_reg),
+      .in_section       (x_section_reg),
+      .in_image         (x_image_reg),
+      .in_no_dict       (x_no_dict_reg),
+      .in_count         (x_count_reg),
+      .in_run_break     (x_run_break_reg),
+      .in_mark_at       (x_mark_at_reg),
+      .in_escape_one    (x_escape_one_reg),
+      .in_escape_two    (x_escape_two_reg),
+      .in_mark_valid    (x_mark_valid_reg),
+      .in_mark          (x_mark_reg),
+      .out_data         (values_data),
+      .out_alive        (values_alive),
+      .out_before       (values_before),
+      .out_first_value  (values_first),
+      .out_window_data  (values_window_data),
+      .out_window_tag   (values_window_tag),
+      .out_window_break (values_window_break),
+      .out_last_section (values_last_section),
+      .out_last_image   (values_last_image),
+      .out_last_no_dict (values_last_no_dict),
+      .out_mark_at_end  (values_mark_at_end),
+      .out_mark_encoded (values_mark_encoded),
+      .out_encoded_after(values_encoded_after)
+  );
+
+  // Stage H: the beat, decoded where it can be alone, and the held tail. The
+  // slice result is registered here, so its forwarding path never feeds the
+  // decoder.
+  reg [`TJW_DATA_W-1:0] h_data_reg;
+  reg [BYTES*SEC_W-1:0] h_section_reg;
+  reg [BYTES-1:0] h_image_reg;
+  reg [BYTES-1:0] h_no_dict_reg;
+  reg [BYTES-1:0] h_alive_reg;
+  reg [(BYTES+1)*POS_W-1:0] h_before_reg;
+  reg [POS_W-1:0] h_count_reg;
+  reg [TAIL*8-1:0] h_first_data_reg;
+  reg [TAIL*TAG_W-1:0] h_first_tag_reg;
+  reg [TAIL-1:0] h_first_break_reg;
+  reg [TAIL-1:0] h_first_one_reg;
+  reg [TAIL-1:0] h_first_hex_reg;
+  reg [TAIL*4-1:0] h_first_value_reg;
+  reg [TAIL*8-1:0] h_window_data_reg;
+  reg [TAIL*TAG_W-1:0] h_window_tag_reg;
+  reg [TAIL-1:0] h_window_break_reg;
+  reg [SEC_W-1:0] h_last_section_reg;
+  reg h_last_image_reg;
+  reg h_last_no_dict_reg;
+  reg h_mark_at_end_reg;
+  reg [MARKERS-1:0] h_mark_encoded_reg;
+  reg h_encoded_after_reg;
+  reg h_nested_reg;
+  reg [MARKERS-1:0] h_mark_valid_reg;
+  reg [MARKERS*MK_W-1:0] h_mark_reg;
+  reg [FLOW_ID_WIDTH-1:0] h_flow_reg;
+  reg h_first_reg;
+  reg h_last_reg;
+  reg h_init_reg;
+  reg h_close_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      h_valid_reg <= 1'b0;
+    end else if (h_free) begin
+      h_valid_reg <= x_move;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (x_move) begin
+      h_data_reg          <= values_data;
+      h_section_reg       <= x_section_reg;
+      h_image_reg         <= x_image_reg;
+      h_no_dict_reg       <= x_no_dict_reg;
+      h_alive_reg         <= values_alive;
+      h_before_reg        <= values_before;
+      h_count_reg         <= x_count_reg;
+      h_first_data_reg    <= x_data_reg[TAIL*8-1:0];
+      h_first_tag_reg     <= x_tag_reg[TAIL*TAG_W-1:0];
+      h_first_break_reg   <= x_run_break_reg[TAIL-1:0];
+      h_first_one_reg     <= x_escape_one_reg[TAIL-1:0];
+      h_first_hex_reg     <= x_level_one_hex_reg;
+      h_first_value_reg   <= values_first;
+      h_window_data_reg   <= values_window_data;
+      h_window_tag_reg    <= values_window_tag;
+      h_window_break_reg  <= values_window_break;
+      h_last_section_reg  <= values_last_section;
+      h_last_image_reg    <= values_last_image;
+      h_last_no_dict_reg  <= values_last_no_dict;
+      h_mark_at_end_reg   <= values_mark_at_end;
+      h_mark_encoded_reg  <= values_mark_encoded;
+      h_encoded_after_reg <= values_encoded_after;
+      h_nested_reg        <= x_nested_reg;
+      h_mark_valid_reg    <= x_mark_valid_reg;
+      h_mark_reg          <= x_mark_reg;
+      h_flow_reg          <= x_flow_reg;
+      h_first_reg         <= x_first_reg;
+      h_last_reg          <= x_last_reg;
+      h_init_reg          <= x_init_reg;
+      h_close_reg         <= x_close_reg;
+    end
+  end
+
+  // Held tail of the flow, looked up as a segment's first beat enters stage X
+  wire [HOLD_W-1:0] hold_in;
+  wire [HOLD_W-1:0] hold_out;
+  wire front_slice_wait;
+
+  tjw_ctx_stage #(
+      .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
+      .DATA_WIDTH   (HOLD_W)
+  ) u_context (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lookup_valid(a_valid_reg && a_first_reg && x_free),
+      .lookup_flow (a_flow_reg),
+      .lookup_ready(lookup_ready),
+      .wait_event  (front_slice_wait),
+      .load        (x_move),
+      .load_flow   (x_flow_reg),
+      .load_first  (x_first_reg),
+      .load_init   (x_init_reg),
+      .stage_flow  (h_flow_reg),
+      .advance     (h_move),
+      .advance_last(h_last_reg),
+      .state_next  (hold_out),
+      .state_in    (hold_in)
+  );
+
+  // Decoding behind the held tail
+  wire [TAIL*8-1:0] decode_tail_data;
+  wire [TAIL-1:0] decode_tail_alive;
+  wire [SEC_W-1:0] decode_tail_section;
+  wire decode_tail_image;
+  wire decode_tail_no_dict;
+  wire signed [4:0] decode_tail_shift;
+  wire [3:0] decode_held_length;
+  wire decode_held_in_tail;
+  wire [MARKERS-1:0] decode_mark_encoded;
+
+  tjw_normalizer_decode #(
+      .HOLD_W(HOLD_W)
+  ) u_decode (
+      .hold_in         (hold_in),
+      .nested          (h_nested_reg),
+      .flush           (h_mark_at_end_reg || (h_last_reg && h_close_reg)),
+      .in_count        (h_count_reg),
+      .in_data         (h_first_data_reg),
+      .in_tag          (h_first_tag_reg),
+      .in_first_section(h_section_reg[SEC_W-1:0]),
+      .in_run_break    (h_first_break_reg),
+      .in_escape_one   (h_first_one_reg),
+      .in_level_one_hex(h_first_hex_reg),
+      .in_value        (h_first_value_reg),
+      .in_window_data  (h_window_data_reg),
+      .in_window_tag   (h_window_tag_reg),
+      .in_window_break (h_window_break_reg),
+      .in_last_section (h_last_section_reg),
+      .in_last_image   (h_last_image_reg),
+      .in_last_no_dict (h_last_no_dict_reg),
+      .in_any_mark     (h_mark_valid_reg[0]),
+      .in_mark_encoded (h_mark_encoded_reg),
+      .in_encoded_after(h_encoded_after_reg),
+      .tail_data       (decode_tail_data),
+      .tail_alive      (decode_tail_alive),
+      .tail_section    (decode_tail_section),
+      .tail_image      (decode_tail_image),
+      .tail_no_dict    (decode_tail_no_dict),
+      .tail_shift      (decode_tail_shift),
+      .held_length     (decode_held_length),
+      .held_in_tail    (decode_held_in_tail),
+      .out_mark_encoded(decode_mark_encoded),
+      .hold_out        (hold_out)
+  );
+
+  // The beat's own bytes packed among themselves. Every escape kills two
+  // lanes, so a survivor moves down by twice the escapes ahead of it, and
+  // each lane picks from 16 candidates.
+  reg [`TJW_DATA_W-1:0] beat_data;
+  reg [BYTES*SEC_W-1:0] beat_section;
+  reg [BYTES-1:0] beat_image;
+  reg [BYTES-1:0] beat_no_dict;
+  integer e;
 
   always @* begin
-    beat_escapes_before = {((BYTES + 1) * ESC_W) {1'b0}};
-    for (i = 1; i <= BYTES; i = i + 1) begin
-      beat_escapes_before[i*ESC_W+:ESC_W] = {{(ESC_W - 1) {1'b0}}, h_escape_reg[i-1]};
-    end
-    for (d = 1; d <= BYTES; d = d * 2) begin
-      for (i = BYTES; i >= d; i = i - 1) begin
-        beat_escapes_before[i*ESC_W+:ESC_W] = beat_escapes_before[i*ESC_W+:ESC_W] +
-            beat_escapes_before[(i-d)*ESC_W+:ESC_W];
+    beat_data    = {`TJW_DATA_W{1'b0}};
+    beat_section = {(BYTES * SEC_W) {1'b0}};
+    beat_image   = {BYTES{1'b0}};
+    beat_no_dict = {BYTES{1'b0}};
+    for (i = 0; i < BYTES; i = i + 1) begin
+      for (e = 0; 2 * e < BYTES; e = e + 1) begin
+        if ((i + 2 * e < BYTES) && h_alive_reg[i+2*e] &&
+            (h_before_reg[(i+2*e)*POS_W+:POS_W] == e[POS_W-1:0])) begin
+          beat_data[i*8+:8]            = h_data_reg[(i+2*e)*8+:8];
+          beat_section[i*SEC_W+:SEC_W] = h_section_reg[(i+2*e)*SEC_W+:SEC_W];
+          beat_image[i]                = h_image_reg[i+2*e];
+          beat_no_dict[i]              = h_no_dict_reg[i+2*e];
+        end
       end
     end
-    // The lanes past the beat's end hold its total
-    escapes_before = {
-      beat_escapes_before[BYTES*ESC_W+:ESC_W],
-      beat_escapes_before[BYTES*ESC_W+:ESC_W],
-      beat_escapes_before
-    } << (held_count * ESC_W);
   end
 
-  // Stage B: decoded chunk and the held escape
+  // Packed bytes before the last lanes a tail can take, and before each
+  // marker. Markers never fall inside an escape.
+  reg [9*POS_W-1:0] beat_kept;
+  reg [MARKERS*POS_W-1:0] mark_kept;
+  reg [POS_W-1:0] lane;
+  reg [MARKERS*MK_W-1:0] decode_mark;
+  wire [POS_LANES*POS_W-1:0] before_pad = {
+    {((POS_LANES - BYTES - 1) * POS_W) {1'b0}}, h_before_reg
+  };
+
+  always @* begin
+    for (i = 0; i <= TAIL; i = i + 1) begin
+      lane = h_count_reg - i[POS_W-1:0];
+      beat_kept[i*POS_W+:POS_W] = lane - {before_pad[lane*POS_W+:POS_W-1], 1'b0};
+    end
+    decode_mark = h_mark_reg;
+    for (i = 0; i < MARKERS; i = i + 1) begin
+      lane = h_mark_reg[i*MK_W+:POS_W];
+      if (lane > BYTES[POS_W-1:0]) begin
+        lane = BYTES[POS_W-1:0];
+      end
+      mark_kept[i*POS_W+:POS_W] = lane - {before_pad[lane*POS_W+:POS_W-1], 1'b0};
+      decode_mark[i*MK_W+MK_ENCODED] = h_mark_reg[i*MK_W+MK_ENCODED] || decode_mark_encoded[i];
+    end
+  end
+
+  // Stage B: tail and beat decoded
+  reg [TAIL*8-1:0] b_tail_data_reg;
+  reg [TAIL-1:0] b_tail_alive_reg;
+  reg [SEC_W-1:0] b_tail_section_reg;
+  reg b_tail_image_reg;
+  reg b_tail_no_dict_reg;
+  reg signed [4:0] b_tail_shift_reg;
+  reg b_held_in_tail_reg;
+  reg [3:0] b_held_length_reg;
+  reg [`TJW_DATA_W-1:0] b_beat_data_reg;
+  reg [BYTES*SEC_W-1:0] b_beat_section_reg;
+  reg [BYTES-1:0] b_beat_image_reg;
+  reg [BYTES-1:0] b_beat_no_dict_reg;
+  reg [9*POS_W-1:0] b_beat_kept_reg;
+  reg [MARKERS*POS_W-1:0] b_mark_kept_reg;
+  reg [MARKERS-1:0] b_mark_valid_reg;
+  reg [MARKERS*MK_W-1:0] b_mark_reg;
+  reg [FLOW_ID_WIDTH-1:0] b_flow_reg;
+  reg b_first_reg;
+  reg b_last_reg;
+  reg b_init_reg;
+  reg b_close_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       b_valid_reg <= 1'b0;
@@ -532,84 +685,82 @@ module tjw_normalizer #(
 
   always @(posedge clk) begin
     if (h_move) begin
-      b_data_reg           <= decode_data;
-      b_section_reg        <= decode_section;
-      b_image_reg          <= decode_image;
-      b_no_dict_reg        <= decode_no_dict;
-      b_alive_reg          <= decode_alive;
-      b_escapes_before_reg <= escapes_before;
-      b_held_escape_reg    <= held_escape;
-      b_mark_valid_reg     <= h_mark_valid_reg;
-      b_mark_reg           <= decode_mark;
-      b_flow_reg           <= h_flow_reg;
-      b_first_reg          <= h_first_reg;
-      b_last_reg           <= h_last_reg;
-      b_init_reg           <= h_init_reg;
-      b_close_reg          <= h_close_reg;
+      b_tail_data_reg    <= decode_tail_data;
+      b_tail_alive_reg   <= decode_tail_alive;
+      b_tail_section_reg <= decode_tail_section;
+      b_tail_image_reg   <= decode_tail_image;
+      b_tail_no_dict_reg <= decode_tail_no_dict;
+      b_tail_shift_reg   <= decode_tail_shift;
+      b_held_in_tail_reg <= decode_held_in_tail;
+      b_held_length_reg  <= decode_held_length;
+      b_beat_data_reg    <= beat_data;
+      b_beat_section_reg <= beat_section;
+      b_beat_image_reg   <= beat_image;
+      b_beat_no_dict_reg <= beat_no_dict;
+      b_beat_kept_reg    <= beat_kept;
+      b_mark_kept_reg    <= mark_kept;
+      b_mark_valid_reg   <= h_mark_valid_reg;
+      b_mark_reg         <= decode_mark;
+      b_flow_reg         <= h_flow_reg;
+      b_first_reg        <= h_first_reg;
+      b_last_reg         <= h_last_reg;
+      b_init_reg         <= h_init_reg;
+      b_close_reg        <= h_close_reg;
     end
   end
 
-  // Stage P: decoded bytes packed to the front
+  // Chunk assembly
+  wire [LANES*8-1:0] merge_data;
+  wire [LANES*SEC_W-1:0] merge_section;
+  wire [LANES-1:0] merge_image;
+  wire [LANES-1:0] merge_no_dict;
+  wire [POS_W-1:0] merge_count;
+  wire [MARKERS*POS_W-1:0] merge_mark_pos;
+  reg [MARKERS*MK_W-1:0] merge_mark;
 
-  // A lane that dies ahead of a survivor is a digit of an escape lying wholly
-  // before it, so a survivor moves down by twice the escapes ahead of it. An
-  // escape takes three lanes, so each output lane picks from 12 candidates.
-  // Markers never fall inside an escape and shift the same way. Only the total
-  // also loses the held tail and the lanes past the end, so it is counted apart.
-  reg [LANES*8-1:0] pack_data;
-  reg [LANES*SEC_W-1:0] pack_section;
-  reg [LANES-1:0] pack_image;
-  reg [LANES-1:0] pack_no_dict;
-  reg [POS_W-1:0] pack_count;
-  reg [MARKERS*MK_W-1:0] pack_mark;
-  reg [POS_W-1:0] pack_mark_pos;
-  reg [ESC_W-1:0] pack_escapes;
-  reg [2:0] pack_mark_count;
-  integer e;
-  integer m;
-  wire [POS_LANES*ESC_W-1:0] escapes_pad = {
-    {((POS_LANES - LANES - 1) * ESC_W) {1'b0}}, b_escapes_before_reg
-  };
+  tjw_normalizer_merge u_merge (
+      .tail_data   (b_tail_data_reg),
+      .tail_alive  (b_tail_alive_reg),
+      .tail_section(b_tail_section_reg),
+      .tail_image  (b_tail_image_reg),
+      .tail_no_dict(b_tail_no_dict_reg),
+      .tail_shift  (b_tail_shift_reg),
+      .held_in_tail(b_held_in_tail_reg),
+      .held_length (b_held_length_reg),
+      .beat_data   (b_beat_data_reg),
+      .beat_section(b_beat_section_reg),
+      .beat_image  (b_beat_image_reg),
+      .beat_no_dict(b_beat_no_dict_reg),
+      .beat_kept   (b_beat_kept_reg),
+      .mark_kept   (b_mark_kept_reg),
+      .out_data    (merge_data),
+      .out_section (merge_section),
+      .out_image   (merge_image),
+      .out_no_dict (merge_no_dict),
+      .out_count   (merge_count),
+      .out_mark_pos(merge_mark_pos)
+  );
 
   always @* begin
-    pack_data    = {(LANES * 8) {1'b0}};
-    pack_section = {(LANES * SEC_W) {1'b0}};
-    pack_image   = {LANES{1'b0}};
-    pack_no_dict = {LANES{1'b0}};
-    for (i = 0; i < LANES; i = i + 1) begin
-      for (e = 0; e <= MAX_ESCAPES; e = e + 1) begin
-        if ((i + 2 * e < LANES) && b_alive_reg[i+2*e] &&
-            (b_escapes_before_reg[(i+2*e)*ESC_W+:ESC_W] ==
-             ((b_held_escape_reg && (i + 2 * e >= 1)) ? e[ESC_W-1:0] - 1'b1 : e[ESC_W-1:0]))) begin
-          pack_data[i*8+:8]            = b_data_reg[(i+2*e)*8+:8];
-          pack_section[i*SEC_W+:SEC_W] = b_section_reg[(i+2*e)*SEC_W+:SEC_W];
-          pack_image[i]                = b_image_reg[i+2*e];
-          pack_no_dict[i]              = b_no_dict_reg[i+2*e];
-        end
-      end
+    merge_mark = b_mark_reg;
+    for (i = 0; i < MARKERS; i = i + 1) begin
+      merge_mark[i*MK_W+:POS_W] = merge_mark_pos[i*POS_W+:POS_W];
     end
   end
 
-  always @* begin
-    pack_count = {POS_W{1'b0}};
-    for (i = 0; i < LANES; i = i + 1) begin
-      pack_count = pack_count + {{(POS_W - 1) {1'b0}}, b_alive_reg[i]};
-    end
-    pack_mark       = b_mark_reg;
-    pack_escapes    = {ESC_W{1'b0}};
-    pack_mark_count = 3'd0;
-    for (m = 0; m < MARKERS; m = m + 1) begin
-      pack_mark_count = pack_mark_count + {2'b00, b_mark_valid_reg[m]};
-      pack_mark_pos   = b_mark_reg[m*MK_W+:POS_W];
-      if (pack_mark_pos >= LANES[POS_W-1:0]) begin
-        pack_mark[m*MK_W+:POS_W] = pack_count;
-      end else begin
-        pack_escapes = escapes_pad[pack_mark_pos*ESC_W+:ESC_W] +
-            {{(ESC_W - 1) {1'b0}}, b_held_escape_reg && (pack_mark_pos != 0)};
-        pack_mark[m*MK_W+:POS_W] = pack_mark_pos - {{(POS_W - ESC_W - 1) {1'b0}}, pack_escapes, 1'b0};
-      end
-    end
-  end
+  // Stage P: the chunk
+  reg [LANES*8-1:0] p_data_reg;
+  reg [LANES*SEC_W-1:0] p_section_reg;
+  reg [LANES-1:0] p_image_reg;
+  reg [LANES-1:0] p_no_dict_reg;
+  reg [POS_W-1:0] p_count_reg;
+  reg [MARKERS-1:0] p_mark_valid_reg;
+  reg [MARKERS*MK_W-1:0] p_mark_reg;
+  reg [FLOW_ID_WIDTH-1:0] p_flow_reg;
+  reg p_first_reg;
+  reg p_last_reg;
+  reg p_init_reg;
+  reg p_close_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -621,14 +772,13 @@ module tjw_normalizer #(
 
   always @(posedge clk) begin
     if (b_move) begin
-      p_data_reg       <= pack_data;
-      p_section_reg    <= pack_section;
-      p_image_reg      <= pack_image;
-      p_no_dict_reg    <= pack_no_dict;
-      p_count_reg      <= pack_count;
-      p_mark_count_reg <= pack_mark_count;
+      p_data_reg       <= merge_data;
+      p_section_reg    <= merge_section;
+      p_image_reg      <= merge_image;
+      p_no_dict_reg    <= merge_no_dict;
+      p_count_reg      <= merge_count;
       p_mark_valid_reg <= b_mark_valid_reg;
-      p_mark_reg       <= pack_mark;
+      p_mark_reg       <= merge_mark;
       p_flow_reg       <= b_flow_reg;
       p_first_reg      <= b_first_reg;
       p_last_reg       <= b_last_reg;
@@ -637,41 +787,48 @@ module tjw_normalizer #(
     end
   end
 
-  // Repacking and output
-  tjw_normalizer_repack #(
-      .FLOW_ID_WIDTH(FLOW_ID_WIDTH)
-  ) u_repack (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_valid     (p_valid_reg),
-      .s_ready     (repack_take),
-      .s_data      (p_data_reg),
-      .s_section   (p_section_reg),
-      .s_image     (p_image_reg),
-      .s_no_dict   (p_no_dict_reg),
-      .s_count     (p_count_reg),
-      .s_mark_count(p_mark_count_reg),
-      .s_mark_valid(p_mark_valid_reg),
-      .s_mark      (p_mark_reg),
-      .s_flow      (p_flow_reg),
-      .s_first     (p_first_reg),
-      .s_last      (p_last_reg),
-      .s_init      (p_init_reg),
-      .s_close     (p_close_reg),
-      .m_valid     (m_norm_valid),
-      .m_ready     (m_norm_ready),
-      .m_data      (m_norm_data),
-      .m_keep      (m_norm_keep),
-      .m_section   (m_norm_section),
-      .m_image     (m_norm_image),
-      .m_no_dict   (m_norm_no_dict),
-      .m_mark_valid(m_norm_mark_valid),
-      .m_mark      (m_norm_mark),
-      .m_flow      (m_norm_flow),
-      .m_first     (m_norm_first),
-      .m_last      (m_norm_last),
-      .m_init      (m_norm_init),
-      .m_close     (m_norm_close)
+  // Back half
+  wire back_slice_wait;
+
+  tjw_normalizer_back #(
+      .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
+      .IN_LANES     (LANES)
+  ) u_back (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .norm_ctrl         (norm_ctrl),
+      .s_chunk_valid     (p_valid_reg),
+      .s_chunk_ready     (chunk_ready),
+      .s_chunk_data      (p_data_reg),
+      .s_chunk_count     (p_count_reg),
+      .s_chunk_section   (p_section_reg),
+      .s_chunk_image     (p_image_reg),
+      .s_chunk_no_dict   (p_no_dict_reg),
+      .s_chunk_mark_valid(p_mark_valid_reg),
+      .s_chunk_mark      (p_mark_reg),
+      .s_chunk_flow      (p_flow_reg),
+      .s_chunk_first     (p_first_reg),
+      .s_chunk_last      (p_last_reg),
+      .s_chunk_init      (p_init_reg),
+      .s_chunk_close     (p_close_reg),
+      .m_norm_valid      (m_norm_valid),
+      .m_norm_ready      (m_norm_ready),
+      .m_norm_data       (m_norm_data),
+      .m_norm_keep       (m_norm_keep),
+      .m_norm_section    (m_norm_section),
+      .m_norm_image      (m_norm_image),
+      .m_norm_no_dict    (m_norm_no_dict),
+      .m_norm_mark_valid (m_norm_mark_valid),
+      .m_norm_mark       (m_norm_mark),
+      .m_norm_flow       (m_norm_flow),
+      .m_norm_first      (m_norm_first),
+      .m_norm_last       (m_norm_last),
+      .m_norm_init       (m_norm_init),
+      .m_norm_close      (m_norm_close),
+      .ev_slice_wait     (back_slice_wait),
+      .ev_norm_stall     (ev_norm_stall)
   );
+
+  assign ev_slice_wait = front_slice_wait || back_slice_wait;
 
 endmodule

@@ -1,222 +1,371 @@
-// Percent-decoding and case folding of one compacted beat.
-// We put the held bytes of an unfinished escape in front of the beat, so an
-// escape decodes the same wherever a beat or segment end cuts it. Every '%'
-// followed by two hex digits of one run is an escape, and a '%' that may still
-// become one at the end of the beat is held back for the next beat.
+// Percent-decoding where a beat meets the bytes its flow left unfinished.
+// The held tail sits right-aligned in eight lanes in front of the beat, so
+// tail and beat form one row of lanes with no shift. We decode the escapes
+// that start in the tail, and find the new tail among the last eight lanes of
+// the row: the bytes from the first '%' whose escape, at either level, more
+// bytes of the run could still complete or change.
 
 `include "tjw_defs.vh"
 
 module tjw_normalizer_decode #(
-    parameter HOLD_W = 15
+    parameter HOLD_W = 74
 ) (
-    input  wire [                   `TJW_DATA_W-1:0] in_data,
-    input  wire [    `TJW_BEAT_BYTES*`TJW_SEC_W-1:0] in_section,
-    input  wire [               `TJW_BEAT_BYTES-1:0] in_image,
-    input  wire [               `TJW_BEAT_BYTES-1:0] in_no_dict,
-    input  wire [                    `TJW_POS_W-1:0] in_count,
-    input  wire [             `TJW_BEAT_BYTES*2-1:0] in_kind,
-    input  wire [                 `TJW_BEAT_BYTES:0] in_break,
-    input  wire [                 `TJW_BEAT_BYTES:0] in_mark_at,
-    input  wire [        `TJW_MARKERS*`TJW_MK_W-1:0] in_mark,
-    input  wire                                      flush,
-    input  wire [                        HOLD_W-1:0] hold_in,
-    output reg  [         (`TJW_BEAT_BYTES+2)*8-1:0] out_data,
-    output wire [(`TJW_BEAT_BYTES+2)*`TJW_SEC_W-1:0] out_section,
-    output wire [             `TJW_BEAT_BYTES+2-1:0] out_image,
-    output wire [             `TJW_BEAT_BYTES+2-1:0] out_no_dict,
-    output reg  [             `TJW_BEAT_BYTES+2-1:0] out_alive,
-    output wire                                      out_front_escape,
-    output reg  [        `TJW_MARKERS*`TJW_MK_W-1:0] out_mark,
-    output reg  [                        HOLD_W-1:0] hold_out
+    input wire [HOLD_W-1:0] hold_in,
+    input wire              nested,
+    input wire              flush,
+
+    input wire [  `TJW_POS_W-1:0] in_count,
+    input wire [         8*8-1:0] in_data,
+    input wire [         8*8-1:0] in_tag,
+    input wire [  `TJW_SEC_W-1:0] in_first_section,
+    input wire [           8-1:0] in_run_break,
+    input wire [           8-1:0] in_escape_one,
+    input wire [           8-1:0] in_level_one_hex,
+    input wire [         8*4-1:0] in_value,
+    input wire [         8*8-1:0] in_window_data,
+    input wire [         8*8-1:0] in_window_tag,
+    input wire [           8-1:0] in_window_break,
+    input wire [  `TJW_SEC_W-1:0] in_last_section,
+    input wire                    in_last_image,
+    input wire                    in_last_no_dict,
+    input wire                    in_any_mark,
+    input wire [`TJW_MARKERS-1:0] in_mark_encoded,
+    input wire                    in_encoded_after,
+
+    output reg        [         8*8-1:0] tail_data,
+    output reg        [           8-1:0] tail_alive,
+    output wire       [  `TJW_SEC_W-1:0] tail_section,
+    output wire                          tail_image,
+    output wire                          tail_no_dict,
+    output reg signed [             4:0] tail_shift,
+    output reg        [             3:0] held_length,
+    output wire                          held_in_tail,
+    output reg        [`TJW_MARKERS-1:0] out_mark_encoded,
+    output reg        [      HOLD_W-1:0] hold_out
 );
 
-  localparam BYTES = `TJW_BEAT_BYTES;
-  localparam LANES = BYTES + 2;
   localparam SEC_W = `TJW_SEC_W;
   localparam POS_W = `TJW_POS_W;
-  localparam MK_W = `TJW_MK_W;
-  localparam POS_LANES = 1 << POS_W;
-  localparam PERCENT = 8'h25;
+  localparam TAIL = 8;
+  localparam ROW = 2 * TAIL;
+  localparam TAG_W = 8;
 
-  // Held escape fields
-  localparam HOLD_COUNT = 0;
-  localparam HOLD_DIGIT = 2;
-  localparam HOLD_SECTION = 10;
-  localparam HOLD_IMAGE = 13;
-  localparam HOLD_NO_DICT = 14;
+  // Held tail fields
+  localparam HOLD_DATA = 0;
+  localparam HOLD_LENGTH = HOLD_DATA + TAIL * 8;
+  localparam HOLD_SECTION = HOLD_LENGTH + 4;
+  localparam HOLD_IMAGE = HOLD_SECTION + SEC_W;
+  localparam HOLD_NO_DICT = HOLD_IMAGE + 1;
+  localparam HOLD_ENCODED = HOLD_NO_DICT + 1;
 
-  function is_hex;
+  // Byte classes
+  localparam TAG_PERCENT = 0;
+  localparam TAG_HEX = 1;
+  localparam TAG_TWO = 2;
+  localparam TAG_FIVE = 3;
+  localparam TAG_THREE = 4;
+  localparam TAG_FOUR_SIX = 5;
+  localparam TAG_DECIMAL = 6;
+  localparam TAG_ONE_SIX = 7;
+
+  function [TAG_W-1:0] classes;
     input [7:0] value;
     begin
-      is_hex = ((value >= 8'h30) && (value <= 8'h39)) || ((value >= 8'h41) && (value <= 8'h46)) ||
-          ((value >= 8'h61) && (value <= 8'h66));
+      classes[TAG_PERCENT] = value == 8'h25;
+      classes[TAG_HEX] = ((value >= 8'h30) && (value <= 8'h39)) ||
+          ((value >= 8'h41) && (value <= 8'h46)) || ((value >= 8'h61) && (value <= 8'h66));
+      classes[TAG_TWO] = value == 8'h32;
+      classes[TAG_FIVE] = value == 8'h35;
+      classes[TAG_THREE] = value == 8'h33;
+      classes[TAG_FOUR_SIX] = (value == 8'h34) || (value == 8'h36);
+      classes[TAG_DECIMAL] = (value >= 8'h30) && (value <= 8'h39);
+      classes[TAG_ONE_SIX] = (value >= 8'h31) && (value <= 8'h36);
     end
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Hex digits differ in bits 6 and 3:0 only
   function [3:0] hex_value;
     input [7:0] value;
     begin
-      if (value <= 8'h39) begin
-        hex_value = value[3:0];
-      end else begin
-        hex_value = value[3:0] + 4'd9;
-      end
+      hex_value = value[3:0] + (value[6] ? 4'd9 : 4'd0);
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [1:0] hold_count = hold_in[HOLD_COUNT+:2];
-  wire [7:0] hold_digit = hold_in[HOLD_DIGIT+:8];
+  wire [3:0] hold_length = hold_in[HOLD_LENGTH+:4];
   wire [SEC_W-1:0] hold_section = hold_in[HOLD_SECTION+:SEC_W];
-  wire [31:0] hold_wide = {30'd0, hold_count};
+  wire hold_encoded = hold_in[HOLD_ENCODED];
+  wire hold_open = hold_section != `TJW_SEC_SEP;
+  wire beat_empty = in_count == {POS_W{1'b0}};
 
-  reg [LANES*8-1:0] lane_data;
-  reg [LANES*SEC_W-1:0] lane_section;
-  reg [LANES-1:0] lane_image;
-  reg [LANES-1:0] lane_no_dict;
-  reg [LANES-1:0] lane_hex;
-  reg [LANES-1:0] lane_pct;
-  wire [31:0] count_wide = {{(32 - POS_W) {1'b0}}, in_count};
-  reg [LANES+1:0] before_end;
-  wire [POS_LANES-1:0] mark_at_pad = {{(POS_LANES - BYTES - 1) {1'b0}}, in_mark_at};
-  wire mark_at_end = mark_at_pad[in_count];
-  reg [POS_W-1:0] out_mark_pos;
-  reg [LANES-1:0] run_break;
-  reg [LANES-1:0] escape;
-  reg [LANES-1:0] consumed;
-  reg [LANES-1:0] tail_one;
-  reg [LANES-1:0] tail_two;
-  reg hold_one;
-  reg hold_two;
-  integer k;
-  integer m;
+  // An empty beat that ends no run leaves the tail as it is, so that a
+  // change of NORM_CTRL never lets an expire beat carry bytes
+  wire keep = beat_empty && !flush;
 
-  // Beat lanes moved behind the held bytes. Shifts keep every read in range.
-  wire [LANES*8-1:0] beat_data = {{(2 * 8) {1'b0}}, in_data} << (hold_count * 8);
-  wire [LANES*SEC_W-1:0] beat_section = {{(2 * SEC_W) {1'b0}}, in_section} << (hold_count * SEC_W);
-  wire [LANES-1:0] beat_image = {2'b00, in_image} << hold_count;
-  wire [LANES-1:0] beat_no_dict = {2'b00, in_no_dict} << hold_count;
-  wire [LANES*2-1:0] beat_kind = {4'b0000, in_kind} << (hold_count * 2);
-  wire [LANES-1:0] beat_break = {1'b0, in_break} << hold_count;
+  // Row of tail and beat lanes
+  reg [ROW*8-1:0] row_data;
+  reg [ROW*TAG_W-1:0] row_tag;
+  reg [ROW-1:0] row_break;
+  reg [TAIL-1:0] tail_valid;
+  integer t;
 
-  // Held bytes go in front of the beat
   always @* begin
-    lane_data    = beat_data;
-    lane_section = beat_section;
-    lane_image   = beat_image;
-    lane_no_dict = beat_no_dict;
-    for (k = 0; k < LANES; k = k + 1) begin
-      if (k < hold_wide) begin
-        lane_data[k*8+:8]            = (k == 0) ? PERCENT : hold_digit;
-        lane_section[k*SEC_W+:SEC_W] = hold_section;
-        lane_image[k]                = hold_in[HOLD_IMAGE];
-        lane_no_dict[k]              = hold_in[HOLD_NO_DICT];
+    row_data = {in_data, hold_in[HOLD_DATA+:TAIL*8]};
+    row_tag = {in_tag, {(TAIL * TAG_W) {1'b0}}};
+    row_break = {in_run_break[TAIL-1:1], 1'b0, {TAIL{1'b0}}};
+    row_break[TAIL] = in_run_break[0] || (in_first_section != hold_section);
+    for (t = 0; t < TAIL; t = t + 1) begin
+      tail_valid[t] = ({1'b0, t[3:0]} + {1'b0, hold_length}) >= TAIL;
+      if (tail_valid[t]) begin
+        row_tag[t*TAG_W+:TAG_W] = classes(hold_in[HOLD_DATA+t*8+:8]);
       end
     end
   end
 
-  // Run breaks (a section change or a request end between two lanes) and
-  // digit and percent flags. Those of the beat's own lanes come precomputed
-  // and only move behind the held bytes.
+  // Level-1 escapes that start in the tail
+  reg [ROW+8-1:0] one;
+  reg [ROW+8-1:0] one_hex;
+  reg [(ROW+8)*4-1:0] value;
+  reg [ROW+8-1:0] broken;
+  reg [TAIL-1:0] one_percent;
+
   always @* begin
-    for (k = 0; k < LANES; k = k + 1) begin
-      if (k < hold_wide) begin
-        lane_hex[k] = (k != 0) && is_hex(hold_digit);
-        lane_pct[k] = (k == 0) || (hold_digit == PERCENT);
+    one = {8'd0, in_escape_one, {TAIL{1'b0}}};
+    one_hex = {8'd0, in_level_one_hex, {TAIL{1'b0}}};
+    value = {32'd0, in_value, {(TAIL * 4) {1'b0}}};
+    broken = {8'hFF, row_break};
+    for (t = 0; t < TAIL; t = t + 1) begin
+      one[t] = row_tag[t*TAG_W+TAG_PERCENT] && hold_open && row_tag[(t+1)*TAG_W+TAG_HEX] &&
+          row_tag[(t+2)*TAG_W+TAG_HEX] && !row_break[t+1] && !row_break[t+2];
+      one_hex[t] = one[t] ? ((row_tag[(t+1)*TAG_W+TAG_THREE] && row_tag[(t+2)*TAG_W+TAG_DECIMAL]) ||
+          (row_tag[(t+1)*TAG_W+TAG_FOUR_SIX] && row_tag[(t+2)*TAG_W+TAG_ONE_SIX])) :
+          row_tag[t*TAG_W+TAG_HEX];
+      one_percent[t] = row_tag[t*TAG_W+TAG_PERCENT] &&
+          (!one[t] || (row_tag[(t+1)*TAG_W+TAG_TWO] && row_tag[(t+2)*TAG_W+TAG_FIVE]));
+      if (one[t]) begin
+        value[t*4+:4] = row_data[(t+2)*8+:4] + (row_tag[(t+1)*TAG_W+TAG_THREE] ? 4'd0 : 4'd9);
       end else begin
-        lane_hex[k] = beat_kind[k*2];
-        lane_pct[k] = beat_kind[k*2+1];
+        value[t*4+:4] = hex_value(row_data[t*8+:8]);
       end
-      run_break[k] = (k == 0) || beat_break[k] ||
-          ((k == hold_wide) && (in_section[0+:SEC_W] != hold_section));
     end
   end
 
-  // Lanes before the end of the chunk. We compare each lane with the beat's
-  // own count for every held length, rather than add the two first, to keep
-  // the held length a plain select in the held-escape loop.
+  // Level-2 escapes that start in the tail, and the tail's decoded bytes
+  reg [TAIL-1:0] two;
+  reg [TAIL-1:0] consumed;
+  reg [3:0] high;
+  reg [3:0] low;
+
   always @* begin
-    for (k = 0; k <= LANES + 1; k = k + 1) begin
-      case (hold_count)
-        2'd1:    before_end[k] = (k < 1) || (k - 1 < count_wide);
-        2'd2:    before_end[k] = (k < 2) || (k - 2 < count_wide);
-        default: before_end[k] = (k < count_wide);
+    consumed = {TAIL{1'b0}};
+    for (t = 0; t < TAIL; t = t + 1) begin
+      two[t] = 1'b0;
+      if (nested && one_percent[t] && hold_open) begin
+        if (!one[t]) begin
+          if (!one[t+1]) begin
+            two[t] = one_hex[t+1] && one_hex[t+2] && !broken[t+1] && !broken[t+2];
+          end else begin
+            two[t] = one_hex[t+1] && one_hex[t+4] && !broken[t+1] && !broken[t+4];
+          end
+        end else begin
+          if (!one[t+3]) begin
+            two[t] = one_hex[t+3] && one_hex[t+4] && !broken[t+3] && !broken[t+4];
+          end else begin
+            two[t] = one_hex[t+3] && one_hex[t+6] && !broken[t+3] && !broken[t+6];
+          end
+        end
+      end
+
+      high = one[t] ? value[(t+3)*4+:4] : value[(t+1)*4+:4];
+      case ({
+        one[t], one[t] ? one[t+3] : one[t+1]
+      })
+        2'b00:   low = value[(t+2)*4+:4];
+        2'b01:   low = value[(t+4)*4+:4];
+        2'b10:   low = value[(t+4)*4+:4];
+        default: low = value[(t+6)*4+:4];
       endcase
-    end
-  end
-
-  // Escapes, and a possible escape at the tail
-  always @* begin
-    escape   = {LANES{1'b0}};
-    tail_one = {LANES{1'b0}};
-    tail_two = {LANES{1'b0}};
-    for (k = 0; k < LANES; k = k + 1) begin
-      if (lane_pct[k] && (lane_section[k*SEC_W+:SEC_W] != `TJW_SEC_SEP)) begin
-        if (k + 2 < LANES) begin
-          escape[k] = before_end[k+2] && lane_hex[k+1] && lane_hex[k+2] && !run_break[k+1] &&
-              !run_break[k+2];
-        end
-        if (k + 1 < LANES) begin
-          tail_two[k] = before_end[k+1] && !before_end[k+2] && lane_hex[k+1] && !run_break[k+1];
-        end
-        tail_one[k] = before_end[k] && !before_end[k+1];
+      if (two[t]) begin
+        tail_data[t*8+:8] = {high, low};
+      end else if (one[t]) begin
+        tail_data[t*8+:8] = {hex_value(row_data[(t+1)*8+:8]), hex_value(row_data[(t+2)*8+:8])};
+      end else begin
+        tail_data[t*8+:8] = row_data[t*8+:8];
       end
-    end
-    hold_one = !flush && !mark_at_end && (|tail_one);
-    hold_two = !flush && !mark_at_end && (|tail_two);
-    consumed = {escape[LANES-3:0], 2'b00} | {escape[LANES-2:0], 1'b0};
-    for (k = 0; k < LANES; k = k + 1) begin
-      out_alive[k] = before_end[k] && !consumed[k] && !(hold_one && !before_end[k+1]) &&
-          !(hold_two && !before_end[k+2]);
-    end
-  end
 
-  // Decoded and folded values
-  always @* begin
-    for (k = 0; k < LANES; k = k + 1) begin
-      out_data[k*8+:8] = lane_data[k*8+:8];
-      if ((k + 2 < LANES) && escape[k]) begin
-        out_data[k*8+:8] = {hex_value(lane_data[(k+1)*8+:8]), hex_value(lane_data[(k+2)*8+:8])};
+      if (one[t]) begin
+        if (t + 1 < TAIL) consumed[t+1] = 1'b1;
+        if (t + 2 < TAIL) consumed[t+2] = 1'b1;
       end
-      if ((lane_section[k*SEC_W+:SEC_W] != `TJW_SEC_SEP) && (out_data[k*8+:8] >= 8'h41) &&
-          (out_data[k*8+:8] <= 8'h5A)) begin
-        out_data[k*8+5] = 1'b1;
+      if (two[t]) begin
+        case ({
+          one[t], one[t] ? one[t+3] : one[t+1]
+        })
+          2'b00: begin
+            if (t + 1 < TAIL) consumed[t+1] = 1'b1;
+            if (t + 2 < TAIL) consumed[t+2] = 1'b1;
+          end
+          2'b01: begin
+            if (t + 1 < TAIL) consumed[t+1] = 1'b1;
+            if (t + 4 < TAIL) consumed[t+4] = 1'b1;
+          end
+          2'b10: begin
+            if (t + 3 < TAIL) consumed[t+3] = 1'b1;
+            if (t + 4 < TAIL) consumed[t+4] = 1'b1;
+          end
+          default: begin
+            if (t + 3 < TAIL) consumed[t+3] = 1'b1;
+            if (t + 6 < TAIL) consumed[t+6] = 1'b1;
+          end
+        endcase
       end
     end
   end
 
-  // Markers move behind the held bytes
+  // Last eight lanes of the row. A beat of fewer than eight bytes mixes
+  // them from the tail and the beat.
+  wire short_beat = in_count < TAIL;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ROW*8-1:0] mixed_data = row_data >> (in_count[2:0] * 8);
+  wire [ROW*TAG_W-1:0] mixed_tag = row_tag >> (in_count[2:0] * TAG_W);
+  wire [ROW-1:0] mixed_break = row_break >> in_count[2:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TAIL*8-1:0] window_data = short_beat ? mixed_data[TAIL*8-1:0] : in_window_data;
+  wire [TAIL*TAG_W-1:0] window_tag = short_beat ? mixed_tag[TAIL*TAG_W-1:0] : in_window_tag;
+  wire [TAIL-1:0] window_break = short_beat ? mixed_break[TAIL-1:0] : in_window_break;
+  wire [SEC_W-1:0] last_section = beat_empty ? hold_section : in_last_section;
+  wire last_image = beat_empty ? hold_in[HOLD_IMAGE] : in_last_image;
+  wire last_no_dict = beat_empty ? hold_in[HOLD_NO_DICT] : in_last_no_dict;
+
+  // Pending sequences in the window. Lane 8 is the end of the row.
+  reg [TAIL+2:0] w_percent;
+  reg [TAIL+2:0] w_hex;
+  reg [TAIL+2:0] w_two;
+  reg [TAIL+2:0] w_five;
+  reg [TAIL+2:0] w_three;
+  reg [TAIL+2:0] w_four_six;
+  reg [TAIL+2:0] w_decimal;
+  reg [TAIL+2:0] w_one_six;
+  reg [TAIL+2:0] w_one;
+  reg [TAIL+2:0] w_complete_hex;
+  reg [TAIL+2:0] w_open;
+  reg [TAIL-1:0] in_last_run;
+  reg [TAIL-1:0] pending;
+  reg w_decided_percent;
+  reg [3:0] first;
+  reg [3:0] second;
+  integer w;
+
   always @* begin
-    out_mark = in_mark;
-    for (m = 0; m < `TJW_MARKERS; m = m + 1) begin
-      out_mark_pos = in_mark[m*MK_W+:POS_W] + {{(POS_W - 2) {1'b0}}, hold_count};
-      if (out_mark_pos > LANES[POS_W-1:0]) begin
-        out_mark_pos = LANES[POS_W-1:0];
+    w_percent  = {(TAIL + 3) {1'b0}};
+    w_hex      = {(TAIL + 3) {1'b0}};
+    w_two      = {(TAIL + 3) {1'b0}};
+    w_five     = {(TAIL + 3) {1'b0}};
+    w_three    = {(TAIL + 3) {1'b0}};
+    w_four_six = {(TAIL + 3) {1'b0}};
+    w_decimal  = {(TAIL + 3) {1'b0}};
+    w_one_six  = {(TAIL + 3) {1'b0}};
+    for (w = 0; w < TAIL; w = w + 1) begin
+      w_percent[w]  = window_tag[w*TAG_W+TAG_PERCENT];
+      w_hex[w]      = window_tag[w*TAG_W+TAG_HEX];
+      w_two[w]      = window_tag[w*TAG_W+TAG_TWO];
+      w_five[w]     = window_tag[w*TAG_W+TAG_FIVE];
+      w_three[w]    = window_tag[w*TAG_W+TAG_THREE];
+      w_four_six[w] = window_tag[w*TAG_W+TAG_FOUR_SIX];
+      w_decimal[w]  = window_tag[w*TAG_W+TAG_DECIMAL];
+      w_one_six[w]  = window_tag[w*TAG_W+TAG_ONE_SIX];
+    end
+
+    // Level-1 byte at each lane: complete escape, could still be hex, or
+    // the row's end
+    w_one          = {(TAIL + 3) {1'b0}};
+    w_complete_hex = {(TAIL + 3) {1'b0}};
+    w_open         = {(TAIL + 3) {1'b0}};
+    w_open[TAIL]   = 1'b1;
+    for (w = 0; w < TAIL; w = w + 1) begin
+      w_one[w] = w_percent[w] && w_hex[w+1] && w_hex[w+2] && (w + 2 < TAIL);
+      w_complete_hex[w] = w_one[w] ? ((w_three[w+1] && w_decimal[w+2]) ||
+          (w_four_six[w+1] && w_one_six[w+2])) : w_hex[w];
+      w_open[w] = w_percent[w] &&
+          ((w == TAIL - 1) || ((w == TAIL - 2) && (w_three[w+1] || w_four_six[w+1])));
+    end
+
+    for (w = 0; w < TAIL; w = w + 1) begin
+      in_last_run[w] = 1'b1;
+      for (t = w + 1; t < TAIL; t = t + 1) begin
+        if (window_break[t]) in_last_run[w] = 1'b0;
       end
-      out_mark[m*MK_W+:POS_W] = out_mark_pos;
+
+      if (w + 2 < TAIL) begin
+        w_decided_percent = w_percent[w] && (!w_one[w] || (w_two[w+1] && w_five[w+2]));
+      end else if (w + 2 == TAIL) begin
+        w_decided_percent = w_percent[w] && !w_hex[w+1];
+      end else begin
+        w_decided_percent = 1'b0;
+      end
+      first = w[3:0] + (w_one[w] ? 4'd3 : 4'd1);
+      second = first + (((first < TAIL) && w_one[first]) ? 4'd3 : 4'd1);
+
+      pending[w] = in_last_run[w] && (last_section != `TJW_SEC_SEP) && w_percent[w] &&
+          ((w == TAIL - 1) || ((w == TAIL - 2) && w_hex[w+1]) || (nested && w_decided_percent &&
+          (w_open[first] || (w_complete_hex[first] && (first < TAIL) && w_open[second]))));
     end
   end
 
-  assign out_section = lane_section;
-  assign out_front_escape = escape[0];
-  assign out_image = lane_image;
-  assign out_no_dict = lane_no_dict;
+  // New tail length
+  reg [3:0] pending_length;
 
-  // Next held escape. At most one lane can start it, so the lanes are merged
-  // with an OR rather than a priority chain.
   always @* begin
+    pending_length = 4'd0;
+    for (w = TAIL - 1; w >= 0; w = w - 1) begin
+      if (pending[w]) pending_length = TAIL[3:0] - w[3:0];
+    end
+    if (keep) begin
+      held_length = hold_length;
+    end else if (flush) begin
+      held_length = 4'd0;
+    end else begin
+      held_length = pending_length;
+    end
+  end
+
+  // Surviving tail lanes and the net lanes the tail adds in front of the beat
+  wire [POS_W:0] held_over = {3'b000, held_length} - {1'b0, in_count};
+  assign held_in_tail = !held_over[POS_W] && (held_over != {(POS_W + 1) {1'b0}});
+
+  reg [3:0] tail_escapes;
+
+  always @* begin
+    tail_escapes = 4'd0;
+    for (t = 0; t < TAIL; t = t + 1) begin
+      tail_alive[t] = tail_valid[t] && !consumed[t] &&
+          !(held_in_tail && (({1'b0, t[3:0]} + {1'b0, held_over[3:0]}) >= TAIL));
+      tail_escapes = tail_escapes + {3'b000, one[t]} + {3'b000, two[t]};
+    end
+    tail_shift = $signed({1'b0, hold_length}) - $signed({tail_escapes, 1'b0});
+  end
+
+  assign tail_section = hold_section;
+  assign tail_image   = hold_in[HOLD_IMAGE];
+  assign tail_no_dict = hold_in[HOLD_NO_DICT];
+
+  // ENCODED of each request ending here, and of the one left open
+  wire tail_encoded = |two;
+
+  always @* begin
+    out_mark_encoded = in_mark_encoded;
+    out_mark_encoded[0] = in_mark_encoded[0] || hold_encoded || tail_encoded;
+
     hold_out = {HOLD_W{1'b0}};
-    hold_out[HOLD_COUNT+:2] = {hold_two, hold_one};
-    for (k = 0; k < LANES; k = k + 1) begin
-      if (k + 1 < LANES) begin
-        hold_out[HOLD_DIGIT+:8] = hold_out[HOLD_DIGIT+:8] |
-            (lane_data[(k+1)*8+:8] & {8{hold_two && tail_two[k]}});
-      end
-      hold_out[HOLD_SECTION+:SEC_W] = hold_out[HOLD_SECTION+:SEC_W] |
-          (lane_section[k*SEC_W+:SEC_W] & {SEC_W{(hold_two && tail_two[k]) || (hold_one && tail_one[k])}});
-      hold_out[HOLD_IMAGE] = hold_out[HOLD_IMAGE] |
-          (lane_image[k] && ((hold_two && tail_two[k]) || (hold_one && tail_one[k])));
-      hold_out[HOLD_NO_DICT] = hold_out[HOLD_NO_DICT] |
-          (lane_no_dict[k] && ((hold_two && tail_two[k]) || (hold_one && tail_one[k])));
+    hold_out[HOLD_DATA+:TAIL*8] = window_data;
+    hold_out[HOLD_LENGTH+:4] = held_length;
+    hold_out[HOLD_SECTION+:SEC_W] = last_section;
+    hold_out[HOLD_IMAGE] = last_image;
+    hold_out[HOLD_NO_DICT] = last_no_dict;
+    hold_out[HOLD_ENCODED] = in_encoded_after || (!in_any_mark && (hold_encoded || tail_encoded));
+    if (keep) begin
+      hold_out = hold_in;
     end
   end
 
