@@ -1,0 +1,369 @@
+"""Expected normalized byte streams and the beat-by-beat check of the normalizer's output."""
+
+import itertools
+
+from tjw_normalize import decode_step3, fold, normalize_run
+
+BEAT_BYTES = 32
+MARKERS = 4
+SECTION_BITS = 3
+MARK_BITS = 33
+POSITION_MASK = 0x3F
+FLAG_ENCODED = 1 << 9
+SEP = 0
+DROP = 1
+
+# Run continuations that between them change every unfinished sequence: percent escapes of
+# either level, numeric and named references, and the overlong forms.
+CONTINUATIONS = [bytes(word) for size in range(4)
+                 for word in itertools.product(b"134%", repeat=size)] + [
+    b"5", b";", b"0", b"00", b"g", b"A", b"65", b"#65", b"x41", b"#x41", b"t;", b"lt;", b"gt;",
+    b"mp;", b"p;", b"amp;", b"uot;", b"ot;", b"quot;", b"os;", b"pos;", b"s;", b"apos;",
+    b"\x80", b"\x80\x80", b"\x80\x80\x80", b"\x81\x80", b"\x80\x81\x80",
+]
+
+
+def front_decoder(norm_ctrl):
+    return lambda raw: normalize_run(raw, False, norm_ctrl)
+
+
+def back_decoder(norm_ctrl):
+    overlong = bool(norm_ctrl & 2)
+    entity = bool(norm_ctrl & 4)
+
+    def decode(data):
+        out, decoded = decode_step3(data, overlong, entity)
+        return fold(out), decoded
+    return decode
+
+
+def common_length(first, second):
+    length = min(len(first), len(second))
+    for index in range(length):
+        if first[index] != second[index]:
+            return index
+    return length
+
+
+def decided(decode, raw):
+    """Output bytes of an unfinished run that no later byte of the run can change."""
+    final = decode(raw)[0]
+    length = len(final)
+    for tail in CONTINUATIONS:
+        length = min(length, common_length(final, decode(raw + tail)[0]))
+        if length == 0:
+            break
+    return length
+
+
+class Stream:
+    """Expected items of one flow from its init on: ("byte", value, section, image, no_dict)
+    and ("end", reqnum, image, flags). An item ("choice", [items, ...]) stands for any one of
+    several item lists."""
+
+    def __init__(self, decode, slack):
+        self.decode = decode
+        self.slack = slack
+        self.items = []
+        self.raw = bytearray()
+        self.section = None
+        self.image = 0
+        self.no_dict = 0
+        self.encoded = False
+
+    def byte(self, value, section, image, no_dict):
+        if section == DROP:
+            return
+        if section != self.section:
+            self.end_run()
+        self.section = section
+        self.image = image
+        self.no_dict = no_dict
+        if section == SEP:
+            self.items.append(("byte", value, SEP, image, no_dict))
+        else:
+            self.raw.append(value)
+
+    def run_items(self, values):
+        return [("byte", value, self.section, self.image, self.no_dict) for value in values]
+
+    def end_run(self):
+        if self.raw:
+            out, encoded = self.decode(bytes(self.raw))
+            self.encoded |= encoded
+            self.items += self.run_items(out)
+        self.raw = bytearray()
+        self.section = None
+
+    def end(self, reqnum, image, flags):
+        self.end_run()
+        if self.encoded:
+            flags |= FLAG_ENCODED
+        self.items.append(("end", reqnum, image, flags))
+        self.encoded = False
+
+    def abandon(self):
+        """End the stream with its open run cut short: only the decided bytes ever leave."""
+        if self.raw:
+            raw = bytes(self.raw)
+            self.items += self.run_items(self.decode(raw)[0][:decided(self.decode, raw)])
+        self.raw = bytearray()
+        self.section = None
+
+    def held(self):
+        """Output bytes of the open run that are still undecided."""
+        if not self.raw:
+            return 0
+        return len(self.decode(bytes(self.raw))[0]) - decided(self.decode, bytes(self.raw))
+
+    def cut(self):
+        """Lowest and highest stream position that a segment end may leave."""
+        done = len(self.items)
+        if not self.raw:
+            return done, done
+        sure = decided(self.decode, bytes(self.raw))
+        return done + max(0, sure - self.slack), done + sure
+
+
+def expand(items):
+    """Every item list that a stream with choices stands for."""
+    pieces = [[[item]] if item[0] != "choice" else item[1] for item in items]
+    for combination in itertools.product(*pieces):
+        yield [item for piece in combination for item in piece]
+
+
+class Expected:
+    """One input segment as the output must show it."""
+
+    def __init__(self, flow, init, close, stream):
+        self.flow = flow
+        self.init = init
+        self.close = close
+        self.stream = stream
+        self.low, self.high = stream.cut()
+
+
+class Checker:
+    """Parses output beats into segments and compares each with the next expected segment.
+
+    With loose set, a segment's items are only gathered, and finish() compares every stream
+    as a whole, with its choices."""
+
+    def __init__(self, log, loose=False):
+        self.log = log
+        self.loose = loose
+        self.expected = []
+        self.done = 0
+        self.beats = 0
+        self.open_segment = None
+        self.position = {}
+        self.gathered = {}
+        self.streams = {}
+        self.held_longer = []
+        self.errors = []
+
+    def expect(self, segment):
+        self.expected.append(segment)
+        self.streams[id(segment.stream)] = segment.stream
+
+    def error(self, text):
+        if len(self.errors) < 20:
+            self.log.error(text)
+        self.errors.append(text)
+
+    def collect(self, beat):
+        """Add one output beat to its segment, and check the segment at its last beat."""
+        self.beats += 1
+        where = f"beat {self.beats}"
+        if beat["first"]:
+            if self.open_segment is not None:
+                self.error(f"{where}: first inside an open segment")
+            self.open_segment = {"flow": beat["flow"], "init": beat["init"], "items": []}
+        elif self.open_segment is None:
+            self.error(f"{where}: beat outside a segment")
+            return
+        elif beat["init"]:
+            self.error(f"{where}: init without first")
+        piece = self.open_segment
+        if beat["flow"] != piece["flow"]:
+            self.error(f"{where}: flow {beat['flow']:#x} inside a segment of {piece['flow']:#x}")
+        if beat["close"] and not beat["last"]:
+            self.error(f"{where}: close without last")
+        count = bin(beat["keep"]).count("1")
+        if beat["keep"] != (1 << count) - 1:
+            self.error(f"{where}: keep {beat['keep']:#x} is not a thermometer")
+
+        marks = []
+        for slot in range(MARKERS):
+            if beat["mark_valid"] >> slot & 1:
+                word = beat["mark"] >> (MARK_BITS * slot) & ((1 << MARK_BITS) - 1)
+                marks.append((word & POSITION_MASK,
+                              ("end", word >> 6 & 0xFFFF, word >> 22 & 1, word >> 23)))
+        if beat["mark_valid"] != (1 << len(marks)) - 1:
+            self.error(f"{where}: marker valid bits {beat['mark_valid']:#x}")
+        positions = [position for position, _ in marks]
+        if positions != sorted(positions) or any(position > count for position in positions):
+            self.error(f"{where}: marker positions {positions} for {count} bytes")
+
+        for lane in range(count + 1):
+            while marks and marks[0][0] == lane:
+                piece["items"].append(marks.pop(0)[1])
+            if lane < count:
+                piece["items"].append(("byte", beat["data"] >> (8 * lane) & 0xFF,
+                                       beat["section"] >> (SECTION_BITS * lane) & 7,
+                                       beat["image"] >> lane & 1, beat["no_dict"] >> lane & 1))
+        for _, item in marks:
+            piece["items"].append(item)
+        if beat["last"]:
+            piece["close"] = beat["close"]
+            self.check_segment(piece)
+            self.open_segment = None
+
+    def check_segment(self, piece):
+        number = self.done
+        self.done += 1
+        if number >= len(self.expected):
+            self.error(f"segment {number} of flow {piece['flow']:#x} was never sent")
+            return
+        want = self.expected[number]
+        got = (piece["flow"], piece["init"], piece["close"])
+        if got != (want.flow, int(want.init), int(want.close)):
+            self.error(f"segment {number}: flow, init, close {got}, expected "
+                       f"{(want.flow, int(want.init), int(want.close))}")
+        key = id(want.stream)
+        if self.loose:
+            self.gathered.setdefault(key, []).extend(piece["items"])
+            return
+
+        start = self.position.get(key, 0)
+        items = want.stream.items
+        seen = piece["items"]
+        for index, item in enumerate(seen):
+            expected = items[start + index] if start + index < len(items) else None
+            if expected != item:
+                self.error(f"segment {number} of flow {want.flow:#x}, item {index}: expected "
+                           f"{expected}, seen {item}, after {items[max(0, start + index - 4):start + index]}")
+                self.position[key] = start + len(seen)
+                return
+        end = start + len(seen)
+        self.position[key] = end
+        if not want.low <= end <= want.high:
+            self.error(f"segment {number} of flow {want.flow:#x}: ends at stream item {end}, "
+                       f"expected {want.low} to {want.high}, next {items[end:end + 4]}")
+        elif end < want.high and len(self.held_longer) < 1000:
+            self.held_longer.append((want.flow, items[end:want.high]))
+
+    def finish(self):
+        if self.loose:
+            for key, stream in self.streams.items():
+                seen = self.gathered.get(key, [])
+                if not any(seen == choice[:len(seen)] and len(choice) - len(seen) <= stream.slack
+                           for choice in expand(stream.items)):
+                    first = next(expand(stream.items))
+                    self.error(f"stream of {len(seen)} items matches none of its outcomes: "
+                               f"seen {seen[-24:]}, first outcome {first[-24:]}")
+        if self.held_longer:
+            self.log.info(f"{len(self.held_longer)} segment ends held more than the undecided "
+                          f"sequence, first {self.held_longer[0]}")
+        assert not self.errors, f"{len(self.errors)} mismatches, first: {self.errors[0]}"
+        assert self.done == len(self.expected), \
+            f"{self.done} of {len(self.expected)} segments came back"
+
+
+def sample(dut):
+    names = ("data", "keep", "section", "image", "no_dict", "mark_valid", "mark", "flow",
+             "first", "last", "init", "close")
+    return {name: int(getattr(dut, "m_norm_" + name).value) for name in names}
+
+
+# Random sequences of step 3 and of percent escapes
+
+NAMED = [b"&lt;", b"&gt;", b"&amp;", b"&quot;", b"&apos;"]
+LETTERS = b"ghijkmnoqrsuvwyzGHIJKMNOQRSUVWYZ"
+TEXT = b"abcdefxX0123456789;#&ltgmpquos" + LETTERS
+
+
+def numeric_reference(rng, hexadecimal=None, digits=None, value=None):
+    if hexadecimal is None:
+        hexadecimal = rng.random() < 0.4
+    limit = 6 if hexadecimal else 7
+    if digits is None:
+        digits = rng.choice([rng.randint(1, limit), limit, limit + 1, rng.randint(1, 3)])
+    if value is None:
+        value = rng.choice([rng.randrange(256), rng.randrange(0x41, 0x5B), rng.randrange(256, 400)])
+    text = (b"%X" if rng.random() < 0.5 else b"%x") % value if hexadecimal else b"%d" % value
+    text = text.rjust(digits, b"0")
+    lead = b"&#" + (rng.choice([b"x", b"X"]) if hexadecimal else b"")
+    return lead + text + (b";" if rng.random() < 0.6 else b"")
+
+
+def overlong(rng, value=None):
+    if value is None:
+        value = rng.randrange(0x80)
+    form = rng.randrange(3)
+    if form == 0:
+        return bytes([0xC0 | value >> 6, 0x80 | value & 0x3F])
+    if form == 1:
+        return bytes([0xE0, 0x80 | value >> 6, 0x80 | value & 0x3F])
+    return bytes([0xF0, 0x80, 0x80 | value >> 6, 0x80 | value & 0x3F])
+
+
+def near_overlong(rng):
+    return rng.choice([b"\xC2\x80", b"\xC0\x41", b"\xE0\x82\x80", b"\xE0\x80\x41", b"\xF0\x81\x80\x80",
+                       b"\xF0\x80\x82\x80", b"\xF0\x80\x80\x7F", b"\xC1\xC0\x80", b"\xE0\xE0\x80\x80"])
+
+
+def step3_piece(rng):
+    """A few bytes rich in whole, cut and failed overlong forms and references."""
+    roll = rng.random()
+    if roll < 0.15:
+        piece = rng.choice(NAMED)
+        if rng.random() < 0.2:
+            piece = piece.upper()
+    elif roll < 0.4:
+        piece = numeric_reference(rng)
+    elif roll < 0.6:
+        piece = overlong(rng)
+    elif roll < 0.67:
+        piece = near_overlong(rng)
+    elif roll < 0.9:
+        return bytes(rng.choice(TEXT) for _ in range(rng.randint(1, 4)))
+    else:
+        return bytes([rng.getrandbits(8)])
+    if rng.random() < 0.25:
+        piece = piece[:rng.randrange(1, len(piece) + 1)]
+    return piece
+
+
+def percent_encode(rng, data, depth):
+    """Each byte as itself, as one escape or, up to depth 2, as an escape of an escape."""
+    out = bytearray()
+    for value in data:
+        level = rng.randint(0, depth)
+        if level == 0:
+            out.append(value)
+            continue
+        text = (b"%%%02X" if rng.random() < 0.5 else b"%%%02x") % value
+        if level == 1:
+            out += text
+            continue
+        out += rng.choice([b"%25", b"%25", b"%"])
+        for digit in text[1:]:
+            out += bytes([digit]) if rng.random() < 0.5 else b"%%%02X" % digit
+    return bytes(out)
+
+
+def escape_piece(rng):
+    """Bytes for the front half: step 3 pieces under up to two levels of escapes, escape
+    fragments and plus signs."""
+    roll = rng.random()
+    if roll < 0.6:
+        piece = percent_encode(rng, step3_piece(rng), 2)
+    elif roll < 0.8:
+        piece = percent_encode(rng, bytes([rng.choice(b"0123456789abcdefABCDEF%+&")]), 2)
+    else:
+        return rng.choice([b"%", b"%%", b"%2", b"%25", b"%25%", b"%25%3", b"%G", b"%4g", b"+",
+                           b"%2B", b"%252", b"%%34", b"%2525"])
+    if rng.random() < 0.15:
+        piece = piece[:rng.randrange(1, len(piece) + 1)]
+    return piece
