@@ -24,7 +24,17 @@ module tjw_normalizer_checker #(
     input logic                              m_norm_last,
     input logic                              m_norm_init,
     input logic                              m_norm_close,
-    input logic [            `TJW_POS_W-1:0] repack_res_count
+    input logic [            `TJW_POS_W-1:0] repack_res_count,
+    input logic                              front_valid,
+    input logic                              front_move,
+    input logic [                       3:0] front_tail_in,
+    input logic [                       3:0] front_tail_out,
+    input logic                              chunk_valid,
+    input logic                              chunk_ready,
+    input logic [            `TJW_POS_W-1:0] chunk_count,
+    input logic [          `TJW_MARKERS-1:0] chunk_mark_valid,
+    input logic [`TJW_MARKERS*`TJW_MK_W-1:0] chunk_mark,
+    input logic [                   40*8-1:0] chunk_data
 );
 
   localparam MARKERS = `TJW_MARKERS;
@@ -33,6 +43,16 @@ module tjw_normalizer_checker #(
 
   wire in_fire = s_byte_valid && s_byte_ready;
   wire out_fire = m_norm_valid && m_norm_ready;
+
+  // The normalizer sets ENCODED, so the marker order check leaves that bit out
+  logic [MARKERS*MK_W-1:0] encoded_bits;
+
+  always_comb begin
+    encoded_bits = '0;
+    for (int m = 0; m < MARKERS; m++) begin
+      encoded_bits[m*MK_W+MK_W-`TJW_FLAG_W+`TJW_FLAG_ENCODED] = 1'b1;
+    end
+  end
 
   tjw_stream_checker #(
       .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
@@ -44,14 +64,14 @@ module tjw_normalizer_checker #(
       .s_valid     (s_byte_valid),
       .s_ready     (s_byte_ready),
       .s_mark_valid(s_byte_mark_valid),
-      .s_mark      (s_byte_mark),
+      .s_mark      (s_byte_mark & ~encoded_bits),
       .s_first     (s_byte_first),
       .m_valid     (m_norm_valid),
       .m_ready     (m_norm_ready),
       .m_payload   (m_norm_data),
       .m_keep      (m_norm_keep),
       .m_mark_valid(m_norm_mark_valid),
-      .m_mark      (m_norm_mark),
+      .m_mark      (m_norm_mark & ~encoded_bits),
       .m_flow      (m_norm_flow),
       .m_first     (m_norm_first),
       .m_last      (m_norm_last),
@@ -84,6 +104,39 @@ module tjw_normalizer_checker #(
   // beats, so its 65-lane pool only holds the sum while the residual stays under one beat.
   a_residual_under_beat :
   assert property (@(posedge clk) disable iff (!rst_n) repack_res_count < `TJW_BEAT_BYTES);
+
+  // Front tail. The longest undecided escape is %25%3X%3.
+  a_front_tail_in_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) front_valid |-> front_tail_in <= 4'd8);
+
+  a_front_tail_out_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) front_move |-> front_tail_out <= 4'd8);
+
+  // Chunks into the back half
+  logic chunk_marks_ordered;
+  always_comb begin
+    chunk_marks_ordered = 1'b1;
+    for (int m = 0; m < MARKERS; m++) begin
+      if (chunk_mark_valid[m]) begin
+        if (chunk_mark[m*MK_W+:POS_W] > chunk_count) chunk_marks_ordered = 1'b0;
+        if ((m > 0) && (chunk_mark[m*MK_W+:POS_W] < chunk_mark[(m-1)*MK_W+:POS_W])) begin
+          chunk_marks_ordered = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_chunk_count_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_valid |-> chunk_count <= 40);
+
+  a_chunk_marks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chunk_valid |-> chunk_marks_ordered && ((chunk_mark_valid & (chunk_mark_valid + 1'b1)) == '0));
+
+  a_chunk_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chunk_valid && !chunk_ready |=> chunk_valid && $stable(chunk_count) && $stable(chunk_data) &&
+      $stable(chunk_mark_valid) && $stable(chunk_mark));
 
   // Input framing
   logic in_open_reg;
@@ -131,5 +184,15 @@ bind tjw_normalizer tjw_normalizer_checker #(
     .m_norm_last      (m_norm_last),
     .m_norm_init      (m_norm_init),
     .m_norm_close     (m_norm_close),
-    .repack_res_count (u_repack.res_count_reg)
+    .repack_res_count (u_back.u_repack.res_count_reg),
+    .front_valid      (h_valid_reg),
+    .front_move       (h_move),
+    .front_tail_in    (hold_in[67:64]),
+    .front_tail_out   (hold_out[67:64]),
+    .chunk_valid      (p_valid_reg),
+    .chunk_ready      (chunk_ready),
+    .chunk_count      (p_count_reg),
+    .chunk_mark_valid (p_mark_valid_reg),
+    .chunk_mark       (p_mark_reg),
+    .chunk_data       (p_data_reg)
 );

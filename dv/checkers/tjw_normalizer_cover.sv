@@ -1,4 +1,4 @@
-// Cover points on percent escapes entering the normalizer
+// Cover points on percent escapes entering the normalizer and on the front half's held tail
 
 `include "tjw_defs.vh"
 
@@ -19,7 +19,25 @@ module tjw_normalizer_cover #(
     input logic                                  s_byte_first,
     input logic                                  s_byte_last,
     input logic                                  s_byte_init,
-    input logic                                  s_byte_close
+    input logic                                  s_byte_close,
+    input logic                                  front_move,
+    input logic                                  front_keep,
+    input logic [                           3:0] front_tail,
+    input logic [                           3:0] front_pending,
+    input logic [                `TJW_SEC_W-1:0] front_tail_section,
+    input logic [                `TJW_SEC_W-1:0] front_first_section,
+    input logic [                `TJW_POS_W-1:0] front_count,
+    input logic                                  front_mark_at_start,
+    input logic                                  front_mark_at_end,
+    input logic                                  front_close,
+    input logic                                  front_nested,
+    input logic [             FLOW_ID_WIDTH-1:0] front_flow,
+    input logic [                           7:0] front_tail_two,
+    input logic                                  beat_move,
+    input logic [           `TJW_BEAT_BYTES-1:0] beat_two,
+    input logic                                  chunk_fire,
+    input logic [              `TJW_MARKERS-1:0] chunk_mark_valid,
+    input logic [    `TJW_MARKERS*`TJW_MK_W-1:0] chunk_mark
 );
 
   localparam BYTES = `TJW_BEAT_BYTES;
@@ -152,6 +170,80 @@ module tjw_normalizer_cover #(
     end
   end
 
+  // Front tail flushed, by its length and by what ended its run
+  localparam END_SECTION = 0;
+  localparam END_MARKER = 1;
+  localparam END_CLOSE = 2;
+
+  covergroup cg_tail_flush with function sample (int length, int run_end);
+    cp_length: coverpoint length {bins length[] = {[1 : 8]};}
+    cp_run_end: coverpoint run_end {
+      bins section_change = {END_SECTION};
+      bins request_end = {END_MARKER};
+      bins close_or_abort = {END_CLOSE};
+    }
+    x_length_end: cross cp_length, cp_run_end;
+  endgroup
+
+  cg_tail_flush tail_flush = new();
+
+  always @(posedge clk) begin
+    if (rst_n && front_move && !front_keep) begin
+      if ((front_tail != 0) && (front_count != 0) && !front_mark_at_start &&
+          (front_first_section != front_tail_section)) begin
+        tail_flush.sample(front_tail, END_SECTION);
+      end
+      if (front_pending != 0) begin
+        if (front_close) tail_flush.sample(front_pending, END_CLOSE);
+        else if (front_mark_at_end) tail_flush.sample(front_pending, END_MARKER);
+      end
+    end
+  end
+
+  // PCT_NESTED changed while a flow held a tail
+  logic nested_held[FLOWS];
+  logic toggled_to_single_reg;
+  logic toggled_to_nested_reg;
+
+  always @(posedge clk) begin
+    toggled_to_single_reg <= 1'b0;
+    toggled_to_nested_reg <= 1'b0;
+    if (rst_n && front_move) begin
+      if ((front_tail != 0) && (front_nested != nested_held[front_flow])) begin
+        toggled_to_single_reg <= !front_nested;
+        toggled_to_nested_reg <= front_nested;
+      end
+      nested_held[front_flow] <= front_nested;
+    end
+  end
+
+  c_nested_cleared_with_tail :
+  cover property (@(posedge clk) disable iff (!rst_n) toggled_to_single_reg);
+
+  c_nested_set_with_tail :
+  cover property (@(posedge clk) disable iff (!rst_n) toggled_to_nested_reg);
+
+  // Level-2 escapes decoded
+  logic encoded_marker;
+
+  always_comb begin
+    encoded_marker = 1'b0;
+    for (int m = 0; m < MARKERS; m++) begin
+      if (chunk_mark_valid[m] && chunk_mark[m*MK_W+MK_W-`TJW_FLAG_W+`TJW_FLAG_ENCODED]) begin
+        encoded_marker = 1'b1;
+      end
+    end
+  end
+
+  c_level_two_in_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_move && (beat_two != 0));
+
+  c_level_two_from_tail :
+  cover property (@(posedge clk) disable iff (!rst_n) front_move && (front_tail_two != 0));
+
+  c_encoded_marker :
+  cover property (@(posedge clk) disable iff (!rst_n) chunk_fire && encoded_marker);
+
   c_escape_in_one_beat :
   cover property (@(posedge clk) disable iff (!rst_n) whole_reg);
 
@@ -195,5 +287,23 @@ bind tjw_normalizer tjw_normalizer_cover #(
     .s_byte_first     (s_byte_first),
     .s_byte_last      (s_byte_last),
     .s_byte_init      (s_byte_init),
-    .s_byte_close     (s_byte_close)
+    .s_byte_close     (s_byte_close),
+    .front_move         (h_move),
+    .front_keep         (u_decode.keep),
+    .front_tail         (hold_in[67:64]),
+    .front_pending      (u_decode.pending_length),
+    .front_tail_section (hold_in[70:68]),
+    .front_first_section(h_section_reg[2:0]),
+    .front_count        (h_count_reg),
+    .front_mark_at_start(h_first_break_reg[0]),
+    .front_mark_at_end  (h_mark_at_end_reg),
+    .front_close        (h_last_reg && h_close_reg),
+    .front_nested       (h_nested_reg),
+    .front_flow         (h_flow_reg),
+    .front_tail_two     (u_decode.two),
+    .beat_move          (x_move),
+    .beat_two           (x_escape_two_reg),
+    .chunk_fire         (p_valid_reg && chunk_ready),
+    .chunk_mark_valid   (p_mark_valid_reg),
+    .chunk_mark         (p_mark_reg)
 );
