@@ -6,6 +6,6 @@ tjw_normalizer_scan.v
 tjw_normalizer_values.v
 tjw_normalizer_decode.v
 tjw_normalizer_merge.v
-tjw_normalizer_back.v
 tjw_normalizer_match.v
 tjw_normalizer_repack.v
+tjw_normalizer_back.v

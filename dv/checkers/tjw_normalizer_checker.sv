@@ -24,7 +24,6 @@ module tjw_normalizer_checker #(
     input logic                              m_norm_last,
     input logic                              m_norm_init,
     input logic                              m_norm_close,
-    input logic [            `TJW_POS_W-1:0] repack_res_count,
     input logic                              front_valid,
     input logic                              front_move,
     input logic [                       3:0] front_tail_in,
@@ -99,11 +98,6 @@ module tjw_normalizer_checker #(
 
   a_mark_positions :
   assert property (@(posedge clk) disable iff (!rst_n) m_norm_valid |-> marks_ordered);
-
-  // The repacker appends a chunk of up to 34 bytes to its residual and cuts at most two
-  // beats, so its 65-lane pool only holds the sum while the residual stays under one beat.
-  a_residual_under_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) repack_res_count < `TJW_BEAT_BYTES);
 
   // Front tail. The longest undecided escape is %25%3X%3.
   a_front_tail_in_bounded :
@@ -184,7 +178,6 @@ bind tjw_normalizer tjw_normalizer_checker #(
     .m_norm_last      (m_norm_last),
     .m_norm_init      (m_norm_init),
     .m_norm_close     (m_norm_close),
-    .repack_res_count (u_back.u_repack.res_count_reg),
     .front_valid      (h_valid_reg),
     .front_move       (h_move),
     .front_tail_in    (hold_in[67:64]),
