@@ -1,51 +1,55 @@
 // Repacker and output buffer of the normalizer.
-// Decoded chunks of up to 34 bytes are appended to a residual of fewer than 32
-// bytes, and every cycle up to two dense beats are cut from the front and
-// written to a four-entry output FIFO. The pool is flushed at a segment end,
-// whenever no chunk is taken and when it holds a request end, so bytes never
-// wait for later traffic.
+// The surviving lanes of a joined chunk of up to 49 lanes are packed down and
+// appended to a residual of fewer than 32 bytes in one shifter, and every cycle
+// up to two dense beats are cut from the front and written to a four-entry
+// output FIFO. The pool is flushed at a segment end, whenever no chunk is taken
+// and when it holds a request end, so bytes never wait for later traffic. A
+// segment end that leaves a third beat holds the input for a cycle.
 
 `include "tjw_defs.vh"
 
 module tjw_normalizer_repack #(
-    parameter FLOW_ID_WIDTH = 12
+    parameter FLOW_ID_WIDTH = 12,
+    parameter IN_LANES = `TJW_BEAT_BYTES + 17
 ) (
-    input  wire                                      clk,
-    input  wire                                      rst_n,
-    input  wire                                      s_valid,
-    output wire                                      s_ready,
-    input  wire [         (`TJW_BEAT_BYTES+2)*8-1:0] s_data,
-    input  wire [(`TJW_BEAT_BYTES+2)*`TJW_SEC_W-1:0] s_section,
-    input  wire [             `TJW_BEAT_BYTES+2-1:0] s_image,
-    input  wire [             `TJW_BEAT_BYTES+2-1:0] s_no_dict,
-    input  wire [                    `TJW_POS_W-1:0] s_count,
-    input  wire [                               2:0] s_mark_count,
-    input  wire [                  `TJW_MARKERS-1:0] s_mark_valid,
-    input  wire [        `TJW_MARKERS*`TJW_MK_W-1:0] s_mark,
-    input  wire [                 FLOW_ID_WIDTH-1:0] s_flow,
-    input  wire                                      s_first,
-    input  wire                                      s_last,
-    input  wire                                      s_init,
-    input  wire                                      s_close,
-    output wire                                      m_valid,
-    input  wire                                      m_ready,
-    output wire [                   `TJW_DATA_W-1:0] m_data,
-    output wire [               `TJW_BEAT_BYTES-1:0] m_keep,
-    output wire [    `TJW_BEAT_BYTES*`TJW_SEC_W-1:0] m_section,
-    output wire [               `TJW_BEAT_BYTES-1:0] m_image,
-    output wire [               `TJW_BEAT_BYTES-1:0] m_no_dict,
-    output wire [                  `TJW_MARKERS-1:0] m_mark_valid,
-    output wire [        `TJW_MARKERS*`TJW_MK_W-1:0] m_mark,
-    output wire [                 FLOW_ID_WIDTH-1:0] m_flow,
-    output wire                                      m_first,
-    output wire                                      m_last,
-    output wire                                      m_init,
-    output wire                                      m_close
+    input  wire                                  clk,
+    input  wire                                  rst_n,
+    input  wire                                  s_valid,
+    output wire                                  s_ready,
+    input  wire [                IN_LANES*8-1:0] s_data,
+    input  wire [       IN_LANES*`TJW_SEC_W-1:0] s_section,
+    input  wire [                  IN_LANES-1:0] s_image,
+    input  wire [                  IN_LANES-1:0] s_no_dict,
+    input  wire [                  IN_LANES-1:0] s_alive,
+    input  wire [       IN_LANES*`TJW_POS_W-1:0] s_distance,
+    input  wire [                `TJW_POS_W-1:0] s_count,
+    input  wire [                           2:0] s_mark_count,
+    input  wire [              `TJW_MARKERS-1:0] s_mark_valid,
+    input  wire [    `TJW_MARKERS*`TJW_MK_W-1:0] s_mark,
+    input  wire [             FLOW_ID_WIDTH-1:0] s_flow,
+    input  wire                                  s_first,
+    input  wire                                  s_last,
+    input  wire                                  s_init,
+    input  wire                                  s_close,
+    output wire                                  m_valid,
+    input  wire                                  m_ready,
+    output wire [               `TJW_DATA_W-1:0] m_data,
+    output wire [           `TJW_BEAT_BYTES-1:0] m_keep,
+    output wire [`TJW_BEAT_BYTES*`TJW_SEC_W-1:0] m_section,
+    output wire [           `TJW_BEAT_BYTES-1:0] m_image,
+    output wire [           `TJW_BEAT_BYTES-1:0] m_no_dict,
+    output wire [              `TJW_MARKERS-1:0] m_mark_valid,
+    output wire [    `TJW_MARKERS*`TJW_MK_W-1:0] m_mark,
+    output wire [             FLOW_ID_WIDTH-1:0] m_flow,
+    output wire                                  m_first,
+    output wire                                  m_last,
+    output wire                                  m_init,
+    output wire                                  m_close,
+    output wire                                  ev_stall
 );
 
   localparam BYTES = `TJW_BEAT_BYTES;
-  localparam IN_LANES = BYTES + 2;
-  localparam POOL_LANES = 2 * BYTES + 1;
+  localparam POOL_LANES = BYTES - 1 + IN_LANES;
   localparam SEC_W = `TJW_SEC_W;
   localparam POS_W = `TJW_POS_W;
   localparam MARKERS = `TJW_MARKERS;
@@ -82,6 +86,7 @@ module tjw_normalizer_repack #(
   reg res_init_reg;
   reg res_close_reg;
   reg res_ended_reg;
+  reg overflow_reg;
 
   // Output FIFO
   reg [ENTRY_W-1:0] fifo_mem[0:DEPTH-1];
@@ -89,6 +94,8 @@ module tjw_normalizer_repack #(
   reg [PTR_W-1:0] rd_ptr_reg;
   reg [PTR_W:0] fifo_count_reg;
 
+  reg [IN_LANES*(LANE_W+POS_W+1)-1:0] in_item;
+  reg [IN_LANES*(LANE_W+POS_W+1)-1:0] in_moved;
   reg [IN_LANES*LANE_W-1:0] in_lane;
   reg [POOL_LANES*LANE_W-1:0] chunk_lane;
   reg [POOL_LANES*LANE_W-1:0] pool_lane;
@@ -153,12 +160,39 @@ module tjw_normalizer_repack #(
   // beat never needs a fifth marker slot. This costs a cycle only on short requests.
   assign s_ready = take;
 
-  // Input lanes
+  // Survivors packed down. Each carries the number of dead lanes before it
+  // and moves down by one bit of it per step, from the lowest bit. Survivors
+  // keep their order and their distances never shrink, so none meet in a step.
+  localparam ITEM_W = LANE_W + POS_W + 1;
+  localparam I_SHIFT = LANE_W;
+  localparam I_ALIVE = LANE_W + POS_W;
+
   always @* begin
     for (k = 0; k < IN_LANES; k = k + 1) begin
-      in_lane[k*LANE_W+:LANE_W] = {
-        s_no_dict[k], s_image[k], s_section[k*SEC_W+:SEC_W], s_data[k*8+:8]
+      in_item[k*ITEM_W+:ITEM_W] = {
+        s_alive[k],
+        s_distance[k*POS_W+:POS_W],
+        s_no_dict[k],
+        s_image[k],
+        s_section[k*SEC_W+:SEC_W],
+        s_data[k*8+:8]
       };
+    end
+    for (s = 0; s < POS_W; s = s + 1) begin
+      in_moved = {(IN_LANES * ITEM_W) {1'b0}};
+      for (k = 0; k < IN_LANES; k = k + 1) begin
+        if (in_item[k*ITEM_W+I_ALIVE] && !in_item[k*ITEM_W+I_SHIFT+s]) begin
+          in_moved[k*ITEM_W+:ITEM_W] = in_item[k*ITEM_W+:ITEM_W];
+        end
+        if ((k + (1 << s) < IN_LANES) && in_item[(k+(1<<s))*ITEM_W+I_ALIVE] &&
+            in_item[(k+(1<<s))*ITEM_W+I_SHIFT+s]) begin
+          in_moved[k*ITEM_W+:ITEM_W] = in_item[(k+(1<<s))*ITEM_W+:ITEM_W];
+        end
+      end
+      in_item = in_moved;
+    end
+    for (k = 0; k < IN_LANES; k = k + 1) begin
+      in_lane[k*LANE_W+:LANE_W] = in_item[k*ITEM_W+:LANE_W];
     end
   end
 
@@ -175,7 +209,7 @@ module tjw_normalizer_repack #(
     end
   end
 
-  // Pool: residual followed by the taken chunk. The chunk moves behind the
+  // Pool: residual followed by the taken chunk. The packed chunk moves behind the
   // residual in one shift step per count bit, and take only gates the result,
   // because it settles late. The residual is under 32 bytes, so its count
   // has five bits in use.
@@ -377,7 +411,12 @@ module tjw_normalizer_repack #(
     end
   end
 
-  // Residual update
+  // Residual update. An ended pool of more than two beats keeps its last beat
+  // and blocks the input until it is cut.
+  wire ended_next = pool_ended && !((emit_one && last_one) || (emit_two && last_two));
+
+  assign ev_stall = overflow_reg && s_valid && room;
+
   always @* begin
     if (flush && emit_one && (pool_count <= cut)) begin
       count_next = {POS_W{1'b0}};
@@ -396,6 +435,7 @@ module tjw_normalizer_repack #(
       res_init_reg       <= 1'b0;
       res_close_reg      <= 1'b0;
       res_ended_reg      <= 1'b0;
+      overflow_reg       <= 1'b0;
       res_flow_reg       <= {FLOW_ID_WIDTH{1'b0}};
     end else begin
       res_count_reg      <= count_next;
@@ -405,7 +445,8 @@ module tjw_normalizer_repack #(
       res_first_reg      <= pool_first && !emit_one;
       res_init_reg       <= pool_init;
       res_close_reg      <= pool_close;
-      res_ended_reg      <= pool_ended && !((emit_one && last_one) || (emit_two && last_two));
+      res_ended_reg      <= ended_next;
+      overflow_reg       <= ended_next && (overflow_reg || emit_two);
       res_flow_reg       <= pool_flow;
     end
   end
