@@ -254,7 +254,7 @@ module tjw_normalizer_back #(
 
   // A full write buffer holds every chunk, not only a segment's first, so
   // that the ready never depends on the chunk itself.
-  assign s_chunk_ready = k_free && lookup_ready;
+  assign s_chunk_ready = rst_n && k_free && lookup_ready;
 
   wire k_load = s_chunk_valid && s_chunk_ready;
 
