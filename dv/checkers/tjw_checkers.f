@@ -9,6 +9,7 @@ tjw_ingress_checker.sv
 tjw_lane_sched_checker.sv
 tjw_stream_checker.sv
 tjw_normalizer_checker.sv
+tjw_normalizer_back_checker.sv
 tjw_score_checker.sv
 tjw_tokenizer_checker.sv
 tjw_waf_checker.sv
@@ -19,6 +20,7 @@ tjw_framer_cover.sv
 tjw_ingress_cover.sv
 tjw_lane_sched_cover.sv
 tjw_normalizer_cover.sv
+tjw_normalizer_back_cover.sv
 tjw_score_cover.sv
 tjw_tokenizer_cover.sv
 tjw_waf_cover.sv
