@@ -16,8 +16,8 @@ module tjw_normalizer_back_checker #(
     input logic [                3:0] next_length,
     input logic [                3:0] state_length,
     input logic [     `TJW_POS_W-1:0] join_count,
-    input logic [           IN_LANES-1:0] chunk_decode,
-    input logic [         IN_LANES*4-1:0] chunk_length,
+    input logic [       IN_LANES-1:0] chunk_decode,
+    input logic [     IN_LANES*4-1:0] chunk_length,
     input logic [                8:0] tail_decode,
     input logic [               35:0] tail_sequence_length,
     input logic                       repack_valid,
@@ -127,8 +127,7 @@ module tjw_normalizer_back_checker #(
       sent_reg + beat_bytes == queue_mem[queue_head_reg%SEGMENTS]);
 
   a_segments_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      queue_tail_reg - queue_head_reg < SEGMENTS);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_tail_reg - queue_head_reg < SEGMENTS);
 
   // Repacker
   a_residual_under_beat :

@@ -5,25 +5,25 @@
 module tjw_normalizer_back_cover #(
     parameter IN_LANES = 40
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic [    `TJW_NORM_W-1:0] norm_ctrl,
-    input logic                       k_load,
-    input logic                       k_move,
-    input logic [IN_LANES*10*8-1:0]   chunk_window,
-    input logic [       IN_LANES-1:0] chunk_decode,
-    input logic [         9*10*8-1:0] tail_window,
-    input logic [                8:0] tail_decode,
-    input logic [                3:0] tail_length,
-    input logic                       tail_pending,
-    input logic [     `TJW_SEC_W-1:0] tail_section,
-    input logic [     `TJW_SEC_W-1:0] first_section,
-    input logic [     `TJW_POS_W-1:0] k_count,
-    input logic                       k_mark_zero,
-    input logic                       k_last,
-    input logic                       k_close,
-    input logic [                3:0] state_length,
-    input logic                       ev_norm_stall
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [  `TJW_NORM_W-1:0] norm_ctrl,
+    input logic                     k_load,
+    input logic                     k_move,
+    input logic [IN_LANES*10*8-1:0] chunk_window,
+    input logic [     IN_LANES-1:0] chunk_decode,
+    input logic [       9*10*8-1:0] tail_window,
+    input logic [              8:0] tail_decode,
+    input logic [              3:0] tail_length,
+    input logic                     tail_pending,
+    input logic [   `TJW_SEC_W-1:0] tail_section,
+    input logic [   `TJW_SEC_W-1:0] first_section,
+    input logic [   `TJW_POS_W-1:0] k_count,
+    input logic                     k_mark_zero,
+    input logic                     k_last,
+    input logic                     k_close,
+    input logic [              3:0] state_length,
+    input logic                     ev_norm_stall
 );
 
   localparam TAIL = 9;
@@ -49,9 +49,9 @@ module tjw_normalizer_back_cover #(
 
   function automatic int kind(input logic [31:0] head);
     logic [7:0] b0, b1, b2;
-    b0 = head[7:0];
-    b1 = head[15:8];
-    b2 = head[23:16];
+    b0   = head[7:0];
+    b1   = head[15:8];
+    b2   = head[23:16];
     kind = -1;
     if (b0 == 8'hC0 || b0 == 8'hC1) kind = OVERLONG_TWO;
     if (b0 == 8'hE0) kind = OVERLONG_THREE;
@@ -122,12 +122,14 @@ module tjw_normalizer_back_cover #(
   cover property (@(posedge clk) disable iff (!rst_n) ev_norm_stall);
 
   c_overlong_toggled_with_tail :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      state_length != 0 && $changed(norm_ctrl[`TJW_NORM_UTF8_OVERLONG]));
+  cover property (@(posedge clk) disable iff (!rst_n) state_length != 0 && $changed(
+      norm_ctrl[`TJW_NORM_UTF8_OVERLONG]
+  ));
 
   c_entity_toggled_with_tail :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      state_length != 0 && $changed(norm_ctrl[`TJW_NORM_HTML_ENTITY]));
+  cover property (@(posedge clk) disable iff (!rst_n) state_length != 0 && $changed(
+      norm_ctrl[`TJW_NORM_HTML_ENTITY]
+  ));
 
 endmodule
 
