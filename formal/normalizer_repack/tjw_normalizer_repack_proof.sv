@@ -3,44 +3,49 @@
 `include "tjw_defs.vh"
 
 module tjw_normalizer_repack_proof #(
-    parameter FLOW_ID_WIDTH = 2
+    parameter FLOW_ID_WIDTH = 2,
+    parameter IN_LANES = `TJW_BEAT_BYTES + 17
 ) (
-    input wire                                      clk,
-    input wire                                      rst_n,
-    input wire                                      s_valid,
-    input wire [         (`TJW_BEAT_BYTES+2)*8-1:0] s_data,
-    input wire [(`TJW_BEAT_BYTES+2)*`TJW_SEC_W-1:0] s_section,
-    input wire [             `TJW_BEAT_BYTES+2-1:0] s_image,
-    input wire [             `TJW_BEAT_BYTES+2-1:0] s_no_dict,
-    input wire [                    `TJW_POS_W-1:0] s_count,
-    input wire [                               2:0] s_mark_count,
-    input wire [                  `TJW_MARKERS-1:0] s_mark_valid,
-    input wire [        `TJW_MARKERS*`TJW_MK_W-1:0] s_mark,
-    input wire [                 FLOW_ID_WIDTH-1:0] s_flow,
-    input wire                                      s_first,
-    input wire                                      s_last,
-    input wire                                      s_init,
-    input wire                                      s_close,
-    input wire                                      m_ready
+    input wire                              clk,
+    input wire                              rst_n,
+    input wire                              s_valid,
+    input wire [            IN_LANES*8-1:0] s_data,
+    input wire [   IN_LANES*`TJW_SEC_W-1:0] s_section,
+    input wire [              IN_LANES-1:0] s_image,
+    input wire [              IN_LANES-1:0] s_no_dict,
+    input wire [              IN_LANES-1:0] s_alive,
+    input wire [   IN_LANES*`TJW_POS_W-1:0] s_distance,
+    input wire [            `TJW_POS_W-1:0] s_count,
+    input wire [                       2:0] s_mark_count,
+    input wire [          `TJW_MARKERS-1:0] s_mark_valid,
+    input wire [`TJW_MARKERS*`TJW_MK_W-1:0] s_mark,
+    input wire [         FLOW_ID_WIDTH-1:0] s_flow,
+    input wire                              s_first,
+    input wire                              s_last,
+    input wire                              s_init,
+    input wire                              s_close,
+    input wire                              m_ready
 );
 
-  wire                                   s_ready;
-  wire                                   m_valid;
-  wire [                `TJW_DATA_W-1:0] m_data;
-  wire [            `TJW_BEAT_BYTES-1:0] m_keep;
-  wire [ `TJW_BEAT_BYTES*`TJW_SEC_W-1:0] m_section;
-  wire [            `TJW_BEAT_BYTES-1:0] m_image;
-  wire [            `TJW_BEAT_BYTES-1:0] m_no_dict;
-  wire [               `TJW_MARKERS-1:0] m_mark_valid;
-  wire [     `TJW_MARKERS*`TJW_MK_W-1:0] m_mark;
-  wire [              FLOW_ID_WIDTH-1:0] m_flow;
-  wire                                   m_first;
-  wire                                   m_last;
-  wire                                   m_init;
-  wire                                   m_close;
+  wire                                  s_ready;
+  wire                                  m_valid;
+  wire [               `TJW_DATA_W-1:0] m_data;
+  wire [           `TJW_BEAT_BYTES-1:0] m_keep;
+  wire [`TJW_BEAT_BYTES*`TJW_SEC_W-1:0] m_section;
+  wire [           `TJW_BEAT_BYTES-1:0] m_image;
+  wire [           `TJW_BEAT_BYTES-1:0] m_no_dict;
+  wire [              `TJW_MARKERS-1:0] m_mark_valid;
+  wire [    `TJW_MARKERS*`TJW_MK_W-1:0] m_mark;
+  wire [             FLOW_ID_WIDTH-1:0] m_flow;
+  wire                                  m_first;
+  wire                                  m_last;
+  wire                                  m_init;
+  wire                                  m_close;
+  wire                                  ev_stall;
 
   tjw_normalizer_repack #(
-      .FLOW_ID_WIDTH(FLOW_ID_WIDTH)
+      .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
+      .IN_LANES     (IN_LANES)
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -50,6 +55,8 @@ module tjw_normalizer_repack_proof #(
       .s_section   (s_section),
       .s_image     (s_image),
       .s_no_dict   (s_no_dict),
+      .s_alive     (s_alive),
+      .s_distance  (s_distance),
       .s_count     (s_count),
       .s_mark_count(s_mark_count),
       .s_mark_valid(s_mark_valid),
@@ -72,7 +79,8 @@ module tjw_normalizer_repack_proof #(
       .m_first     (m_first),
       .m_last      (m_last),
       .m_init      (m_init),
-      .m_close     (m_close)
+      .m_close     (m_close),
+      .ev_stall    (ev_stall)
   );
 
   // Start in reset
@@ -108,12 +116,13 @@ module tjw_normalizer_repack_proof #(
         assume (s_mark[m*`TJW_MK_W+:`TJW_POS_W] <= s_count);
       end
     end
-    assume (s_count <= `TJW_BEAT_BYTES + 2);
+    assume (s_count <= IN_LANES);
     assume ((s_mark_valid & (s_mark_valid + 1'b1)) == 0);
     assume (s_mark_count == marks);
     if (started && rst_n) begin
-      cover (dut.res_count_reg == `TJW_BEAT_BYTES - 1 && dut.take && s_count == `TJW_BEAT_BYTES + 2);
+      cover (dut.res_count_reg == `TJW_BEAT_BYTES - 1 && dut.take && s_count == IN_LANES);
       cover (dut.take && dut.emit_two && (dut.mark_beyond != 0));
+      cover (ev_stall);
     end
   end
 `endif
