@@ -73,7 +73,7 @@ module tjw_normalizer_back #(
   localparam T_ENCODED = T_NO_DICT + 1;
   localparam TAIL_W = T_ENCODED + 1;
 
-  function [7:0] fold;
+  function automatic [7:0] fold;
     input [7:0] code;
     input [SEC_W-1:0] section;
     begin

@@ -25,7 +25,7 @@ module tjw_normalizer_match #(
   localparam DEC_DIGITS = 7;
   localparam HEX_DIGITS = 6;
 
-  function [7:0] named_char;
+  function automatic [7:0] named_char;
     input integer entity;
     input integer position;
     reg [47:0] text;
@@ -57,14 +57,14 @@ module tjw_normalizer_match #(
     end
   endfunction
 
-  function [3:0] named_size;
+  function automatic [3:0] named_size;
     input integer entity;
     begin
       named_size = (entity < 2) ? 4'd4 : (entity == 2) ? 4'd5 : 4'd6;
     end
   endfunction
 
-  function [7:0] named_value;
+  function automatic [7:0] named_value;
     input integer entity;
     begin
       case (entity)
@@ -77,28 +77,28 @@ module tjw_normalizer_match #(
     end
   endfunction
 
-  function is_dec;
+  function automatic is_dec;
     input [7:0] code;
     begin
       is_dec = (code >= "0") && (code <= "9");
     end
   endfunction
 
-  function is_hex;
+  function automatic is_hex;
     input [7:0] code;
     begin
       is_hex = is_dec(code) || ((code >= "a") && (code <= "f")) || ((code >= "A") && (code <= "F"));
     end
   endfunction
 
-  function [3:0] hex_value;
+  function automatic [3:0] hex_value;
     input [7:0] code;
     begin
       hex_value = (code <= "9") ? code[3:0] : code[3:0] + 4'd9;
     end
   endfunction
 
-  function continuation;
+  function automatic continuation;
     input [1:0] top;
     begin
       continuation = (top == 2'b10);
@@ -106,7 +106,7 @@ module tjw_normalizer_match #(
   endfunction
 
   // Below 256 for the last three decimal digits
-  function below_256;
+  function automatic below_256;
     input [3:0] hundreds;
     input [3:0] tens;
     input [3:0] ones;
