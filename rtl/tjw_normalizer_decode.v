@@ -239,17 +239,17 @@ module tjw_normalizer_decode #(
   wire last_no_dict = beat_empty ? hold_in[HOLD_NO_DICT] : in_last_no_dict;
 
   // Pending sequences in the window. Lane 8 is the end of the row.
-  reg [TAIL+2:0] w_percent;
-  reg [TAIL+2:0] w_hex;
-  reg [TAIL+2:0] w_two;
-  reg [TAIL+2:0] w_five;
-  reg [TAIL+2:0] w_three;
-  reg [TAIL+2:0] w_four_six;
-  reg [TAIL+2:0] w_decimal;
-  reg [TAIL+2:0] w_one_six;
-  reg [TAIL+2:0] w_one;
-  reg [TAIL+2:0] w_complete_hex;
-  reg [TAIL+2:0] w_open;
+  reg [2*TAIL-1:0] w_percent;
+  reg [2*TAIL-1:0] w_hex;
+  reg [2*TAIL-1:0] w_two;
+  reg [2*TAIL-1:0] w_five;
+  reg [2*TAIL-1:0] w_three;
+  reg [2*TAIL-1:0] w_four_six;
+  reg [2*TAIL-1:0] w_decimal;
+  reg [2*TAIL-1:0] w_one_six;
+  reg [2*TAIL-1:0] w_one;
+  reg [2*TAIL-1:0] w_complete_hex;
+  reg [2*TAIL-1:0] w_open;
   reg [TAIL-1:0] in_last_run;
   reg [TAIL-1:0] pending;
   reg w_decided_percent;
@@ -258,14 +258,14 @@ module tjw_normalizer_decode #(
   integer w;
 
   always @* begin
-    w_percent  = {(TAIL + 3) {1'b0}};
-    w_hex      = {(TAIL + 3) {1'b0}};
-    w_two      = {(TAIL + 3) {1'b0}};
-    w_five     = {(TAIL + 3) {1'b0}};
-    w_three    = {(TAIL + 3) {1'b0}};
-    w_four_six = {(TAIL + 3) {1'b0}};
-    w_decimal  = {(TAIL + 3) {1'b0}};
-    w_one_six  = {(TAIL + 3) {1'b0}};
+    w_percent  = {(2 * TAIL) {1'b0}};
+    w_hex      = {(2 * TAIL) {1'b0}};
+    w_two      = {(2 * TAIL) {1'b0}};
+    w_five     = {(2 * TAIL) {1'b0}};
+    w_three    = {(2 * TAIL) {1'b0}};
+    w_four_six = {(2 * TAIL) {1'b0}};
+    w_decimal  = {(2 * TAIL) {1'b0}};
+    w_one_six  = {(2 * TAIL) {1'b0}};
     for (w = 0; w < TAIL; w = w + 1) begin
       w_percent[w]  = window_tag[w*TAG_W+TAG_PERCENT];
       w_hex[w]      = window_tag[w*TAG_W+TAG_HEX];
@@ -279,9 +279,9 @@ module tjw_normalizer_decode #(
 
     // Level-1 byte at each lane: complete escape, could still be hex, or
     // the row's end
-    w_one          = {(TAIL + 3) {1'b0}};
-    w_complete_hex = {(TAIL + 3) {1'b0}};
-    w_open         = {(TAIL + 3) {1'b0}};
+    w_one          = {(2 * TAIL) {1'b0}};
+    w_complete_hex = {(2 * TAIL) {1'b0}};
+    w_open         = {(2 * TAIL) {1'b0}};
     w_open[TAIL]   = 1'b1;
     for (w = 0; w < TAIL; w = w + 1) begin
       w_one[w] = w_percent[w] && w_hex[w+1] && w_hex[w+2] && (w + 2 < TAIL);

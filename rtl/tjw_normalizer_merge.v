@@ -84,13 +84,17 @@ module tjw_normalizer_merge (
 
   // Count and marker positions
   wire signed [POS_W+1:0] shift_wide = {{(POS_W - 3) {tail_shift[4]}}, tail_shift};
-  wire [POS_W-1:0] beat_count = beat_kept[held_length*POS_W+:POS_W];
+  reg [POS_W-1:0] beat_count;
   /* verilator lint_off UNUSEDSIGNAL */
   // A count or position is never negative and never above 40
   reg signed [POS_W+1:0] sum;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @* begin
+    beat_count = {POS_W{1'b0}};
+    for (i = 0; i <= TAIL; i = i + 1) begin
+      if (held_length == i[3:0]) beat_count = beat_kept[i*POS_W+:POS_W];
+    end
     sum = shift_wide + $signed({2'b00, beat_count});
     out_count = held_in_tail ? {{(POS_W - 4) {1'b0}}, tail_count} : sum[POS_W-1:0];
     for (m = 0; m < `TJW_MARKERS; m = m + 1) begin
