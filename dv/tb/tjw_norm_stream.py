@@ -19,7 +19,8 @@ CONTINUATIONS = [bytes(word) for size in range(4)
                  for word in itertools.product(b"134%", repeat=size)] + [
     b"5", b";", b"0", b"00", b"g", b"A", b"65", b"#65", b"x41", b"#x41", b"t;", b"lt;", b"gt;",
     b"mp;", b"p;", b"amp;", b"uot;", b"ot;", b"quot;", b"os;", b"pos;", b"s;", b"apos;",
-    b"\x80", b"\x80\x80", b"\x80\x80\x80", b"\x81\x80", b"\x80\x81\x80",
+    b"\x80", b"\x80\x80", b"\x80\x80\x80", b"\x81\x80", b"\x80\x81\x80", b"8", b"80", b"a1",
+    b"81%81", b"%80", b"%81%81", b"%80%81%81",
 ]
 
 
@@ -117,12 +118,8 @@ class Stream:
         return len(self.decode(bytes(self.raw))[0]) - decided(self.decode, bytes(self.raw))
 
     def cut(self):
-        """Lowest and highest stream position that a segment end may leave."""
-        done = len(self.items)
-        if not self.raw:
-            return done, done
-        sure = decided(self.decode, bytes(self.raw))
-        return done + max(0, sure - self.slack), done + sure
+        """The stream's state at a segment end, for Expected."""
+        return len(self.items), bytes(self.raw), self.section
 
 
 def expand(items):
@@ -140,7 +137,24 @@ class Expected:
         self.init = init
         self.close = close
         self.stream = stream
-        self.low, self.high = stream.cut()
+        self.done, self.raw, self.section = stream.cut()
+
+    def bounds(self):
+        """Lowest and highest stream position that the segment's end may leave. Called once
+        the whole stream is built, so the run's real continuation counts as one of those
+        that must leave the sent bytes unchanged."""
+        if not self.raw:
+            return self.done, self.done
+        stream = self.stream
+        decoded = stream.decode(self.raw)[0]
+        sure = decided(stream.decode, self.raw)
+        actual = []
+        for item in stream.items[self.done:self.done + len(decoded)]:
+            if item[0] != "byte" or item[2] != self.section:
+                break
+            actual.append(item[1])
+        sure = min(sure, common_length(decoded, actual))
+        return self.done + max(0, sure - stream.slack), self.done + sure
 
 
 class Checker:
@@ -247,11 +261,12 @@ class Checker:
                 return
         end = start + len(seen)
         self.position[key] = end
-        if not want.low <= end <= want.high:
+        low, high = want.bounds()
+        if not low <= end <= high:
             self.error(f"segment {number} of flow {want.flow:#x}: ends at stream item {end}, "
-                       f"expected {want.low} to {want.high}, next {items[end:end + 4]}")
-        elif end < want.high and len(self.held_longer) < 1000:
-            self.held_longer.append((want.flow, items[end:want.high]))
+                       f"expected {low} to {high}, next {items[end:end + 4]}")
+        elif end < high and len(self.held_longer) < 1000:
+            self.held_longer.append((want.flow, want.raw[-12:], items[end:high]))
 
     def finish(self):
         if self.loose:

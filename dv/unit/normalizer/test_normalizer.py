@@ -1,4 +1,4 @@
-"""Unit tests of tjw_normalizer against the normalization part of the reference model."""
+"""Unit tests of tjw_normalizer against the reference model's run decoding."""
 
 import random
 
@@ -6,42 +6,19 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from tjw_framing import BODY, DROP, HDR, LINE, QUERY, SEP, URI, FByte, FEnd
-from tjw_model import FlowState, Model
-
-BEAT_BYTES = 32
-MARKERS = 4
-SECTION_BITS = 3
-MARK_BITS = 32
-POSITION_MASK = 0x3F
+from tjw_framing import BODY, DROP, HDR, LINE, QUERY, SEP, URI
+from tjw_norm_stream import (BEAT_BYTES, FLAG_ENCODED, MARK_BITS, MARKERS, SECTION_BITS, Checker,
+                             Expected, Stream, escape_piece, front_decoder, numeric_reference,
+                             sample, step3_piece)
+from tjw_normalize import normalize_run
 
 HEX = b"0123456789abcdefABCDEF"
 NOT_HEX = b"ghijklmnopqrstuvwxyzGHIJKLMNOPQRSTUVWXYZ"
 SEP_BYTES = b" ?\r\n%0a"
 TEXT_SECTIONS = (LINE, URI, QUERY, HDR, BODY)
-
-
-class NormalizerModel(Model):
-    """The model's normalization, with its output bytes and request ends recorded in order."""
-
-    def __init__(self):
-        super().__init__()
-        self.items = []
-
-    def _token_byte(self, state, value, section):
-        # The model folds case as bytes enter its tokenizer, so we fold here too. SEP bytes
-        # pass unchanged.
-        if section != SEP and 0x41 <= value <= 0x5A:
-            value |= 0x20
-        self.items.append(("byte", value, section, state.request.image, int(state.request.no_dict)))
-
-    def end(self, flow, state, reqnum, image, flags):
-        self._end(flow, state, FEnd(reqnum, image, flags))
-        self.items.append(("end", reqnum, image, flags))
-
-    def take(self):
-        items, self.items = self.items, []
-        return items
+ALL_ON = 7
+FRONT_TAIL = 8
+BACK_TAIL = 9
 
 
 class Beat:
@@ -70,26 +47,24 @@ class Beat:
 
 
 class Segment:
-    def __init__(self, flow, beats, init, close, items):
+    def __init__(self, flow, beats, init, close, expected):
         self.flow = flow
         self.beats = beats
         self.init = init
         self.close = close
-        self.items = items
+        self.expected = expected
 
 
 class FlowSource:
     """Byte stream of one flow: requests of runs of one section, cut into beats on demand."""
 
-    def __init__(self, rng, flow, model):
+    def __init__(self, rng, flow, norm_ctrl):
         self.rng = rng
         self.flow = flow
-        self.model = model
-        self.state = FlowState()
-        self.started = False
+        self.norm_ctrl = norm_ctrl
+        self.stream = None
         self.reqnum = rng.getrandbits(16)
-        self.queue = []
-        self.new_request()
+        self.restart()
 
     def new_request(self):
         self.open = False
@@ -98,7 +73,12 @@ class FlowSource:
         self.no_dict = int(self.rng.random() < 0.2)
 
     def restart(self):
-        self.state.fresh()
+        """Start a new life of the flow: its next segment has init, and a held tail is lost."""
+        if self.stream is not None:
+            self.stream.abandon()
+        slack = FRONT_TAIL + BACK_TAIL if self.norm_ctrl else 0
+        self.stream = Stream(front_decoder(self.norm_ctrl), slack)
+        self.started = False
         self.queue = []
         self.new_request()
 
@@ -122,6 +102,12 @@ class FlowSource:
                     values += rng.choice([b"%", b"%%", b"%G", b"%4g", b"%+", b"+"])
                 else:
                     values += bytes([rng.choice(HEX + NOT_HEX)])
+        elif style == "encoded":
+            while len(values) < length:
+                values += escape_piece(rng)
+        elif style == "step3":
+            while len(values) < length:
+                values += step3_piece(rng)
         elif style == "binary":
             values += bytes(rng.getrandbits(8) for _ in range(length))
         else:
@@ -134,24 +120,30 @@ class FlowSource:
         return self.queue.pop(0)
 
     def put(self, beat, lane, value, section, plus=0):
-        """Place a request byte and run the model on it."""
+        """Place a request byte and add it to the expected stream."""
         beat.lanes[lane] = (1, value, section, plus, self.image, self.no_dict)
         self.open = True
         self.has_text = self.has_text or section != DROP
-        self.model._byte(self.state, FByte(value, section, bool(plus), self.image,
-                                           bool(self.no_dict)))
+        if plus and value == 0x2B:
+            value = 0x20
+        self.stream.byte(value, section, self.image, self.no_dict)
+
+    def put_bytes(self, beat, lane, data, section, plus=0):
+        for offset, value in enumerate(data):
+            self.put(beat, lane + offset, value, section, plus)
+        return lane + len(data)
 
     def drop(self, beat, lane):
         """Place a DROP byte of the open request."""
         value = self.rng.choice(HEX + b"\r\n;")
         beat.lanes[lane] = (1, value, DROP, 0, self.image, self.no_dict)
-        self.model._byte(self.state, FByte(value, DROP, False, self.image, bool(self.no_dict)))
 
-    def mark(self, beat, position):
+    def mark(self, beat, position, flags=None):
         """End the open request after the first position lanes of the beat."""
-        flags = self.rng.getrandbits(9)
+        if flags is None:
+            flags = self.rng.getrandbits(9)
         beat.marks.append((position, self.reqnum, self.image, flags))
-        self.model.end(self.flow, self.state, self.reqnum, self.image, flags)
+        self.stream.end(self.reqnum, self.image, flags)
         self.reqnum = (self.reqnum + 1) & 0xFFFF
         self.new_request()
 
@@ -183,12 +175,12 @@ class FlowSource:
         return beat
 
     def segment(self, beats, close=False):
-        """Turn built beats into a segment and collect the model's output for it."""
+        """Turn built beats into a segment with the expected output at its end."""
         init = not self.started
         self.started = True
-        segment = Segment(self.flow, beats, init, close, self.model.take())
+        segment = Segment(self.flow, beats, init, close,
+                          Expected(self.flow, init, close, self.stream))
         if close:
-            self.started = False
             self.restart()
         return segment
 
@@ -201,32 +193,39 @@ PROFILES = {
     "ends": dict(hole=0.2, drop=0.2, end=0.25, style="text"),
     "binary": dict(hole=0.1, drop=0.1, end=0.03, style="binary"),
 }
+ENCODED_PROFILES = {
+    "encoded": dict(hole=0.05, drop=0.05, end=0.03, style="encoded"),
+    "encoded_dense": dict(hole=0.0, drop=0.0, end=0.01, style="encoded"),
+    "encoded_sparse": dict(hole=0.4, drop=0.3, end=0.06, style="encoded"),
+    "step3": dict(hole=0.05, drop=0.1, end=0.03, style="step3"),
+}
+PROFILES.update(ENCODED_PROFILES)
+RELEASE_PROFILES = ["plain", "escapes", "sparse", "dense", "ends", "binary"]
 
 
 class Harness:
-    def __init__(self, dut, seed, valid_chance=0.9, ready_chance=0.8):
+    def __init__(self, dut, seed, norm_ctrl=0, valid_chance=0.9, ready_chance=0.8, loose=False):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.model = NormalizerModel()
+        self.norm_ctrl = norm_ctrl
         self.sources = {}
         self.valid_chance = valid_chance
         self.ready_chance = ready_chance
         self.ready_pattern = None
         self.queue = []
-        self.expected = []
-        self.open_segment = None
-        self.done = 0
-        self.beats_out = 0
-        self.errors = []
+        self.checker = Checker(dut._log, loose=loose)
+        self.beats_in = 0
+        self.input_waits = 0
+        self.stall_cycles = 0
 
     def source(self, flow):
         if flow not in self.sources:
-            self.sources[flow] = FlowSource(self.rng, flow, self.model)
+            self.sources[flow] = FlowSource(self.rng, flow, self.norm_ctrl)
         return self.sources[flow]
 
     def add(self, segment):
         self.queue.append(segment)
-        self.expected.append(segment)
+        self.checker.expect(segment.expected)
 
     def add_random(self, flows, segments, profiles, max_beats=6, close_chance=0.05):
         for _ in range(segments):
@@ -238,11 +237,18 @@ class Harness:
                      for index in range(count)]
             self.add(source.segment(beats, close))
 
+    def add_filler(self, count=None):
+        """Segments of other flows, to go between a flow's segments."""
+        if count is None:
+            count = self.rng.randint(1, 2)
+        self.add_random([0xA00, 0xA01, 0x5A5], count, ["plain", "encoded"], max_beats=2)
+
     async def reset(self):
         dut = self.dut
         dut.rst_n.value = 0
         dut.s_byte_valid.value = 0
         dut.m_norm_ready.value = 0
+        dut.norm_ctrl.value = self.norm_ctrl
         for _ in range(4):
             await RisingEdge(dut.clk)
             await ReadOnly()
@@ -268,11 +274,18 @@ class Harness:
             return self.ready_pattern(cycle)
         return self.rng.random() < self.ready_chance
 
-    async def run(self, limit=100000):
-        """Drive the queued segments and check every output segment until all are back."""
+    async def run(self, limit=200000, final=True):
+        """Drive the queued segments and check every output segment until all are back.
+        A final run cuts every open run short, as nothing more of it will come."""
         dut = self.dut
+        dut.norm_ctrl.value = self.norm_ctrl
+        if final:
+            for source in self.sources.values():
+                source.stream.abandon()
         beats = [(segment, index) for segment in self.queue for index in range(len(segment.beats))]
         self.queue = []
+        self.beats_in += len(beats)
+        checker = self.checker
         position = 0
         for cycle in range(limit):
             offered = position < len(beats) and self.rng.random() < self.valid_chance
@@ -283,100 +296,28 @@ class Harness:
             dut.m_norm_ready.value = int(self.ready_now(cycle))
             await ReadOnly()
             taken = offered and int(dut.s_byte_ready.value) == 1
+            if offered and not taken and not int(dut.ev_slice_wait.value):
+                self.input_waits += 1
+            self.stall_cycles += int(dut.ev_norm_stall.value)
             if int(dut.m_norm_valid.value) and int(dut.m_norm_ready.value):
-                self.collect(self.sample())
+                checker.collect(sample(dut))
             await RisingEdge(dut.clk)
             if taken:
                 position += 1
-            if position >= len(beats) and self.done == len(self.expected):
+            if position >= len(beats) and checker.done == len(checker.expected):
                 break
         else:
-            raise AssertionError(f"timeout: {self.done} of {len(self.expected)} segments came back")
+            raise AssertionError(f"timeout: {checker.done} of {len(checker.expected)} segments "
+                                 f"came back")
         dut.s_byte_valid.value = 0
 
-    def sample(self):
-        dut = self.dut
-        names = ("data", "keep", "section", "image", "no_dict", "mark_valid", "mark", "flow",
-                 "first", "last", "init", "close")
-        return {name: int(getattr(dut, "m_norm_" + name).value) for name in names}
-
-    def error(self, text):
-        if len(self.errors) < 20:
-            self.dut._log.error(text)
-        self.errors.append(text)
-
-    def collect(self, beat):
-        """Add one output beat to its segment, and check the segment at its last beat."""
-        self.beats_out += 1
-        if beat["first"]:
-            if self.open_segment is not None:
-                self.error(f"beat {self.beats_out}: first inside an open segment")
-            self.open_segment = {"flow": beat["flow"], "init": beat["init"], "items": []}
-        elif self.open_segment is None:
-            self.error(f"beat {self.beats_out}: beat outside a segment")
-            return
-        elif beat["init"]:
-            self.error(f"beat {self.beats_out}: init without first")
-        piece = self.open_segment
-        if beat["flow"] != piece["flow"]:
-            self.error(f"beat {self.beats_out}: flow {beat['flow']:#x} inside a segment of "
-                       f"{piece['flow']:#x}")
-        if beat["close"] and not beat["last"]:
-            self.error(f"beat {self.beats_out}: close without last")
-        count = bin(beat["keep"]).count("1")
-        if beat["keep"] != (1 << count) - 1:
-            self.error(f"beat {self.beats_out}: keep {beat['keep']:#x} is not a thermometer")
-        marks = []
-        for slot in range(MARKERS):
-            if beat["mark_valid"] >> slot & 1:
-                word = beat["mark"] >> (MARK_BITS * slot) & 0xFFFFFFFF
-                marks.append((word & POSITION_MASK, ("end", word >> 6 & 0xFFFF, word >> 22 & 1,
-                                                     word >> 23)))
-        if beat["mark_valid"] != (1 << len(marks)) - 1:
-            self.error(f"beat {self.beats_out}: marker valid bits {beat['mark_valid']:#x}")
-        if [position for position, _ in marks] != sorted(position for position, _ in marks) or \
-                any(position > count for position, _ in marks):
-            self.error(f"beat {self.beats_out}: marker positions {[p for p, _ in marks]} "
-                       f"for {count} bytes")
-        for lane in range(count + 1):
-            while marks and marks[0][0] == lane:
-                piece["items"].append(marks.pop(0)[1])
-            if lane < count:
-                piece["items"].append(("byte", beat["data"] >> (8 * lane) & 0xFF,
-                                       beat["section"] >> (SECTION_BITS * lane) & 7,
-                                       beat["image"] >> lane & 1, beat["no_dict"] >> lane & 1))
-        if beat["last"]:
-            piece["close"] = beat["close"]
-            self.check_segment(piece)
-            self.open_segment = None
-
-    def check_segment(self, piece):
-        number = self.done
-        self.done += 1
-        if number >= len(self.expected):
-            self.error(f"segment {number} of flow {piece['flow']:#x} was never sent")
-            return
-        want = self.expected[number]
-        got = (piece["flow"], piece["init"], piece["close"])
-        if got != (want.flow, int(want.init), int(want.close)):
-            self.error(f"segment {number}: flow, init, close {got}, expected "
-                       f"{(want.flow, int(want.init), int(want.close))}")
-        for index, (expected, seen) in enumerate(zip(want.items, piece["items"])):
-            if expected != seen:
-                self.error(f"segment {number} of flow {want.flow:#x}, item {index}: expected "
-                           f"{expected}, seen {seen}, after {want.items[max(0, index - 4):index]}")
-                return
-        if len(want.items) != len(piece["items"]):
-            self.error(f"segment {number} of flow {want.flow:#x}: {len(want.items)} items "
-                       f"expected, {len(piece['items'])} seen")
-
     def check(self):
-        assert not self.errors, f"{len(self.errors)} mismatches, first: {self.errors[0]}"
-        assert self.done == len(self.expected)
+        self.checker.finish()
 
 
-async def start(dut, seed, **kwargs):
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+async def start(dut, seed, clock=True, **kwargs):
+    if clock:
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     harness = Harness(dut, seed, **kwargs)
     await harness.reset()
     return harness
@@ -394,7 +335,7 @@ def prefix_beats(rng, source, section, total):
     """Beats of one request that the normalizer shrinks to total bytes (mod 32) and that end
     in a held '%' and hex digit."""
     beats = []
-    made = len(source.state.pending)
+    made = source.stream.held()
     for _ in range(rng.randint(0, 2)):
         beat = Beat(rng)
         for lane in range(BEAT_BYTES):
@@ -447,7 +388,7 @@ async def test_random_beats(dut):
     """Holes, DROP runs, escapes and up to four ends per beat over six flows, with stalls."""
     harness = await start(dut, cocotb.RANDOM_SEED)
     flows = [0x000, 0x001, 0x002, 0x7FE, 0x803, 0xFFF]
-    harness.add_random(flows, 1200, list(PROFILES))
+    harness.add_random(flows, 1200, RELEASE_PROFILES)
     await harness.run()
     harness.check()
 
@@ -540,13 +481,338 @@ async def test_output_stalls(dut):
 async def test_reset_mid_traffic(dut):
     """A reset with beats in flight, then every flow starts fresh."""
     harness = await start(dut, cocotb.RANDOM_SEED + 5)
-    harness.add_random([0x030, 0x031], 40, list(PROFILES))
+    harness.add_random([0x030, 0x031], 40, RELEASE_PROFILES)
     task = cocotb.start_soon(harness.run())
     for _ in range(60):
         await RisingEdge(dut.clk)
     task.cancel()
     harness = Harness(dut, cocotb.RANDOM_SEED + 6)
     await harness.reset()
-    harness.add_random([0x030, 0x031], 60, list(PROFILES))
+    harness.add_random([0x030, 0x031], 60, RELEASE_PROFILES)
     await harness.run()
     harness.check()
+
+
+# Extended normalization
+
+def hex_text(rng, value):
+    return (b"%02X" if rng.random() < 0.5 else b"%02x") % value
+
+
+def level2_escape(rng, lead, high_escaped, low_escaped, value=None):
+    """An escape of an escape: the lead and each digit as itself or as a level-1 escape."""
+    if value is None:
+        value = rng.getrandbits(8)
+    high, low = hex_text(rng, value)
+    return lead + (b"%" + hex_text(rng, high) if high_escaped else bytes([high])) + \
+        (b"%" + hex_text(rng, low) if low_escaped else bytes([low]))
+
+
+LEVEL2_FORMS = [(lead, high, low) for lead in (b"%25", b"%") for high in (False, True)
+                for low in (False, True) if lead == b"%25" or high or low]
+
+
+def cut_sequence(rng):
+    """A whole sequence of any kind, for cutting and splitting."""
+    kind = rng.randrange(6)
+    if kind == 0:
+        return level2_escape(rng, *rng.choice(LEVEL2_FORMS))
+    if kind == 1:
+        return numeric_reference(rng, hexadecimal=False, digits=7, value=rng.randrange(256))
+    if kind == 2:
+        return numeric_reference(rng, hexadecimal=True, digits=6, value=rng.randrange(256))
+    if kind == 3:
+        return rng.choice([b"&lt;", b"&gt;", b"&amp;", b"&quot;", b"&apos;"])
+    if kind == 4:
+        return rng.choice([b"\xC1\x81", b"\xE0\x81\x81", b"\xF0\x80\x81\x81"])
+    return b"&#" + b"%25%33%35" + b";"
+
+
+def fill(source, beat, lane, end, section, rng):
+    """Letters, holes and DROP bytes over lanes lane to end - 1."""
+    for index in range(lane, end):
+        roll = rng.random()
+        if roll < 0.15:
+            continue
+        if roll < 0.3 and source.open:
+            source.drop(beat, index)
+        else:
+            source.put(beat, index, rng.choice(NOT_HEX), section)
+
+
+def place_tail(harness, source, data, section, plus=0):
+    """Beats of one segment whose last lanes hold data, with letters ahead of it."""
+    rng = harness.rng
+    beats = []
+    while len(data) > BEAT_BYTES:
+        beat = Beat(rng)
+        source.put_bytes(beat, 0, data[:BEAT_BYTES], section, plus)
+        beats.append(beat)
+        data = data[BEAT_BYTES:]
+    beat = Beat(rng)
+    fill(source, beat, 0, BEAT_BYTES - len(data), section, rng)
+    source.put_bytes(beat, BEAT_BYTES - len(data), data, section, plus)
+    beats.append(beat)
+    return beats
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_split_level2_escapes(dut):
+    """Every level-2 escape form split at every byte across beats, and across segments of one
+    flow with other flows between."""
+    first = True
+    for norm_ctrl in (1, 0, ALL_ON):
+        harness = await start(dut, cocotb.RANDOM_SEED + 10 + norm_ctrl, clock=first,
+                              norm_ctrl=norm_ctrl)
+        first = False
+        rng = harness.rng
+        for form in LEVEL2_FORMS:
+            size = len(level2_escape(rng, *form, value=0))
+            for split in range(1, size):
+                for across in (False, True):
+                    source = harness.source(0x600 + split % 3)
+                    section = rng.choice(TEXT_SECTIONS)
+                    plus = int(section in (QUERY, BODY))
+                    escape_bytes = level2_escape(rng, *form)
+                    beats = place_tail(harness, source, escape_bytes[:split], section, plus)
+                    beat = Beat(rng)
+                    start_lane = rng.choice([0, 0, rng.randrange(8)])
+                    if rng.random() < 0.3:
+                        fill(source, beat, 0, start_lane, section, rng)
+                    lane = source.put_bytes(beat, start_lane, escape_bytes[split:], section, plus)
+                    lane = source.put_bytes(beat, lane, bytes([rng.choice(HEX + NOT_HEX + b"+%")]),
+                                            section, plus)
+                    if rng.random() < 0.5:
+                        source.mark(beat, lane)
+                    if across:
+                        harness.add(source.segment(beats))
+                        harness.add_filler()
+                        harness.add(source.segment([beat]))
+                    else:
+                        harness.add(source.segment(beats + [beat]))
+        await harness.run()
+        harness.check()
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_run_cuts(dut):
+    """Escapes and references cut by a section change inside a beat, by a request end at every
+    position and by close."""
+    harness = await start(dut, cocotb.RANDOM_SEED + 20, norm_ctrl=ALL_ON)
+    rng = harness.rng
+    for position in range(BEAT_BYTES + 1):
+        for cut in ("section", "mark", "close"):
+            for _ in range(2):
+                source = harness.source(0x700 + position % 4)
+                section = rng.choice(TEXT_SECTIONS)
+                sequence = cut_sequence(rng)
+                keep = rng.randrange(1, len(sequence) + 1)
+                head = sequence[:keep]
+                beats = []
+                if len(head) > position:
+                    beats = place_tail(harness, source, head[:len(head) - position], section)
+                    head = head[len(head) - position:]
+                beat = Beat(rng)
+                fill(source, beat, 0, position - len(head), section, rng)
+                lane = source.put_bytes(beat, position - len(head), head, section)
+                if cut == "section":
+                    other = rng.choice([code for code in TEXT_SECTIONS + (SEP,) if code != section])
+                    rest = sequence[keep:][:BEAT_BYTES - lane]
+                    lane = source.put_bytes(beat, lane, rest, other)
+                    if lane < BEAT_BYTES and rng.random() < 0.5:
+                        source.mark(beat, lane)
+                    harness.add(source.segment(beats + [beat]))
+                    continue
+                if source.has_text:
+                    source.mark(beat, position)
+                if cut == "close":
+                    harness.add(source.segment(beats + [beat], close=True))
+                    continue
+                rest = sequence[keep:][:BEAT_BYTES - lane]
+                lane = source.put_bytes(beat, lane, rest, section)
+                fill(source, beat, lane, rng.randint(lane, BEAT_BYTES), section, rng)
+                harness.add(source.segment(beats + [beat]))
+    await harness.run()
+    harness.check()
+
+
+def held_tail(rng):
+    """An unfinished sequence: a prefix of a level-2 escape, a long reference or an overlong
+    form, or one of the longest tails of each half."""
+    choices = [b"%25%34%3", b"%25%3", b"%%34", b"&#0000006", b"&#x00004", b"&#X", b"&am",
+               b"\xF0\x80\x81", b"\xE0\x81", b"\xC0", b"&#00%25%33%3"]
+    if rng.random() < 0.5:
+        return rng.choice(choices)
+    sequence = cut_sequence(rng)
+    return sequence[:rng.randrange(1, len(sequence))]
+
+
+COMPLETIONS = [b"5;", b"1", b"41", b"\x81", b"p;", b"%36", b"%2535", b"g"]
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_expire_between_segments(dut):
+    """Expire beats between a flow's segments while it holds tails: an empty beat leaves them,
+    one with a request end flushes them."""
+    harness = await start(dut, cocotb.RANDOM_SEED + 30, norm_ctrl=ALL_ON)
+    rng = harness.rng
+    for round_index in range(160):
+        source = harness.source(0x800 + round_index % 5)
+        section = rng.choice(TEXT_SECTIONS)
+        harness.add(source.segment(place_tail(harness, source, held_tail(rng), section)))
+        for _ in range(rng.randint(1, 3)):
+            if rng.random() < 0.5:
+                harness.add_filler(1)
+            beat = Beat(rng)
+            if source.has_text and rng.random() < 0.3:
+                source.mark(beat, 0)
+            harness.add(source.segment([beat]))
+        beat = Beat(rng)
+        lane = source.put_bytes(beat, 0, rng.choice(COMPLETIONS) + b"z", section)
+        if rng.random() < 0.5:
+            source.mark(beat, lane)
+        harness.add(source.segment([beat]))
+    await harness.run()
+    harness.check()
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_init_drops_tail(dut):
+    """A segment with init after one that left tails: the flow starts with empty tails."""
+    harness = await start(dut, cocotb.RANDOM_SEED + 31, norm_ctrl=ALL_ON)
+    rng = harness.rng
+    for round_index in range(120):
+        source = harness.source(0x880 + round_index % 3)
+        section = rng.choice(TEXT_SECTIONS)
+        harness.add(source.segment(place_tail(harness, source, held_tail(rng), section)))
+        harness.add_filler(rng.randint(0, 2))
+        source.restart()
+        beat = Beat(rng)
+        lane = source.put_bytes(beat, 0, rng.choice(COMPLETIONS) + b"z", section)
+        source.mark(beat, lane)
+        harness.add(source.segment([beat]))
+    await harness.run()
+    harness.check()
+
+
+CHANGE_TAILS = [(b"%2", b"541"), (b"%25", b"41"), (b"%25%3", b"41"), (b"%25%34%3", b"1"),
+                (b"%%34", b"%31"), (b"&#6", b"5;"), (b"&#000006", b"5;"), (b"&l", b"t;"),
+                (b"&#x4", b"1;"), (b"\xE0\x81", b"\x81"), (b"\xC1", b"\x81"),
+                (b"%26%23%36", b"5;"), (b"%25%32%3", b"6")]
+
+
+def change_outcomes(source, prefix, tail, completion, suffix, section, old, new, reqnum, flags):
+    """Expected stream of a request that holds a tail when NORM_CTRL changes: the held sequence
+    decoded under either setting, everything after it under the new one."""
+    outcomes = [normalize_run(prefix + tail + completion + suffix, False, new)]
+    early, early_encoded = normalize_run(prefix + tail + completion, False, old)
+    late, late_encoded = normalize_run(suffix, False, new)
+    outcomes.append((early + late, early_encoded or late_encoded))
+    choices = []
+    for decoded, encoded in outcomes:
+        items = [("byte", value, section, source.image, source.no_dict) for value in decoded]
+        items.append(("end", reqnum, source.image, flags | (FLAG_ENCODED if encoded else 0)))
+        choices.append(items)
+    return choices
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_ctrl_change_with_tails(dut):
+    """NORM_CTRL changes while flows hold tails in their slices. Each held sequence must come out
+    decoded under the old or the new setting, with no byte lost or duplicated."""
+    harness = await start(dut, cocotb.RANDOM_SEED + 40, norm_ctrl=0, loose=True)
+    rng = harness.rng
+    pairs = [(old, new) for old in range(8) for new in range(8) if old != new]
+    for old, new in pairs:
+        harness.norm_ctrl = old
+        later = []
+        for index, (tail, completion) in enumerate(CHANGE_TAILS):
+            flow = 0x900 + index
+            source = harness.source(flow)
+            section = rng.choice((LINE, URI, HDR))
+            prefix = bytes(rng.choice(NOT_HEX) for _ in range(rng.randint(1, 6)))
+            suffix = bytes(rng.choice(b"ghijkz") for _ in range(rng.randint(1, 4)))
+            beat = Beat(rng)
+            lane = rng.randrange(BEAT_BYTES - len(prefix) - len(tail) + 1)
+            source.put_bytes(beat, lane, prefix + tail, section)
+            flags = rng.getrandbits(9)
+            stream = Stream(None, 0)
+            stream.items = [("choice", change_outcomes(source, prefix, tail, completion, suffix,
+                                                       section, old, new, source.reqnum, flags))]
+            init = not source.started
+            source.started = True
+            segment = Segment(flow, [beat], init, False, None)
+            segment.expected = Expected(flow, init, False, stream)
+            harness.add(segment)
+            later.append((source, section, completion + suffix, flags, stream))
+        await harness.run(final=False)
+        for _ in range(20):
+            await RisingEdge(dut.clk)
+        harness.norm_ctrl = new
+        for source, section, data, flags, stream in later:
+            beat = Beat(rng)
+            lane = source.put_bytes(beat, 0, data, section)
+            source.mark(beat, lane, flags)
+            segment = Segment(source.flow, [beat], False, False, None)
+            segment.expected = Expected(source.flow, False, False, stream)
+            harness.add(segment)
+        await harness.run(final=False)
+    harness.check()
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_random_settings(dut):
+    """Random beats of every kind at each of the eight settings, with random backpressure."""
+    for norm_ctrl in range(8):
+        harness = await start(dut, cocotb.RANDOM_SEED + 50 + norm_ctrl, clock=norm_ctrl == 0,
+                              norm_ctrl=norm_ctrl, valid_chance=0.85, ready_chance=0.7)
+        flows = [0x000, 0x001, 0x002, 0x7FE, 0x803, 0xFFF]
+        harness.add_random(flows, 150, list(PROFILES), max_beats=5)
+        await harness.run()
+        harness.check()
+        ends = [item for segment in harness.checker.expected for item in segment.stream.items
+                if item[0] == "end"]
+        if norm_ctrl:
+            assert any(item[3] & FLAG_ENCODED for item in ends), "no request was ENCODED"
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_stall_count(dut):
+    """Segments that carry the longest reference tail into a full segment, at full rate: the
+    extra output beats cost input cycles, each counted on ev_norm_stall, and nothing else does."""
+    first = True
+    for tails in (False, True):
+        harness = await start(dut, cocotb.RANDOM_SEED + 60, clock=first, norm_ctrl=ALL_ON,
+                              valid_chance=1.0, ready_chance=1.0)
+        first = False
+        rng = harness.rng
+        for round_index in range(40):
+            for flow in (0xB00, 0xB01, 0xB02):
+                source = harness.source(flow)
+                tail = b"&#0000065" if tails else b"abcdefghi"
+                data = bytes(rng.choice(NOT_HEX) for _ in range(2 * BEAT_BYTES - len(tail))) + tail
+                beats = [Beat(rng), Beat(rng)]
+                source.put_bytes(beats[0], 0, data[:BEAT_BYTES], QUERY)
+                source.put_bytes(beats[1], 0, data[BEAT_BYTES:], QUERY)
+                harness.add(source.segment(beats))
+            for flow in (0xB00, 0xB01, 0xB02):
+                source = harness.source(flow)
+                data = b"5" + bytes(rng.choice(NOT_HEX) for _ in range(2 * BEAT_BYTES - 1))
+                beats = [Beat(rng), Beat(rng)]
+                source.put_bytes(beats[0], 0, data[:BEAT_BYTES], QUERY)
+                source.put_bytes(beats[1], 0, data[BEAT_BYTES:], QUERY)
+                if round_index % 4 == 3:
+                    source.mark(beats[1], BEAT_BYTES)
+                harness.add(source.segment(beats))
+        await harness.run()
+        harness.check()
+        extra = harness.checker.beats - harness.beats_in
+        dut._log.info(f"tails {tails}: {harness.beats_in} beats in, {harness.checker.beats} out, "
+                      f"{harness.stall_cycles} stall cycles, input held {harness.input_waits}")
+        if tails:
+            assert harness.stall_cycles >= extra - 4, \
+                f"{harness.stall_cycles} stall cycles for {extra} extra beats"
+            assert harness.stall_cycles <= harness.input_waits + 2, \
+                f"{harness.stall_cycles} stall cycles, input held {harness.input_waits}"
+        else:
+            assert harness.stall_cycles == 0, f"{harness.stall_cycles} stall cycles without tails"
