@@ -263,8 +263,9 @@ class Checker:
         self.position[key] = end
         low, high = want.bounds()
         if not low <= end <= high:
-            self.error(f"segment {number} of flow {want.flow:#x}: ends at stream item {end}, "
-                       f"expected {low} to {high}, next {items[end:end + 4]}")
+            self.error(f"segment {number} of flow {want.flow:#x}: {len(seen)} items end at stream "
+                       f"item {end}, expected {low} to {high}, with run tail {want.raw[-12:]} "
+                       f"open, next {items[end:end + 4]}")
         elif end < high and len(self.held_longer) < 1000:
             self.held_longer.append((want.flow, want.raw[-12:], items[end:high]))
 

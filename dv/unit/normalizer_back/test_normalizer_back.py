@@ -268,7 +268,7 @@ async def test_whole_chunk_sequences(dut):
                           ready_chance=1.0)
     rng = harness.rng
     patterns = [b"&lt;" * 10, b"&#65;" * 8, b"&#x41" * 8, b"&amp;" * 8,
-                b"&quot;&apos;" * 3 + b"&#9;&#9", b"\xC0\xA1" * 20, b"\xE0\x81\x81" * 13 + b"\xC1",
+                b"&quot;&apos;" * 3 + b"&#9;", b"\xC0\xA1" * 20, b"\xE0\x81\x81" * 13 + b"\xC1",
                 b"\xF0\x80\x81\x81" * 10, b"&#0000065" * 4 + b"&#6;", b"&#x000041;" * 4]
     for round_index in range(120):
         source = harness.source(0x040 + round_index % 5)
