@@ -575,6 +575,10 @@ async def test_split_level2_escapes(dut):
                     plus = int(section in (QUERY, BODY))
                     escape_bytes = level2_escape(rng, *form)
                     beats = place_tail(harness, source, escape_bytes[:split], section, plus)
+                    if across:
+                        harness.add(source.segment(beats))
+                        harness.add_filler()
+                        beats = []
                     beat = Beat(rng)
                     start_lane = rng.choice([0, 0, rng.randrange(8)])
                     if rng.random() < 0.3:
@@ -584,12 +588,7 @@ async def test_split_level2_escapes(dut):
                                             section, plus)
                     if rng.random() < 0.5:
                         source.mark(beat, lane)
-                    if across:
-                        harness.add(source.segment(beats))
-                        harness.add_filler()
-                        harness.add(source.segment([beat]))
-                    else:
-                        harness.add(source.segment(beats + [beat]))
+                    harness.add(source.segment(beats + [beat]))
         await harness.run()
         harness.check()
 

@@ -299,17 +299,17 @@ async def test_split_prefixes(dut):
                     first = Chunk()
                     source.put(first, filler(rng, rng.randrange(IN_LANES - split + 1)))
                     source.put(first, sequence[:split])
+                    chunks = [first]
+                    if across:
+                        harness.add(source.segment(chunks))
+                        harness.add_filler()
+                        chunks = []
                     second = Chunk()
                     source.put(second, sequence[split:])
                     source.put(second, filler(rng, rng.randrange(second.room() + 1)))
                     if rng.random() < 0.5:
                         source.mark(second)
-                    if across:
-                        harness.add(source.segment([first]))
-                        harness.add_filler()
-                        harness.add(source.segment([second]))
-                    else:
-                        harness.add(source.segment([first, second]))
+                    harness.add(source.segment(chunks + [second]))
         await harness.run()
         harness.check()
 
