@@ -150,6 +150,7 @@ class Harness:
         self.segments = []
         self.checker = Checker(dut._log)
         self.input_waits = 0
+        self.wait_cycles = []
         self.stall_cycles = 0
 
     def source(self, flow):
@@ -196,7 +197,7 @@ class Harness:
                   for index in range(len(segment.chunks))]
         self.segments = []
         position = 0
-        for _ in range(limit):
+        for cycle in range(limit):
             offered = position < len(chunks) and self.rng.random() < self.valid_chance
             if offered:
                 self.drive(*chunks[position])
@@ -207,6 +208,7 @@ class Harness:
             taken = offered and int(dut.s_chunk_ready.value) == 1
             if offered and not taken and not int(dut.ev_slice_wait.value):
                 self.input_waits += 1
+                self.wait_cycles.append(cycle)
             self.stall_cycles += int(dut.ev_norm_stall.value)
             if int(dut.m_norm_valid.value) and int(dut.m_norm_ready.value):
                 self.checker.collect(sample(dut))
@@ -282,7 +284,8 @@ async def test_whole_chunk_sequences(dut):
     await harness.run()
     harness.check()
     assert harness.stall_cycles == 0, f"{harness.stall_cycles} stall cycles"
-    assert harness.input_waits == 0, f"input held for {harness.input_waits} cycles"
+    assert harness.input_waits == 0, \
+        f"input held for {harness.input_waits} cycles, in cycles {harness.wait_cycles[:10]}"
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
