@@ -208,7 +208,10 @@ class Harness:
             taken = offered and int(dut.s_chunk_ready.value) == 1
             if offered and not taken and not int(dut.ev_slice_wait.value):
                 self.input_waits += 1
-                self.wait_cycles.append(cycle)
+                segment, index = chunks[position]
+                lanes = segment.chunks[index].lanes
+                self.wait_cycles.append((cycle, hex(segment.flow), index, len(segment.chunks),
+                                         bytes(value for value, *_ in lanes[:12])))
             self.stall_cycles += int(dut.ev_norm_stall.value)
             if int(dut.m_norm_valid.value) and int(dut.m_norm_ready.value):
                 self.checker.collect(sample(dut))
@@ -285,7 +288,7 @@ async def test_whole_chunk_sequences(dut):
     harness.check()
     assert harness.stall_cycles == 0, f"{harness.stall_cycles} stall cycles"
     assert harness.input_waits == 0, \
-        f"input held for {harness.input_waits} cycles, in cycles {harness.wait_cycles[:10]}"
+        f"input held for {harness.input_waits} cycles, at {harness.wait_cycles[:10]}"
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
