@@ -122,6 +122,19 @@ class Stream:
         return len(self.items), bytes(self.raw), self.section
 
 
+def render(items):
+    """Items as text for messages: bytes as a bytes literal, a request end as |reqnum|."""
+    text = []
+    for item in items:
+        if item is None:
+            text.append("<none>")
+        elif item[0] == "byte":
+            text.append(repr(bytes([item[1]]))[2:-1])
+        else:
+            text.append(f"|{item[1]}:{item[3]:#x}|")
+    return "".join(text)
+
+
 def expand(items):
     """Every item list that a stream with choices stands for."""
     pieces = [[[item]] if item[0] != "choice" else item[1] for item in items]
@@ -255,8 +268,11 @@ class Checker:
         for index, item in enumerate(seen):
             expected = items[start + index] if start + index < len(items) else None
             if expected != item:
+                before = items[max(0, start + index - 16):start + index]
                 self.error(f"segment {number} of flow {want.flow:#x}, item {index}: expected "
-                           f"{expected}, seen {item}, after {items[max(0, start + index - 4):start + index]}")
+                           f"{expected}, seen {item}, after {render(before)}; expected next "
+                           f"{render(items[start + index:start + index + 16])}, seen next "
+                           f"{render(seen[index:index + 16])}")
                 self.position[key] = start + len(seen)
                 return
         end = start + len(seen)
