@@ -99,9 +99,6 @@ class Source:
         self.reqnum = (self.reqnum + 1) & 0xFFFF
         self.new_request()
 
-    def can_end(self, chunk):
-        return self.open and len(chunk.marks) < MARKERS
-
     def refill(self):
         rng = self.rng
         if rng.random() < 0.15:
@@ -116,16 +113,15 @@ class Source:
         rng = self.rng
         chunk = Chunk()
         count = rng.choice([IN_LANES, rng.randint(0, IN_LANES), rng.randint(28, 36)])
+        limit = MARKERS - 1 if close else MARKERS
         for lane in range(count):
             if not self.queue:
                 self.refill()
             value, section = self.queue.pop(0)
             self.put(chunk, [value], section)
-            if self.can_end(chunk) and rng.random() < end_chance:
+            if self.open and len(chunk.marks) < limit and rng.random() < end_chance:
                 self.mark(chunk)
         if close and self.open:
-            if len(chunk.marks) == MARKERS:
-                chunk.marks.pop()
             self.mark(chunk)
         return chunk
 
