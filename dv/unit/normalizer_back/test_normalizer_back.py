@@ -473,3 +473,46 @@ async def test_full_rate(dut):
     harness.add_random([0x010, 0x012], 300, max_chunks=3, end_chance=0.05)
     await harness.run()
     harness.check()
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_stall_count(dut):
+    """Segments that carry the longest reference tail into two full chunks, at full rate: the
+    extra output beats cost input cycles, each counted on ev_norm_stall, and nothing else does."""
+    for tails in (False, True):
+        harness = await start(dut, cocotb.RANDOM_SEED + 40, 6, clock=not tails, valid_chance=1.0,
+                              ready_chance=1.0)
+        rng = harness.rng
+        beats_in = 0
+        for round_index in range(40):
+            for flow in (0xB00, 0xB01, 0xB02):
+                source = harness.source(flow)
+                tail = b"&#0000065" if tails else b"abcdefghi"
+                data = filler(rng, 64 - len(tail)) + tail
+                chunks = [Chunk(), Chunk()]
+                source.put(chunks[0], data[:32], QUERY)
+                source.put(chunks[1], data[32:], QUERY)
+                harness.add(source.segment(chunks))
+            for flow in (0xB00, 0xB01, 0xB02):
+                source = harness.source(flow)
+                data = b"5" + filler(rng, 63)
+                chunks = [Chunk(), Chunk()]
+                source.put(chunks[0], data[:32], QUERY)
+                source.put(chunks[1], data[32:], QUERY)
+                if round_index % 4 == 3:
+                    source.mark(chunks[1])
+                harness.add(source.segment(chunks))
+            beats_in += 12
+        await harness.run()
+        harness.check()
+        extra = harness.checker.beats - beats_in
+        dut._log.info(f"tails {tails}: {beats_in} chunks of 32 bytes in, {harness.checker.beats} "
+                      f"beats out, {harness.stall_cycles} stall cycles, input held "
+                      f"{harness.input_waits}")
+        if tails:
+            assert harness.stall_cycles >= extra - 4, \
+                f"{harness.stall_cycles} stall cycles for {extra} extra beats"
+            assert harness.stall_cycles <= harness.input_waits + 2, \
+                f"{harness.stall_cycles} stall cycles, input held {harness.input_waits}"
+        else:
+            assert harness.stall_cycles == 0, f"{harness.stall_cycles} stall cycles without tails"
