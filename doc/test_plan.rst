@@ -4,9 +4,9 @@ Tejat-WAF test plan
 We check the block against the Python reference model (``dv/model``). The
 cocotb tests in ``dv/tests`` drive the top level, compare every verdict and
 register read with the model, and run on the simulator (``make test``) and
-on Verilator for coverage (``make coverage``). The framer, normalizer,
-tokenizer, hash engine, lane scheduler, dictionary lookup and scoring unit
-also have unit testbenches in ``dv/unit``. Bound
+on Verilator for coverage (``make coverage``). The framer, normalizer and
+its back half, tokenizer, hash engine, lane scheduler, dictionary lookup and
+scoring unit also have unit testbenches in ``dv/unit``. Bound
 checkers in ``dv/checkers`` hold the assertions on the streams between units
 and the cover points of this plan. Several properties are proved with SymbiYosys
 (``make formal``), and planted faults (``make mutants``) show that the tests
@@ -571,13 +571,21 @@ Normalizer unit testbench
 unit/normalizer drives the normalizer's byte beats directly, so it can send
 beats that are hard to get from the framer: holes and DROP bytes anywhere,
 up to four request ends at any position, runs of any section with escapes,
-plus signs and arbitrary bytes, and random image tags. Each beat is run
-through the model's normalization as it is built. The output may cut a
-segment into beats in any way, so we compare every output segment with the
-model as one stream of bytes (value, section, image tag) and request ends
-(position and fields), and check the flow, ``first``, ``last``, ``init`` and
-``close`` of each beat. Output ready is random or held low for long
-stretches.
+plus signs and arbitrary bytes, and random image tags. The tests drive
+``norm_ctrl`` themselves. We build the expected output of each flow as one
+stream of bytes (value, section, image tag) and request ends (fields and
+flags), by running every run through the model's ``normalize_run`` when it
+ends, and we compare each output segment with the next piece of its flow's
+stream. The output may cut a segment into beats in any way, and we check the
+flow, ``first``, ``last``, ``init`` and ``close`` of each beat.
+
+A segment end in the middle of a run must leave every byte that no later
+byte of the run can change. We find those bytes by decoding the run with a
+set of continuations that complete every kind of unfinished sequence, and
+with the continuation that really follows. At ``NORM_CTRL`` 0 the segment
+must end exactly there, as in release 1.1. With any optional step on, the
+normalizer may hold up to 17 bytes more (``&am`` is an example, whose ``&``
+cannot change), and the test logs how often it did.
 
 .. list-table::
    :header-rows: 1
@@ -586,7 +594,7 @@ stretches.
    * - Test
      - Case
    * - ``test_random_beats``
-     - Six flows, beats of every mix, random valid and ready
+     - Six flows, beats of every mix of release 1.1, random valid and ready, at the reset setting
    * - ``test_full_rate``
      - Back-to-back beats and segments of two flows on one slice bank, output always ready
    * - ``test_marker_beyond_two_beats``
@@ -597,6 +605,57 @@ stretches.
      - Output stalled for 40 cycles at a time behind beats of mostly removed bytes and many request ends
    * - ``test_reset_mid_traffic``
      - Reset with beats in flight, then every flow starts fresh
+   * - ``test_split_level2_escapes``
+     - Each of the seven forms of a second-level escape (``%25XY`` up to ``%25%3X%3Y``) split after each of its bytes, between two beats of a segment and between two segments with other flows in between, at settings 0, 1 and 7
+   * - ``test_run_cuts``
+     - A cut prefix of every kind of sequence ended by a section change inside the beat, by a request end at each position 0 to 32, and by close
+   * - ``test_expire_between_segments``
+     - One to three expire beats between two segments of a flow that holds a tail, with and without a request end, then the bytes that complete the sequence
+   * - ``test_init_drops_tail``
+     - A segment with ``init`` after one that left a tail, so the tail is lost and the new bytes decode alone
+   * - ``test_ctrl_change_with_tails``
+     - ``NORM_CTRL`` changed from each setting to each other while 13 flows hold tails of both halves in their slices. Each held sequence must leave decoded wholly under the old or wholly under the new setting, with ENCODED to match
+   * - ``test_random_settings``
+     - Random beats rich in nested escapes, references and overlong forms at each of the eight settings, random valid and ready, and at least one ENCODED request per setting with a step on
+   * - ``test_stall_count``
+     - Segments of two full beats, every other one carrying ``&#0000065`` into the next, at full rate. The beats out beyond the beats in must cost as many input cycles, counted on ``ev_norm_stall``, and the same traffic without the tail counts none
+
+Normalizer back half unit testbench
+-----------------------------------
+
+unit/normalizer_back drives ``tjw_normalizer_back`` through its chunk ports
+with chunks that the front half would never send in that mix: 40 bytes of
+references or overlong forms, markers at every position and inside a
+sequence, a section change at every lane, and markers that already carry
+ENCODED. Lanes above the count and unused marker slots hold random values.
+The expected output of each run is the model's ``decode_step3`` followed by
+case folding, and SEP bytes pass unchanged. The output check is the one of
+the normalizer unit testbench, with up to 9 bytes of slack at a segment end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_whole_chunk_sequences``
+     - Segments of 40-byte chunks made wholly of references or overlong forms, taken one per cycle with the output always ready
+   * - ``test_split_prefixes``
+     - Every sequence kind split after each of its bytes, between chunks and between segments, at the four settings of step 3
+   * - ``test_markers_everywhere``
+     - A request end at each position 0 to 40 of a chunk, inside a would-be sequence
+   * - ``test_section_lanes``
+     - A section change at each lane, right after the start of a would-be sequence
+   * - ``test_tail_flush``
+     - A held tail of each length 1 to 9 ended by a section change in the chunk or in the next segment, a request end in the chunk, in the next segment or on an expire chunk, close, an expire chunk that keeps it, and ``init``
+   * - ``test_encoded_marker``
+     - Requests with and without decoded sequences whose markers arrive with ENCODED set or clear
+   * - ``test_random_settings``
+     - Random chunks at the four settings, random valid and output ready
+   * - ``test_full_rate``
+     - Back-to-back chunks and segments with the output always ready
+   * - ``test_stall_count``
+     - The stall count of the normalizer's test, at the back half's own ports
 
 Scrubber
 --------
