@@ -46,8 +46,16 @@ def common_length(first, second):
     return length
 
 
+WINDOW = 160
+
+
 def decided(decode, raw):
     """Output bytes of an unfinished run that no later byte of the run can change."""
+    if len(raw) > 2 * WINDOW:
+        # A long run is judged on its last bytes only. No sequence reaches back 160 raw bytes,
+        # so the start of the window decodes the same at its end either way.
+        window = raw[-WINDOW:]
+        return len(decode(raw)[0]) - len(decode(window)[0]) + decided(decode, window)
     final = decode(raw)[0]
     length = len(final)
     for tail in CONTINUATIONS:
