@@ -516,3 +516,19 @@ async def test_stall_count(dut):
                 f"{harness.stall_cycles} stall cycles, input held {harness.input_waits}"
         else:
             assert harness.stall_cycles == 0, f"{harness.stall_cycles} stall cycles without tails"
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_reset_mid_traffic(dut):
+    """A reset with chunks in flight and tails held, then every flow starts fresh, with a chunk
+    offered in the first cycle after reset."""
+    harness = await start(dut, cocotb.RANDOM_SEED + 50, 6, clock=True)
+    harness.add_random([0x030, 0x031], 40, end_chance=0.02)
+    task = cocotb.start_soon(harness.run())
+    for _ in range(50):
+        await RisingEdge(dut.clk)
+    task.cancel()
+    harness = await start(dut, cocotb.RANDOM_SEED + 51, 6, valid_chance=1.0)
+    harness.add_random([0x030, 0x031], 60, end_chance=0.03)
+    await harness.run()
+    harness.check()
