@@ -99,9 +99,6 @@ class Source:
         self.reqnum = (self.reqnum + 1) & 0xFFFF
         self.new_request()
 
-    def can_end(self, chunk):
-        return self.open and len(chunk.marks) < MARKERS
-
     def refill(self):
         rng = self.rng
         if rng.random() < 0.15:
@@ -116,16 +113,15 @@ class Source:
         rng = self.rng
         chunk = Chunk()
         count = rng.choice([IN_LANES, rng.randint(0, IN_LANES), rng.randint(28, 36)])
+        limit = MARKERS - 1 if close else MARKERS
         for lane in range(count):
             if not self.queue:
                 self.refill()
             value, section = self.queue.pop(0)
             self.put(chunk, [value], section)
-            if self.can_end(chunk) and rng.random() < end_chance:
+            if self.open and len(chunk.marks) < limit and rng.random() < end_chance:
                 self.mark(chunk)
         if close and self.open:
-            if len(chunk.marks) == MARKERS:
-                chunk.marks.pop()
             self.mark(chunk)
         return chunk
 
@@ -150,6 +146,7 @@ class Harness:
         self.segments = []
         self.checker = Checker(dut._log)
         self.input_waits = 0
+        self.wait_cycles = []
         self.stall_cycles = 0
 
     def source(self, flow):
@@ -196,7 +193,7 @@ class Harness:
                   for index in range(len(segment.chunks))]
         self.segments = []
         position = 0
-        for _ in range(limit):
+        for cycle in range(limit):
             offered = position < len(chunks) and self.rng.random() < self.valid_chance
             if offered:
                 self.drive(*chunks[position])
@@ -207,6 +204,10 @@ class Harness:
             taken = offered and int(dut.s_chunk_ready.value) == 1
             if offered and not taken and not int(dut.ev_slice_wait.value):
                 self.input_waits += 1
+                segment, index = chunks[position]
+                lanes = segment.chunks[index].lanes
+                self.wait_cycles.append((cycle, hex(segment.flow), index, len(segment.chunks),
+                                         bytes(value for value, *_ in lanes[:12])))
             self.stall_cycles += int(dut.ev_norm_stall.value)
             if int(dut.m_norm_valid.value) and int(dut.m_norm_ready.value):
                 self.checker.collect(sample(dut))
@@ -268,7 +269,7 @@ async def test_whole_chunk_sequences(dut):
                           ready_chance=1.0)
     rng = harness.rng
     patterns = [b"&lt;" * 10, b"&#65;" * 8, b"&#x41" * 8, b"&amp;" * 8,
-                b"&quot;&apos;" * 3 + b"&#9;&#9", b"\xC0\xA1" * 20, b"\xE0\x81\x81" * 13 + b"\xC1",
+                b"&quot;&apos;" * 3 + b"&#9;", b"\xC0\xA1" * 20, b"\xE0\x81\x81" * 13 + b"\xC1",
                 b"\xF0\x80\x81\x81" * 10, b"&#0000065" * 4 + b"&#6;", b"&#x000041;" * 4]
     for round_index in range(120):
         source = harness.source(0x040 + round_index % 5)
@@ -282,7 +283,8 @@ async def test_whole_chunk_sequences(dut):
     await harness.run()
     harness.check()
     assert harness.stall_cycles == 0, f"{harness.stall_cycles} stall cycles"
-    assert harness.input_waits == 0, f"input held for {harness.input_waits} cycles"
+    assert harness.input_waits == 0, \
+        f"input held for {harness.input_waits} cycles, at {harness.wait_cycles[:10]}"
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
@@ -299,17 +301,17 @@ async def test_split_prefixes(dut):
                     first = Chunk()
                     source.put(first, filler(rng, rng.randrange(IN_LANES - split + 1)))
                     source.put(first, sequence[:split])
+                    chunks = [first]
+                    if across:
+                        harness.add(source.segment(chunks))
+                        harness.add_filler()
+                        chunks = []
                     second = Chunk()
                     source.put(second, sequence[split:])
                     source.put(second, filler(rng, rng.randrange(second.room() + 1)))
                     if rng.random() < 0.5:
                         source.mark(second)
-                    if across:
-                        harness.add(source.segment([first]))
-                        harness.add_filler()
-                        harness.add(source.segment([second]))
-                    else:
-                        harness.add(source.segment([first, second]))
+                    harness.add(source.segment(chunks + [second]))
         await harness.run()
         harness.check()
 
@@ -469,5 +471,64 @@ async def test_full_rate(dut):
     harness = await start(dut, cocotb.RANDOM_SEED + 30, 6, clock=True, valid_chance=1.0,
                           ready_chance=1.0)
     harness.add_random([0x010, 0x012], 300, max_chunks=3, end_chance=0.05)
+    await harness.run()
+    harness.check()
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_stall_count(dut):
+    """Segments that carry the longest reference tail into two full chunks, at full rate: the
+    extra output beats cost input cycles, each counted on ev_norm_stall, and nothing else does."""
+    for tails in (False, True):
+        harness = await start(dut, cocotb.RANDOM_SEED + 40, 6, clock=not tails, valid_chance=1.0,
+                              ready_chance=1.0)
+        rng = harness.rng
+        beats_in = 0
+        for round_index in range(40):
+            for flow in (0xB00, 0xB01, 0xB02):
+                source = harness.source(flow)
+                tail = b"&#0000065" if tails else b"abcdefghi"
+                data = filler(rng, 64 - len(tail)) + tail
+                chunks = [Chunk(), Chunk()]
+                source.put(chunks[0], data[:32], QUERY)
+                source.put(chunks[1], data[32:], QUERY)
+                harness.add(source.segment(chunks))
+            for flow in (0xB00, 0xB01, 0xB02):
+                source = harness.source(flow)
+                data = b"5" + filler(rng, 63)
+                chunks = [Chunk(), Chunk()]
+                source.put(chunks[0], data[:32], QUERY)
+                source.put(chunks[1], data[32:], QUERY)
+                if round_index % 4 == 3:
+                    source.mark(chunks[1])
+                harness.add(source.segment(chunks))
+            beats_in += 12
+        await harness.run()
+        harness.check()
+        extra = harness.checker.beats - beats_in
+        dut._log.info(f"tails {tails}: {beats_in} chunks of 32 bytes in, {harness.checker.beats} "
+                      f"beats out, {harness.stall_cycles} stall cycles, input held "
+                      f"{harness.input_waits}")
+        if tails:
+            assert harness.stall_cycles >= extra - 4, \
+                f"{harness.stall_cycles} stall cycles for {extra} extra beats"
+            assert harness.stall_cycles <= harness.input_waits + 2, \
+                f"{harness.stall_cycles} stall cycles, input held {harness.input_waits}"
+        else:
+            assert harness.stall_cycles == 0, f"{harness.stall_cycles} stall cycles without tails"
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_reset_mid_traffic(dut):
+    """A reset with chunks in flight and tails held, then every flow starts fresh, with a chunk
+    offered in the first cycle after reset."""
+    harness = await start(dut, cocotb.RANDOM_SEED + 50, 6, clock=True)
+    harness.add_random([0x030, 0x031], 40, end_chance=0.02)
+    task = cocotb.start_soon(harness.run())
+    for _ in range(50):
+        await RisingEdge(dut.clk)
+    task.cancel()
+    harness = await start(dut, cocotb.RANDOM_SEED + 51, 6, valid_chance=1.0)
+    harness.add_random([0x030, 0x031], 60, end_chance=0.03)
     await harness.run()
     harness.check()
