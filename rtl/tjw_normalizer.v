@@ -661,6 +661,7 @@ module tjw_normalizer #(
   reg signed [4:0] b_tail_shift_reg;
   reg b_held_in_tail_reg;
   reg [3:0] b_held_length_reg;
+  reg [SEC_W-1:0] b_held_section_reg;
   reg [`TJW_DATA_W-1:0] b_beat_data_reg;
   reg [BYTES*SEC_W-1:0] b_beat_section_reg;
   reg [BYTES-1:0] b_beat_image_reg;
@@ -693,6 +694,7 @@ module tjw_normalizer #(
       b_tail_shift_reg   <= decode_tail_shift;
       b_held_in_tail_reg <= decode_held_in_tail;
       b_held_length_reg  <= decode_held_length;
+      b_held_section_reg <= hold_out[TAIL*8+4+:SEC_W];
       b_beat_data_reg    <= beat_data;
       b_beat_section_reg <= beat_section;
       b_beat_image_reg   <= beat_image;
@@ -727,6 +729,7 @@ module tjw_normalizer #(
       .tail_shift  (b_tail_shift_reg),
       .held_in_tail(b_held_in_tail_reg),
       .held_length (b_held_length_reg),
+      .held_section(b_held_section_reg),
       .beat_data   (b_beat_data_reg),
       .beat_section(b_beat_section_reg),
       .beat_image  (b_beat_image_reg),
