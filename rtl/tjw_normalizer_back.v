@@ -479,6 +479,19 @@ module tjw_normalizer_back #(
         tail_count + alive_before[IN_LANES*POS_W+:POS_W] - taken_count;
   end
 
+  // Every count-indexed select stays in range, whatever the count
+  localparam PAD_LANES = 1 << POS_W;
+
+  wire [(PAD_LANES+TAIL)*8-1:0] join_pad = {{((PAD_LANES - IN_LANES) * 8) {1'b0}}, join_data};
+  wire [PAD_LANES*SEC_W-1:0] section_pad = {
+    {((PAD_LANES - IN_LANES) * SEC_W) {1'b0}}, k_section_reg
+  };
+  wire [PAD_LANES-1:0] image_pad = {{(PAD_LANES - IN_LANES) {1'b0}}, k_image_reg};
+  wire [PAD_LANES-1:0] no_dict_pad = {{(PAD_LANES - IN_LANES) {1'b0}}, k_no_dict_reg};
+  wire [PAD_LANES*POS_W-1:0] alive_pad = {
+    {((PAD_LANES - IN_LANES - 1) * POS_W) {1'b0}}, alive_before
+  };
+
   // Markers: survivors before them, and ENCODED for the request each one ends
   reg [MARKERS*MK_W-1:0] join_mark;
   reg [2:0] join_mark_count;
@@ -509,7 +522,7 @@ module tjw_normalizer_back #(
       end
       if (k_mark_valid_reg[m]) begin
         join_mark_count = join_mark_count + 3'd1;
-        join_mark[m*MK_W+:POS_W] = tail_count + alive_before[mark_place*POS_W+:POS_W] - taken_count;
+        join_mark[m*MK_W+:POS_W] = tail_count + alive_pad[mark_place*POS_W+:POS_W] - taken_count;
         join_mark[m*MK_W+ENCODED_BIT] = k_mark_reg[m*MK_W+ENCODED_BIT] || request_encoded;
         mark_from = mark_place;
         any_mark = 1'b1;
@@ -535,7 +548,7 @@ module tjw_normalizer_back #(
     end
     state_next = {TAIL_W{1'b0}};
     for (l = 0; l < TAIL; l = l + 1) begin
-      state_next[T_BYTES+l*8+:8] = join_data[(k_count_wide+l)*8+:8];
+      state_next[T_BYTES+l*8+:8] = join_pad[(k_count_wide+l)*8+:8];
     end
     if (tail_still_pending) begin
       state_next[T_LENGTH+:LEN_W] = tail_length + k_count_reg[LEN_W-1:0];
@@ -548,9 +561,9 @@ module tjw_normalizer_back #(
       state_next[T_IMAGE] = state_in[T_IMAGE];
       state_next[T_NO_DICT] = state_in[T_NO_DICT];
     end else begin
-      state_next[T_SECTION+:SEC_W] = k_section_reg[last_lane*SEC_W+:SEC_W];
-      state_next[T_IMAGE] = k_image_reg[last_lane];
-      state_next[T_NO_DICT] = k_no_dict_reg[last_lane];
+      state_next[T_SECTION+:SEC_W] = section_pad[last_lane*SEC_W+:SEC_W];
+      state_next[T_IMAGE] = image_pad[last_lane];
+      state_next[T_NO_DICT] = no_dict_pad[last_lane];
     end
     state_next[T_ENCODED] = rest_encoded;
   end
