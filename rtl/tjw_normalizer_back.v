@@ -189,11 +189,11 @@ module tjw_normalizer_back #(
     for (c = 0; c < IN_LANES; c = c + 1) begin
       covered = 1'b0;
       in_held[c] = 1'b0;
-      for (l = c - TAIL; l <= c; l = l + 1) begin
-        if ((l >= 0) && (l < c) && in_decode[l] && (c - l < in_length[l*4+:4])) begin
+      for (l = 0; l <= c; l = l + 1) begin
+        if ((l < c) && (c - l <= TAIL) && in_decode[l] && (c - l < in_length[l*4+:4])) begin
           covered = 1'b1;
         end
-        if ((l >= 0) && in_pending[l]) begin
+        if ((c - l <= TAIL) && in_pending[l]) begin
           in_held[c] = (c < s_chunk_count);
         end
       end
@@ -479,24 +479,12 @@ module tjw_normalizer_back #(
         tail_count + alive_before[IN_LANES*POS_W+:POS_W] - taken_count;
   end
 
-  // Every count-indexed select stays in range, whatever the count
-  localparam PAD_LANES = 1 << POS_W;
-
-  wire [(PAD_LANES+TAIL)*8-1:0] join_pad = {{((PAD_LANES - IN_LANES) * 8) {1'b0}}, join_data};
-  wire [PAD_LANES*SEC_W-1:0] section_pad = {
-    {((PAD_LANES - IN_LANES) * SEC_W) {1'b0}}, k_section_reg
-  };
-  wire [PAD_LANES-1:0] image_pad = {{(PAD_LANES - IN_LANES) {1'b0}}, k_image_reg};
-  wire [PAD_LANES-1:0] no_dict_pad = {{(PAD_LANES - IN_LANES) {1'b0}}, k_no_dict_reg};
-  wire [PAD_LANES*POS_W-1:0] alive_pad = {
-    {((PAD_LANES - IN_LANES - 1) * POS_W) {1'b0}}, alive_before
-  };
-
   // Markers: survivors before them, and ENCODED for the request each one ends
   reg [MARKERS*MK_W-1:0] join_mark;
   reg [2:0] join_mark_count;
   reg [POS_W-1:0] mark_place;
   reg [POS_W-1:0] mark_from;
+  reg [POS_W-1:0] mark_alive;
   reg request_encoded;
   reg rest_encoded;
   reg any_mark;
@@ -504,6 +492,7 @@ module tjw_normalizer_back #(
   always @* begin
     join_mark = k_mark_reg;
     join_mark_count = 3'd0;
+    mark_alive = {POS_W{1'b0}};
     mark_from = {POS_W{1'b0}};
     any_mark = 1'b0;
     for (m = 0; m < MARKERS; m = m + 1) begin
@@ -522,7 +511,13 @@ module tjw_normalizer_back #(
       end
       if (k_mark_valid_reg[m]) begin
         join_mark_count = join_mark_count + 3'd1;
-        join_mark[m*MK_W+:POS_W] = tail_count + alive_pad[mark_place*POS_W+:POS_W] - taken_count;
+        mark_alive = {POS_W{1'b0}};
+        for (c = 0; c <= IN_LANES; c = c + 1) begin
+          if (mark_place == c[POS_W-1:0]) begin
+            mark_alive = alive_before[c*POS_W+:POS_W];
+          end
+        end
+        join_mark[m*MK_W+:POS_W] = tail_count + mark_alive - taken_count;
         join_mark[m*MK_W+ENCODED_BIT] = k_mark_reg[m*MK_W+ENCODED_BIT] || request_encoded;
         mark_from = mark_place;
         any_mark = 1'b1;
@@ -539,7 +534,6 @@ module tjw_normalizer_back #(
   // Next held tail: the last TAIL joined bytes, of which the unfinished
   // sequence is a suffix
   reg [LEN_W-1:0] held_count;
-  reg [POS_W-1:0] last_lane;
 
   always @* begin
     held_count = {LEN_W{1'b0}};
@@ -547,23 +541,25 @@ module tjw_normalizer_back #(
       held_count = held_count + {{(LEN_W - 1) {1'b0}}, k_held_reg[c]};
     end
     state_next = {TAIL_W{1'b0}};
-    for (l = 0; l < TAIL; l = l + 1) begin
-      state_next[T_BYTES+l*8+:8] = join_pad[(k_count_wide+l)*8+:8];
+    state_next[T_SECTION+:SEC_W] = tail_section;
+    state_next[T_IMAGE] = state_in[T_IMAGE];
+    state_next[T_NO_DICT] = state_in[T_NO_DICT];
+    for (c = 0; c <= IN_LANES; c = c + 1) begin
+      if (k_count_reg == c[POS_W-1:0]) begin
+        state_next[T_BYTES+:TAIL*8] = join_data[c*8+:TAIL*8];
+      end
+    end
+    for (c = 1; c <= IN_LANES; c = c + 1) begin
+      if (k_count_reg == c[POS_W-1:0]) begin
+        state_next[T_SECTION+:SEC_W] = k_section_reg[(c-1)*SEC_W+:SEC_W];
+        state_next[T_IMAGE] = k_image_reg[c-1];
+        state_next[T_NO_DICT] = k_no_dict_reg[c-1];
+      end
     end
     if (tail_still_pending) begin
       state_next[T_LENGTH+:LEN_W] = tail_length + k_count_reg[LEN_W-1:0];
     end else begin
       state_next[T_LENGTH+:LEN_W] = held_count;
-    end
-    last_lane = k_count_reg - 1'b1;
-    if (k_count_reg == {POS_W{1'b0}}) begin
-      state_next[T_SECTION+:SEC_W] = tail_section;
-      state_next[T_IMAGE] = state_in[T_IMAGE];
-      state_next[T_NO_DICT] = state_in[T_NO_DICT];
-    end else begin
-      state_next[T_SECTION+:SEC_W] = section_pad[last_lane*SEC_W+:SEC_W];
-      state_next[T_IMAGE] = image_pad[last_lane];
-      state_next[T_NO_DICT] = no_dict_pad[last_lane];
     end
     state_next[T_ENCODED] = rest_encoded;
   end

@@ -210,7 +210,7 @@ module tjw_normalizer_match #(
       for (n = 1; n <= DEC_DIGITS; n = n + 1) begin
         stop = 2 + n;
         exact_count = dec_run[stop-1] && !dec_run[stop];
-        lead = (n <= 3) ? 1'b1 : dec_zero[stop-4];
+        lead = (n <= 3) || dec_zero[(n<=3)?2 : stop-4];
         if (exact_count && lead && below_256(
                 (n >= 3) ? window[(stop-3)*8+:4] : 4'd0,
                 (n >= 2) ? window[(stop-2)*8+:4] : 4'd0,
@@ -232,7 +232,7 @@ module tjw_normalizer_match #(
       for (n = 1; n <= HEX_DIGITS; n = n + 1) begin
         stop = 3 + n;
         exact_count = hex_run[stop-1] && !hex_run[stop];
-        lead = (n <= 2) ? 1'b1 : hex_zero[stop-3];
+        lead = (n <= 2) || hex_zero[(n<=2)?3 : stop-3];
         if (exact_count && lead) begin
           high_nibble = (n >= 2) ? hex_value(window[(stop-2)*8+:8]) : 4'd0;
           low_nibble  = hex_value(window[(stop-1)*8+:8]);

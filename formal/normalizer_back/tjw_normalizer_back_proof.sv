@@ -211,9 +211,13 @@ module tjw_normalizer_back_proof #(
     end else begin
       if (dut.k_move) begin
         if (dut.k_last_reg) begin
-          queue_reg[queue_tail_reg[2:0]*COUNT_W+:COUNT_W] <= promised_reg + promised;
+          for (l = 0; l < SEGMENTS; l = l + 1) begin
+            if (queue_tail_reg[2:0] == l) begin
+              queue_reg[l*COUNT_W+:COUNT_W] <= promised_reg + promised;
+            end
+          end
           queue_tail_reg <= queue_tail_reg + 4'd1;
-          promised_reg <= {COUNT_W{1'b0}};
+          promised_reg   <= {COUNT_W{1'b0}};
         end else begin
           promised_reg <= promised_reg + promised;
         end
@@ -225,6 +229,17 @@ module tjw_normalizer_back_proof #(
         end else begin
           sent_reg <= sent_reg + beat_bytes;
         end
+      end
+    end
+  end
+
+  reg [COUNT_W-1:0] queue_head;
+
+  always @* begin
+    queue_head = {COUNT_W{1'b0}};
+    for (l = 0; l < SEGMENTS; l = l + 1) begin
+      if (queue_head_reg[2:0] == l) begin
+        queue_head = queue_reg[l*COUNT_W+:COUNT_W];
       end
     end
   end
@@ -241,7 +256,7 @@ module tjw_normalizer_back_proof #(
       end
       if (out_fire && m_norm_last) begin
         assert (queue_head_reg != queue_tail_reg);
-        assert (sent_reg + beat_bytes == queue_reg[queue_head_reg[2:0]*COUNT_W+:COUNT_W]);
+        assert (sent_reg + beat_bytes == queue_head);
       end
       assert (dut.u_repack.res_count_reg < `TJW_BEAT_BYTES);
     end
