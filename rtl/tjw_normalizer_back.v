@@ -252,9 +252,7 @@ module tjw_normalizer_back #(
   wire                      k_move = k_valid_reg && m_free;
   wire                      k_free = !k_valid_reg || k_move;
 
-  // A full write buffer holds every chunk, not only a segment's first, so
-  // that the ready never depends on the chunk itself.
-  assign s_chunk_ready = rst_n && k_free && lookup_ready;
+  assign s_chunk_ready = rst_n && k_free && (!s_chunk_first || lookup_ready);
 
   wire k_load = s_chunk_valid && s_chunk_ready;
 

@@ -87,6 +87,7 @@ module tjw_normalizer_repack #(
   reg res_close_reg;
   reg res_ended_reg;
   reg overflow_reg;
+  reg [PTR_W:0] surplus_reg;
 
   // Output FIFO
   reg [ENTRY_W-1:0] fifo_mem[0:DEPTH-1];
@@ -415,7 +416,16 @@ module tjw_normalizer_repack #(
   // and blocks the input until it is cut.
   wire ended_next = pool_ended && !((emit_one && last_one) || (emit_two && last_two));
 
-  assign ev_stall = overflow_reg && s_valid && room;
+  // Stall cycles. Besides the cycle that sends an ended pool's third beat, we
+  // count the cycles in which a full FIFO holds the input while it still holds
+  // beats that segments made beyond their chunks. Each such hold pays back one
+  // of them, and a full FIFO with none left is the output's backpressure.
+  wire hold = s_valid && !take;
+  wire stall = hold && (overflow_reg || (!room && (surplus_reg != 0)));
+  reg [PTR_W+1:0] surplus_sum;
+  reg [PTR_W:0] surplus_next;
+
+  assign ev_stall = stall;
 
   always @* begin
     if (flush && emit_one && (pool_count <= cut)) begin
@@ -459,16 +469,31 @@ module tjw_normalizer_repack #(
   // FIFO pointers
   wire pop = m_valid && m_ready;
   wire [PTR_W:0] push_count = {{PTR_W{1'b0}}, emit_one} + {{PTR_W{1'b0}}, emit_two};
+  wire [PTR_W:0] fifo_count_next = fifo_count_reg + push_count - {{PTR_W{1'b0}}, pop};
+
+  always @* begin
+    surplus_sum = {1'b0, surplus_reg} + {1'b0, push_count} - {{(PTR_W + 1) {1'b0}}, take} -
+        {{(PTR_W + 1) {1'b0}}, stall};
+    if (surplus_sum[PTR_W+1]) begin
+      surplus_next = {(PTR_W + 1) {1'b0}};
+    end else if (surplus_sum[PTR_W:0] > fifo_count_next) begin
+      surplus_next = fifo_count_next;
+    end else begin
+      surplus_next = surplus_sum[PTR_W:0];
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       wr_ptr_reg     <= {PTR_W{1'b0}};
       rd_ptr_reg     <= {PTR_W{1'b0}};
       fifo_count_reg <= {(PTR_W + 1) {1'b0}};
+      surplus_reg    <= {(PTR_W + 1) {1'b0}};
     end else begin
       wr_ptr_reg     <= wr_ptr_reg + push_count[PTR_W-1:0];
       rd_ptr_reg     <= rd_ptr_reg + {{(PTR_W - 1) {1'b0}}, pop};
-      fifo_count_reg <= fifo_count_reg + push_count - {{PTR_W{1'b0}}, pop};
+      fifo_count_reg <= fifo_count_next;
+      surplus_reg    <= surplus_next;
     end
   end
 
