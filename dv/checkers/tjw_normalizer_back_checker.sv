@@ -26,6 +26,7 @@ module tjw_normalizer_back_checker #(
     input logic [     `TJW_POS_W-1:0] res_count,
     input logic                       res_ended,
     input logic                       overflow,
+    input logic [                2:0] surplus,
     input logic                       ev_norm_stall,
     input logic                       m_norm_valid,
     input logic                       m_norm_ready,
@@ -139,9 +140,12 @@ module tjw_normalizer_back_checker #(
       !repack_room
   ));
 
+  // A stall is the third beat of an ended pool, or a full FIFO that still
+  // holds beats made beyond their chunks
   a_stall_only_when_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ev_norm_stall |-> overflow && res_ended && res_count != 0 && repack_valid && !repack_take);
+      ev_norm_stall |-> repack_valid && !repack_take &&
+      ((overflow && res_ended && res_count != 0) || (!repack_room && surplus != 0)));
 
   a_third_beat_leaves :
   assert property (@(posedge clk) disable iff (!rst_n) overflow && repack_room |=> !overflow);
@@ -172,6 +176,7 @@ bind tjw_normalizer_back tjw_normalizer_back_checker #(
     .res_count           (u_repack.res_count_reg),
     .res_ended           (u_repack.res_ended_reg),
     .overflow            (u_repack.overflow_reg),
+    .surplus             (u_repack.surplus_reg),
     .ev_norm_stall       (ev_norm_stall),
     .m_norm_valid        (m_norm_valid),
     .m_norm_ready        (m_norm_ready),
