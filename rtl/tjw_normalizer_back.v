@@ -33,6 +33,8 @@ module tjw_normalizer_back #(
     input  wire                              s_chunk_last,
     input  wire                              s_chunk_init,
     input  wire                              s_chunk_close,
+    input  wire                              s_chunk_hold,
+    input  wire [            `TJW_SEC_W-1:0] s_chunk_hold_section,
 
     output wire                                  m_norm_valid,
     input  wire                                  m_norm_ready,
@@ -125,7 +127,22 @@ module tjw_normalizer_back #(
     end
   end
 
-  wire in_end_open = !in_end_marked && !(s_chunk_last && s_chunk_close);
+  // The front half may hold bytes of another section behind the chunk, and
+  // then the chunk's last run has ended. For an empty chunk that run is our
+  // own tail's, which the next stage compares.
+  reg [SEC_W-1:0] in_last_section;
+
+  always @* begin
+    in_last_section = s_chunk_hold_section;
+    for (c = 1; c <= IN_LANES; c = c + 1) begin
+      if (s_chunk_count == c[POS_W-1:0]) begin
+        in_last_section = s_chunk_section[(c-1)*SEC_W+:SEC_W];
+      end
+    end
+  end
+
+  wire in_end_open = !in_end_marked && !(s_chunk_last && s_chunk_close) &&
+      !(s_chunk_hold && (s_chunk_hold_section != in_last_section));
 
   // Chunk windows
   reg [IN_LANES*WINDOW*8-1:0] in_window;
@@ -217,6 +234,8 @@ module tjw_normalizer_back #(
   reg  [         POS_W-1:0] k_count_reg;
   reg                       k_mark_zero_reg;
   reg                       k_end_open_reg;
+  reg                       k_hold_reg;
+  reg  [         SEC_W-1:0] k_hold_section_reg;
   reg  [       MARKERS-1:0] k_mark_valid_reg;
   reg  [  MARKERS*MK_W-1:0] k_mark_reg;
   reg  [ FLOW_ID_WIDTH-1:0] k_flow_reg;
@@ -266,27 +285,29 @@ module tjw_normalizer_back #(
 
   always @(posedge clk) begin
     if (k_load) begin
-      k_data_reg       <= s_chunk_data;
-      k_out_reg        <= in_out;
-      k_section_reg    <= s_chunk_section;
-      k_image_reg      <= s_chunk_image;
-      k_no_dict_reg    <= s_chunk_no_dict;
-      k_alive_reg      <= in_alive;
-      k_decode_reg     <= in_decode;
-      k_held_reg       <= in_held;
-      k_joins_reg      <= in_joins;
-      k_count_reg      <= s_chunk_count;
-      k_mark_zero_reg  <= in_mark_zero;
-      k_end_open_reg   <= in_end_open;
-      k_mark_valid_reg <= s_chunk_mark_valid;
-      k_mark_reg       <= s_chunk_mark;
-      k_flow_reg       <= s_chunk_flow;
-      k_first_reg      <= s_chunk_first;
-      k_last_reg       <= s_chunk_last;
-      k_init_reg       <= s_chunk_init;
-      k_close_reg      <= s_chunk_close;
-      k_entity_reg     <= norm_ctrl[`TJW_NORM_HTML_ENTITY];
-      k_overlong_reg   <= norm_ctrl[`TJW_NORM_UTF8_OVERLONG];
+      k_data_reg         <= s_chunk_data;
+      k_out_reg          <= in_out;
+      k_section_reg      <= s_chunk_section;
+      k_image_reg        <= s_chunk_image;
+      k_no_dict_reg      <= s_chunk_no_dict;
+      k_alive_reg        <= in_alive;
+      k_decode_reg       <= in_decode;
+      k_held_reg         <= in_held;
+      k_joins_reg        <= in_joins;
+      k_count_reg        <= s_chunk_count;
+      k_mark_zero_reg    <= in_mark_zero;
+      k_end_open_reg     <= in_end_open;
+      k_hold_reg         <= s_chunk_hold;
+      k_hold_section_reg <= s_chunk_hold_section;
+      k_mark_valid_reg   <= s_chunk_mark_valid;
+      k_mark_reg         <= s_chunk_mark;
+      k_flow_reg         <= s_chunk_flow;
+      k_first_reg        <= s_chunk_first;
+      k_last_reg         <= s_chunk_last;
+      k_init_reg         <= s_chunk_init;
+      k_close_reg        <= s_chunk_close;
+      k_entity_reg       <= norm_ctrl[`TJW_NORM_HTML_ENTITY];
+      k_overlong_reg     <= norm_ctrl[`TJW_NORM_UTF8_OVERLONG];
     end
   end
 
@@ -357,14 +378,17 @@ module tjw_normalizer_back #(
     end
   end
 
+  wire tail_end_open = k_end_open_reg &&
+      !(k_hold_reg && (k_count_reg == {POS_W{1'b0}}) && (k_hold_section_reg != tail_section));
+
   // Tail windows
-  reg  [  TAIL*WINDOW*8-1:0] tail_window;
-  reg  [    TAIL*WINDOW-1:0] tail_window_usable;
-  reg  [TAIL*(WINDOW-1)-1:0] tail_window_end;
-  wire [           TAIL-1:0] tail_decode;
-  wire [         TAIL*4-1:0] tail_length_out;
-  wire [         TAIL*8-1:0] tail_value;
-  wire [           TAIL-1:0] tail_pending;
+  reg [TAIL*WINDOW*8-1:0] tail_window;
+  reg [TAIL*WINDOW-1:0] tail_window_usable;
+  reg [TAIL*(WINDOW-1)-1:0] tail_window_end;
+  wire [TAIL-1:0] tail_decode;
+  wire [TAIL*4-1:0] tail_length_out;
+  wire [TAIL*8-1:0] tail_value;
+  wire [TAIL-1:0] tail_pending;
 
   always @* begin
     for (l = 0; l < TAIL; l = l + 1) begin
@@ -392,7 +416,7 @@ module tjw_normalizer_back #(
           .window     (tail_window[g*WINDOW*8+:WINDOW*8]),
           .usable     (tail_window_usable[g*WINDOW+:WINDOW]),
           .at_end     (tail_window_end[g*(WINDOW-1)+:WINDOW-1]),
-          .end_open   (k_end_open_reg),
+          .end_open   (tail_end_open),
           .decode     (tail_decode[g]),
           .length     (tail_length_out[g*4+:4]),
           .value      (tail_value[g*8+:8]),
