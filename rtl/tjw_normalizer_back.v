@@ -33,6 +33,8 @@ module tjw_normalizer_back #(
     input  wire                              s_chunk_last,
     input  wire                              s_chunk_init,
     input  wire                              s_chunk_close,
+    input  wire                              s_chunk_hold,
+    input  wire [            `TJW_SEC_W-1:0] s_chunk_hold_section,
 
     output wire                                  m_norm_valid,
     input  wire                                  m_norm_ready,
@@ -125,7 +127,22 @@ module tjw_normalizer_back #(
     end
   end
 
-  wire in_end_open = !in_end_marked && !(s_chunk_last && s_chunk_close);
+  // The front half may hold bytes of another section behind the chunk, and
+  // then the chunk's last run has ended. For an empty chunk that run is our
+  // own tail's, which the next stage compares.
+  reg [SEC_W-1:0] in_last_section;
+
+  always @* begin
+    in_last_section = s_chunk_hold_section;
+    for (c = 1; c <= IN_LANES; c = c + 1) begin
+      if (s_chunk_count == c[POS_W-1:0]) begin
+        in_last_section = s_chunk_section[(c-1)*SEC_W+:SEC_W];
+      end
+    end
+  end
+
+  wire in_end_open = !in_end_marked && !(s_chunk_last && s_chunk_close) &&
+      !(s_chunk_hold && (s_chunk_hold_section != in_last_section));
 
   // Chunk windows
   reg [IN_LANES*WINDOW*8-1:0] in_window;
@@ -189,11 +206,11 @@ module tjw_normalizer_back #(
     for (c = 0; c < IN_LANES; c = c + 1) begin
       covered = 1'b0;
       in_held[c] = 1'b0;
-      for (l = c - TAIL; l <= c; l = l + 1) begin
-        if ((l >= 0) && (l < c) && in_decode[l] && (c - l < in_length[l*4+:4])) begin
+      for (l = 0; l <= c; l = l + 1) begin
+        if ((l < c) && (c - l <= TAIL) && in_decode[l] && (c - l < in_length[l*4+:4])) begin
           covered = 1'b1;
         end
-        if ((l >= 0) && in_pending[l]) begin
+        if ((c - l <= TAIL) && in_pending[l]) begin
           in_held[c] = (c < s_chunk_count);
         end
       end
@@ -217,6 +234,8 @@ module tjw_normalizer_back #(
   reg  [         POS_W-1:0] k_count_reg;
   reg                       k_mark_zero_reg;
   reg                       k_end_open_reg;
+  reg                       k_hold_reg;
+  reg  [         SEC_W-1:0] k_hold_section_reg;
   reg  [       MARKERS-1:0] k_mark_valid_reg;
   reg  [  MARKERS*MK_W-1:0] k_mark_reg;
   reg  [ FLOW_ID_WIDTH-1:0] k_flow_reg;
@@ -252,9 +271,7 @@ module tjw_normalizer_back #(
   wire                      k_move = k_valid_reg && m_free;
   wire                      k_free = !k_valid_reg || k_move;
 
-  // A full write buffer holds every chunk, not only a segment's first, so
-  // that the ready never depends on the chunk itself.
-  assign s_chunk_ready = rst_n && k_free && lookup_ready;
+  assign s_chunk_ready = rst_n && k_free && (!s_chunk_first || lookup_ready);
 
   wire k_load = s_chunk_valid && s_chunk_ready;
 
@@ -268,27 +285,29 @@ module tjw_normalizer_back #(
 
   always @(posedge clk) begin
     if (k_load) begin
-      k_data_reg       <= s_chunk_data;
-      k_out_reg        <= in_out;
-      k_section_reg    <= s_chunk_section;
-      k_image_reg      <= s_chunk_image;
-      k_no_dict_reg    <= s_chunk_no_dict;
-      k_alive_reg      <= in_alive;
-      k_decode_reg     <= in_decode;
-      k_held_reg       <= in_held;
-      k_joins_reg      <= in_joins;
-      k_count_reg      <= s_chunk_count;
-      k_mark_zero_reg  <= in_mark_zero;
-      k_end_open_reg   <= in_end_open;
-      k_mark_valid_reg <= s_chunk_mark_valid;
-      k_mark_reg       <= s_chunk_mark;
-      k_flow_reg       <= s_chunk_flow;
-      k_first_reg      <= s_chunk_first;
-      k_last_reg       <= s_chunk_last;
-      k_init_reg       <= s_chunk_init;
-      k_close_reg      <= s_chunk_close;
-      k_entity_reg     <= norm_ctrl[`TJW_NORM_HTML_ENTITY];
-      k_overlong_reg   <= norm_ctrl[`TJW_NORM_UTF8_OVERLONG];
+      k_data_reg         <= s_chunk_data;
+      k_out_reg          <= in_out;
+      k_section_reg      <= s_chunk_section;
+      k_image_reg        <= s_chunk_image;
+      k_no_dict_reg      <= s_chunk_no_dict;
+      k_alive_reg        <= in_alive;
+      k_decode_reg       <= in_decode;
+      k_held_reg         <= in_held;
+      k_joins_reg        <= in_joins;
+      k_count_reg        <= s_chunk_count;
+      k_mark_zero_reg    <= in_mark_zero;
+      k_end_open_reg     <= in_end_open;
+      k_hold_reg         <= s_chunk_hold;
+      k_hold_section_reg <= s_chunk_hold_section;
+      k_mark_valid_reg   <= s_chunk_mark_valid;
+      k_mark_reg         <= s_chunk_mark;
+      k_flow_reg         <= s_chunk_flow;
+      k_first_reg        <= s_chunk_first;
+      k_last_reg         <= s_chunk_last;
+      k_init_reg         <= s_chunk_init;
+      k_close_reg        <= s_chunk_close;
+      k_entity_reg       <= norm_ctrl[`TJW_NORM_HTML_ENTITY];
+      k_overlong_reg     <= norm_ctrl[`TJW_NORM_UTF8_OVERLONG];
     end
   end
 
@@ -359,14 +378,17 @@ module tjw_normalizer_back #(
     end
   end
 
+  wire tail_end_open = k_end_open_reg &&
+      !(k_hold_reg && (k_count_reg == {POS_W{1'b0}}) && (k_hold_section_reg != tail_section));
+
   // Tail windows
-  reg  [  TAIL*WINDOW*8-1:0] tail_window;
-  reg  [    TAIL*WINDOW-1:0] tail_window_usable;
-  reg  [TAIL*(WINDOW-1)-1:0] tail_window_end;
-  wire [           TAIL-1:0] tail_decode;
-  wire [         TAIL*4-1:0] tail_length_out;
-  wire [         TAIL*8-1:0] tail_value;
-  wire [           TAIL-1:0] tail_pending;
+  reg [TAIL*WINDOW*8-1:0] tail_window;
+  reg [TAIL*WINDOW-1:0] tail_window_usable;
+  reg [TAIL*(WINDOW-1)-1:0] tail_window_end;
+  wire [TAIL-1:0] tail_decode;
+  wire [TAIL*4-1:0] tail_length_out;
+  wire [TAIL*8-1:0] tail_value;
+  wire [TAIL-1:0] tail_pending;
 
   always @* begin
     for (l = 0; l < TAIL; l = l + 1) begin
@@ -394,7 +416,7 @@ module tjw_normalizer_back #(
           .window     (tail_window[g*WINDOW*8+:WINDOW*8]),
           .usable     (tail_window_usable[g*WINDOW+:WINDOW]),
           .at_end     (tail_window_end[g*(WINDOW-1)+:WINDOW-1]),
-          .end_open   (k_end_open_reg),
+          .end_open   (tail_end_open),
           .decode     (tail_decode[g]),
           .length     (tail_length_out[g*4+:4]),
           .value      (tail_value[g*8+:8]),
@@ -484,6 +506,7 @@ module tjw_normalizer_back #(
   reg [2:0] join_mark_count;
   reg [POS_W-1:0] mark_place;
   reg [POS_W-1:0] mark_from;
+  reg [POS_W-1:0] mark_alive;
   reg request_encoded;
   reg rest_encoded;
   reg any_mark;
@@ -491,6 +514,7 @@ module tjw_normalizer_back #(
   always @* begin
     join_mark = k_mark_reg;
     join_mark_count = 3'd0;
+    mark_alive = {POS_W{1'b0}};
     mark_from = {POS_W{1'b0}};
     any_mark = 1'b0;
     for (m = 0; m < MARKERS; m = m + 1) begin
@@ -509,7 +533,13 @@ module tjw_normalizer_back #(
       end
       if (k_mark_valid_reg[m]) begin
         join_mark_count = join_mark_count + 3'd1;
-        join_mark[m*MK_W+:POS_W] = tail_count + alive_before[mark_place*POS_W+:POS_W] - taken_count;
+        mark_alive = {POS_W{1'b0}};
+        for (c = 0; c <= IN_LANES; c = c + 1) begin
+          if (mark_place == c[POS_W-1:0]) begin
+            mark_alive = alive_before[c*POS_W+:POS_W];
+          end
+        end
+        join_mark[m*MK_W+:POS_W] = tail_count + mark_alive - taken_count;
         join_mark[m*MK_W+ENCODED_BIT] = k_mark_reg[m*MK_W+ENCODED_BIT] || request_encoded;
         mark_from = mark_place;
         any_mark = 1'b1;
@@ -526,7 +556,6 @@ module tjw_normalizer_back #(
   // Next held tail: the last TAIL joined bytes, of which the unfinished
   // sequence is a suffix
   reg [LEN_W-1:0] held_count;
-  reg [POS_W-1:0] last_lane;
 
   always @* begin
     held_count = {LEN_W{1'b0}};
@@ -534,23 +563,25 @@ module tjw_normalizer_back #(
       held_count = held_count + {{(LEN_W - 1) {1'b0}}, k_held_reg[c]};
     end
     state_next = {TAIL_W{1'b0}};
-    for (l = 0; l < TAIL; l = l + 1) begin
-      state_next[T_BYTES+l*8+:8] = join_data[(k_count_wide+l)*8+:8];
+    state_next[T_SECTION+:SEC_W] = tail_section;
+    state_next[T_IMAGE] = state_in[T_IMAGE];
+    state_next[T_NO_DICT] = state_in[T_NO_DICT];
+    for (c = 0; c <= IN_LANES; c = c + 1) begin
+      if (k_count_reg == c[POS_W-1:0]) begin
+        state_next[T_BYTES+:TAIL*8] = join_data[c*8+:TAIL*8];
+      end
+    end
+    for (c = 1; c <= IN_LANES; c = c + 1) begin
+      if (k_count_reg == c[POS_W-1:0]) begin
+        state_next[T_SECTION+:SEC_W] = k_section_reg[(c-1)*SEC_W+:SEC_W];
+        state_next[T_IMAGE] = k_image_reg[c-1];
+        state_next[T_NO_DICT] = k_no_dict_reg[c-1];
+      end
     end
     if (tail_still_pending) begin
       state_next[T_LENGTH+:LEN_W] = tail_length + k_count_reg[LEN_W-1:0];
     end else begin
       state_next[T_LENGTH+:LEN_W] = held_count;
-    end
-    last_lane = k_count_reg - 1'b1;
-    if (k_count_reg == {POS_W{1'b0}}) begin
-      state_next[T_SECTION+:SEC_W] = tail_section;
-      state_next[T_IMAGE] = state_in[T_IMAGE];
-      state_next[T_NO_DICT] = state_in[T_NO_DICT];
-    end else begin
-      state_next[T_SECTION+:SEC_W] = k_section_reg[last_lane*SEC_W+:SEC_W];
-      state_next[T_IMAGE] = k_image_reg[last_lane];
-      state_next[T_NO_DICT] = k_no_dict_reg[last_lane];
     end
     state_next[T_ENCODED] = rest_encoded;
   end
