@@ -729,7 +729,6 @@ module tjw_normalizer #(
       .tail_shift  (b_tail_shift_reg),
       .held_in_tail(b_held_in_tail_reg),
       .held_length (b_held_length_reg),
-      .held_section(b_held_section_reg),
       .beat_data   (b_beat_data_reg),
       .beat_section(b_beat_section_reg),
       .beat_image  (b_beat_image_reg),
@@ -764,6 +763,8 @@ module tjw_normalizer #(
   reg p_last_reg;
   reg p_init_reg;
   reg p_close_reg;
+  reg p_hold_reg;
+  reg [SEC_W-1:0] p_hold_section_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -775,18 +776,20 @@ module tjw_normalizer #(
 
   always @(posedge clk) begin
     if (b_move) begin
-      p_data_reg       <= merge_data;
-      p_section_reg    <= merge_section;
-      p_image_reg      <= merge_image;
-      p_no_dict_reg    <= merge_no_dict;
-      p_count_reg      <= merge_count;
-      p_mark_valid_reg <= b_mark_valid_reg;
-      p_mark_reg       <= merge_mark;
-      p_flow_reg       <= b_flow_reg;
-      p_first_reg      <= b_first_reg;
-      p_last_reg       <= b_last_reg;
-      p_init_reg       <= b_init_reg;
-      p_close_reg      <= b_close_reg;
+      p_data_reg         <= merge_data;
+      p_section_reg      <= merge_section;
+      p_image_reg        <= merge_image;
+      p_no_dict_reg      <= merge_no_dict;
+      p_count_reg        <= merge_count;
+      p_mark_valid_reg   <= b_mark_valid_reg;
+      p_mark_reg         <= merge_mark;
+      p_flow_reg         <= b_flow_reg;
+      p_first_reg        <= b_first_reg;
+      p_last_reg         <= b_last_reg;
+      p_init_reg         <= b_init_reg;
+      p_close_reg        <= b_close_reg;
+      p_hold_reg         <= b_held_length_reg != 4'd0;
+      p_hold_section_reg <= b_held_section_reg;
     end
   end
 
@@ -797,39 +800,41 @@ module tjw_normalizer #(
       .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
       .IN_LANES     (LANES)
   ) u_back (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .norm_ctrl         (norm_ctrl),
-      .s_chunk_valid     (p_valid_reg),
-      .s_chunk_ready     (chunk_ready),
-      .s_chunk_data      (p_data_reg),
-      .s_chunk_count     (p_count_reg),
-      .s_chunk_section   (p_section_reg),
-      .s_chunk_image     (p_image_reg),
-      .s_chunk_no_dict   (p_no_dict_reg),
-      .s_chunk_mark_valid(p_mark_valid_reg),
-      .s_chunk_mark      (p_mark_reg),
-      .s_chunk_flow      (p_flow_reg),
-      .s_chunk_first     (p_first_reg),
-      .s_chunk_last      (p_last_reg),
-      .s_chunk_init      (p_init_reg),
-      .s_chunk_close     (p_close_reg),
-      .m_norm_valid      (m_norm_valid),
-      .m_norm_ready      (m_norm_ready),
-      .m_norm_data       (m_norm_data),
-      .m_norm_keep       (m_norm_keep),
-      .m_norm_section    (m_norm_section),
-      .m_norm_image      (m_norm_image),
-      .m_norm_no_dict    (m_norm_no_dict),
-      .m_norm_mark_valid (m_norm_mark_valid),
-      .m_norm_mark       (m_norm_mark),
-      .m_norm_flow       (m_norm_flow),
-      .m_norm_first      (m_norm_first),
-      .m_norm_last       (m_norm_last),
-      .m_norm_init       (m_norm_init),
-      .m_norm_close      (m_norm_close),
-      .ev_slice_wait     (back_slice_wait),
-      .ev_norm_stall     (ev_norm_stall)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .norm_ctrl           (norm_ctrl),
+      .s_chunk_valid       (p_valid_reg),
+      .s_chunk_ready       (chunk_ready),
+      .s_chunk_data        (p_data_reg),
+      .s_chunk_count       (p_count_reg),
+      .s_chunk_section     (p_section_reg),
+      .s_chunk_image       (p_image_reg),
+      .s_chunk_no_dict     (p_no_dict_reg),
+      .s_chunk_mark_valid  (p_mark_valid_reg),
+      .s_chunk_mark        (p_mark_reg),
+      .s_chunk_flow        (p_flow_reg),
+      .s_chunk_first       (p_first_reg),
+      .s_chunk_last        (p_last_reg),
+      .s_chunk_init        (p_init_reg),
+      .s_chunk_close       (p_close_reg),
+      .s_chunk_hold        (p_hold_reg),
+      .s_chunk_hold_section(p_hold_section_reg),
+      .m_norm_valid        (m_norm_valid),
+      .m_norm_ready        (m_norm_ready),
+      .m_norm_data         (m_norm_data),
+      .m_norm_keep         (m_norm_keep),
+      .m_norm_section      (m_norm_section),
+      .m_norm_image        (m_norm_image),
+      .m_norm_no_dict      (m_norm_no_dict),
+      .m_norm_mark_valid   (m_norm_mark_valid),
+      .m_norm_mark         (m_norm_mark),
+      .m_norm_flow         (m_norm_flow),
+      .m_norm_first        (m_norm_first),
+      .m_norm_last         (m_norm_last),
+      .m_norm_init         (m_norm_init),
+      .m_norm_close        (m_norm_close),
+      .ev_slice_wait       (back_slice_wait),
+      .ev_norm_stall       (ev_norm_stall)
   );
 
   assign ev_slice_wait = front_slice_wait || back_slice_wait;

@@ -13,7 +13,6 @@ module tjw_normalizer_merge (
     input wire signed [                           4:0] tail_shift,
     input wire                                         held_in_tail,
     input wire        [                           3:0] held_length,
-    input wire        [                `TJW_SEC_W-1:0] held_section,
     input wire        [         `TJW_BEAT_BYTES*8-1:0] beat_data,
     input wire        [`TJW_BEAT_BYTES*`TJW_SEC_W-1:0] beat_section,
     input wire        [           `TJW_BEAT_BYTES-1:0] beat_image,
@@ -58,27 +57,25 @@ module tjw_normalizer_merge (
     tail_count = ahead;
   end
 
-  reg [LANES*SEC_W-1:0] lane_section;
-
   // Beat bytes behind them
   always @* begin
     out_data    = {(LANES * 8) {1'b0}};
-    lane_section = {(LANES * SEC_W) {1'b0}};
+    out_section = {(LANES * SEC_W) {1'b0}};
     out_image   = {LANES{1'b0}};
     out_no_dict = {LANES{1'b0}};
     for (i = 0; i < LANES; i = i + 1) begin
       if (i < tail_count) begin
-        out_data[i*8+:8]             = (i < TAIL) ? packed_data[(i%TAIL)*8+:8] : 8'd0;
-        lane_section[i*SEC_W+:SEC_W] = tail_section;
-        out_image[i]                 = tail_image;
-        out_no_dict[i]               = tail_no_dict;
+        out_data[i*8+:8]            = (i < TAIL) ? packed_data[(i%TAIL)*8+:8] : 8'd0;
+        out_section[i*SEC_W+:SEC_W] = tail_section;
+        out_image[i]                = tail_image;
+        out_no_dict[i]              = tail_no_dict;
       end else begin
         for (r = -TAIL; r <= TAIL; r = r + 1) begin
           if ((tail_shift == r[4:0]) && (i - r >= 0) && (i - r < BYTES)) begin
-            out_data[i*8+:8]             = beat_data[(i-r)*8+:8];
-            lane_section[i*SEC_W+:SEC_W] = beat_section[(i-r)*SEC_W+:SEC_W];
-            out_image[i]                 = beat_image[i-r];
-            out_no_dict[i]               = beat_no_dict[i-r];
+            out_data[i*8+:8]            = beat_data[(i-r)*8+:8];
+            out_section[i*SEC_W+:SEC_W] = beat_section[(i-r)*SEC_W+:SEC_W];
+            out_image[i]                = beat_image[i-r];
+            out_no_dict[i]              = beat_no_dict[i-r];
           end
         end
       end
@@ -103,16 +100,6 @@ module tjw_normalizer_merge (
     for (m = 0; m < `TJW_MARKERS; m = m + 1) begin
       sum = shift_wide + $signed({2'b00, mark_kept[m*POS_W+:POS_W]});
       out_mark_pos[m*POS_W+:POS_W] = sum[POS_W-1:0];
-    end
-  end
-
-  // Lanes past the count carry the section of the bytes held back, or DROP
-  // when none are, so the back half sees a run that ends with the chunk
-  wire [SEC_W-1:0] next_section = (held_length != 4'd0) ? held_section : `TJW_SEC_DROP;
-
-  always @* begin
-    for (i = 0; i < LANES; i = i + 1) begin
-      out_section[i*SEC_W+:SEC_W] = (i < out_count) ? lane_section[i*SEC_W+:SEC_W] : next_section;
     end
   end
 
