@@ -227,6 +227,7 @@ module tjw_normalizer_decode #(
   // them from the tail and the beat.
   wire short_beat = in_count < TAIL;
   /* verilator lint_off UNUSEDSIGNAL */
+  // Only the low eight lanes of each shift are read
   wire [ROW*8-1:0] mixed_data = row_data >> (in_count[2:0] * 8);
   wire [ROW*TAG_W-1:0] mixed_tag = row_tag >> (in_count[2:0] * TAG_W);
   wire [ROW-1:0] mixed_break = row_break >> in_count[2:0];

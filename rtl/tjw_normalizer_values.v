@@ -153,6 +153,7 @@ module tjw_normalizer_values (
   wire [POS_W-1:0] window_start = in_count - TAIL[POS_W-1:0];
   wire [4:0] last_lane = in_count[4:0] - 1'b1;
   /* verilator lint_off UNUSEDSIGNAL */
+  // Only the low eight lanes of each shift are read
   wire [BYTES*8-1:0] data_shifted = in_data >> (window_start * 8);
   wire [BYTES*TAG_W-1:0] tag_shifted = in_tag >> (window_start * TAG_W);
   wire [BYTES-1:0] break_shifted = in_run_break >> window_start;
