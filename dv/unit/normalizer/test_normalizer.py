@@ -771,8 +771,10 @@ async def test_random_settings(dut):
         harness.check()
         ends = [item for segment in harness.checker.expected for item in segment.stream.items
                 if item[0] == "end"]
+        encoded = sum(1 for item in ends if item[3] & FLAG_ENCODED)
+        dut._log.info(f"NORM_CTRL {norm_ctrl}: {encoded} of {len(ends)} requests ENCODED")
         if norm_ctrl:
-            assert any(item[3] & FLAG_ENCODED for item in ends), "no request was ENCODED"
+            assert 0 < encoded < len(ends), "ENCODED set on no request or on every one"
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")

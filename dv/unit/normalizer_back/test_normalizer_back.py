@@ -67,6 +67,7 @@ class Source:
         self.norm_ctrl = norm_ctrl
         self.reqnum = rng.getrandbits(16)
         self.queue = []
+        self.encoded_kinds = set()
         self.restart()
 
     def restart(self):
@@ -95,6 +96,8 @@ class Source:
         if flags is None:
             flags = self.rng.getrandbits(10)
         chunk.marks.append((len(chunk.lanes), self.reqnum, self.image, flags))
+        self.stream.end_run()
+        self.encoded_kinds.add((flags >> 9 & 1, int(self.stream.encoded)))
         self.stream.end(self.reqnum, self.image, flags)
         self.reqnum = (self.reqnum + 1) & 0xFFFF
         self.new_request()
@@ -446,6 +449,12 @@ async def test_encoded_marker(dut):
         harness.add(source.segment([chunk]))
     await harness.run()
     harness.check()
+
+    # Every pairing of the incoming flag with the back half's own decode
+    kinds = set()
+    for source in harness.sources.values():
+        kinds |= source.encoded_kinds
+    assert kinds == {(0, 0), (0, 1), (1, 0), (1, 1)}, f"pairings seen {sorted(kinds)}"
 
 
 def with_nested(norm_ctrl):
