@@ -762,19 +762,26 @@ async def test_ctrl_change_with_tails(dut):
 @cocotb.test(timeout_time=3000, timeout_unit="us")
 async def test_random_settings(dut):
     """Random beats of every kind at each of the eight settings, with random backpressure."""
+    failures = []
     for norm_ctrl in range(8):
         harness = await start(dut, cocotb.RANDOM_SEED + 50 + norm_ctrl, clock=norm_ctrl == 0,
                               norm_ctrl=norm_ctrl, valid_chance=0.85, ready_chance=0.7)
         flows = [0x000, 0x001, 0x002, 0x7FE, 0x803, 0xFFF]
         harness.add_random(flows, 150, list(PROFILES), max_beats=5)
         await harness.run()
-        harness.check()
-        ends = [item for segment in harness.checker.expected for item in segment.stream.items
+
+        # Every setting runs, so that one failing setting hides no other
+        try:
+            harness.check()
+        except AssertionError as failure:
+            failures.append(f"NORM_CTRL {norm_ctrl}: {failure}")
+        ends = [item for stream in harness.checker.streams.values() for item in stream.items
                 if item[0] == "end"]
         encoded = sum(1 for item in ends if item[3] & FLAG_ENCODED)
         dut._log.info(f"NORM_CTRL {norm_ctrl}: {encoded} of {len(ends)} requests ENCODED")
-        if norm_ctrl:
-            assert 0 < encoded < len(ends), "ENCODED set on no request or on every one"
+        if norm_ctrl and not 0 < encoded < len(ends):
+            failures.append(f"NORM_CTRL {norm_ctrl}: ENCODED on {encoded} of {len(ends)} requests")
+    assert not failures, "; ".join(failures)
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")

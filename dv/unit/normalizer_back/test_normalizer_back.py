@@ -465,13 +465,18 @@ def with_nested(norm_ctrl):
 @cocotb.test(timeout_time=3000, timeout_unit="us")
 async def test_random_settings(dut):
     """Random chunks at each setting of step 3, with random valid and output ready."""
+    failures = []
     for norm_ctrl in SETTINGS:
         harness = await start(dut, cocotb.RANDOM_SEED + 20 + norm_ctrl, with_nested(norm_ctrl),
                               clock=norm_ctrl == SETTINGS[0], valid_chance=0.85,
                               ready_chance=0.7)
         harness.add_random([0x000, 0x001, 0x7FF, 0x800, 0xFFF], 250, end_chance=0.03)
         await harness.run()
-        harness.check()
+        try:
+            harness.check()
+        except AssertionError as failure:
+            failures.append(f"NORM_CTRL {norm_ctrl}: {failure}")
+    assert not failures, "; ".join(failures)
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
