@@ -159,6 +159,7 @@ class Expected:
         self.close = close
         self.stream = stream
         self.done, self.raw, self.section = stream.cut()
+        self.run_ended = False
 
     def bounds(self):
         """Lowest and highest stream position that the segment's end may leave. Called once
@@ -168,6 +169,8 @@ class Expected:
             return self.done, self.done
         stream = self.stream
         decoded = stream.decode(self.raw)[0]
+        if self.run_ended:
+            return self.done + len(decoded), self.done + len(decoded)
         sure = decided(stream.decode, self.raw)
         actual = []
         for item in stream.items[self.done:self.done + len(decoded)]:

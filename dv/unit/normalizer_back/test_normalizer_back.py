@@ -26,6 +26,7 @@ class Chunk:
     def __init__(self):
         self.lanes = []
         self.marks = []
+        self.hold = None
 
     def room(self):
         return IN_LANES - len(self.lanes)
@@ -46,6 +47,8 @@ class Chunk:
         for slot in range(len(self.marks), MARKERS):
             fields["mark"] |= rng.getrandbits(MARK_BITS) << (MARK_BITS * slot)
         fields["count"] = len(self.lanes)
+        fields["hold"] = int(self.hold is not None)
+        fields["hold_section"] = rng.randrange(8) if self.hold is None else self.hold
         return fields
 
 
@@ -139,7 +142,7 @@ class Source:
 
 
 class Harness:
-    def __init__(self, dut, seed, norm_ctrl, valid_chance=0.9, ready_chance=0.8):
+    def __init__(self, dut, seed, norm_ctrl, valid_chance=0.9, ready_chance=0.8, holds=True):
         self.dut = dut
         self.rng = random.Random(seed)
         self.norm_ctrl = norm_ctrl
@@ -148,6 +151,7 @@ class Harness:
         self.ready_chance = ready_chance
         self.segments = []
         self.checker = Checker(dut._log)
+        self.holds = holds
         self.input_waits = 0
         self.wait_cycles = []
         self.stall_cycles = 0
@@ -176,6 +180,39 @@ class Harness:
             count = self.rng.randint(1, 2)
         self.add_random([0xA00, 0xA01, 0x5A5], count, max_chunks=2)
 
+    def mark_holds(self):
+        """Tell the back half, as the front half would, that it holds the flow's next bytes.
+
+        The front half can hold bytes after a chunk only when the flow's next item is a text
+        byte, so we set hold on about half of those chunks, with that byte's section. A segment that
+        ends so with a new section has ended its run."""
+        rng = self.rng
+        order = {}
+        for segment in self.segments:
+            if segment.init:
+                order[segment.flow] = []
+            order.setdefault(segment.flow, []).extend((segment, index)
+                                                      for index in range(len(segment.chunks)))
+        for chunks in order.values():
+            for place, (segment, index) in enumerate(chunks):
+                chunk = segment.chunks[index]
+                section = None
+                if not chunk.marks or chunk.marks[-1][0] < len(chunk.lanes):
+                    for later, later_index in chunks[place + 1:]:
+                        following = later.chunks[later_index]
+                        if following.marks and following.marks[0][0] == 0:
+                            break
+                        if following.lanes:
+                            section = following.lanes[0][1]
+                            break
+                if section in (None, SEP) or rng.random() < 0.5:
+                    continue
+                chunk.hold = section
+                expected = segment.expected
+                if index == len(segment.chunks) - 1 and expected.raw and \
+                        section != expected.section:
+                    expected.run_ended = True
+
     def drive(self, segment, index):
         dut = self.dut
         for name, value in segment.chunks[index].encode(self.rng).items():
@@ -192,6 +229,8 @@ class Harness:
         dut.norm_ctrl.value = self.norm_ctrl
         for source in self.sources.values():
             source.stream.abandon()
+        if self.holds:
+            self.mark_holds()
         chunks = [(segment, index) for segment in self.segments
                   for index in range(len(segment.chunks))]
         self.segments = []
