@@ -628,6 +628,9 @@ with chunks that the front half would never send in that mix: 40 bytes of
 references or overlong forms, markers at every position and inside a
 sequence, a section change at every lane, and markers that already carry
 ENCODED. Lanes above the count and unused marker slots hold random values.
+``s_chunk_hold`` is driven as the front half would drive it, on about half of
+the chunks after which the flow's next item is a text byte, with that byte's
+section, so a segment that ends before a new section must send its run whole.
 The expected output of each run is the model's ``decode_step3`` followed by
 case folding, and SEP bytes pass unchanged. The output check is the one of
 the normalizer unit testbench, with up to 9 bytes of slack at a segment end.
