@@ -200,10 +200,17 @@ module tjw_normalizer_back #(
   reg [IN_LANES-1:0] in_alive;
   reg [IN_LANES-1:0] in_held;
   reg [IN_LANES*8-1:0] in_out;
+  reg [LEN_W-1:0] in_held_length;
+  reg [LEN_W-1:0] distance;
   reg covered;
 
   always @* begin
+    in_held_length = {LEN_W{1'b0}};
     for (c = 0; c < IN_LANES; c = c + 1) begin
+      distance = s_chunk_count[LEN_W-1:0] - c[LEN_W-1:0];
+      if (in_pending[c]) begin
+        in_held_length = in_held_length | distance;
+      end
       covered = 1'b0;
       in_held[c] = 1'b0;
       for (l = 0; l <= c; l = l + 1) begin
@@ -229,7 +236,7 @@ module tjw_normalizer_back #(
   reg  [      IN_LANES-1:0] k_no_dict_reg;
   reg  [      IN_LANES-1:0] k_alive_reg;
   reg  [      IN_LANES-1:0] k_decode_reg;
-  reg  [      IN_LANES-1:0] k_held_reg;
+  reg  [         LEN_W-1:0] k_held_length_reg;
   reg  [      IN_LANES-1:0] k_joins_reg;
   reg  [         POS_W-1:0] k_count_reg;
   reg                       k_mark_zero_reg;
@@ -292,7 +299,7 @@ module tjw_normalizer_back #(
       k_no_dict_reg      <= s_chunk_no_dict;
       k_alive_reg        <= in_alive;
       k_decode_reg       <= in_decode;
-      k_held_reg         <= in_held;
+      k_held_length_reg  <= in_held_length;
       k_joins_reg        <= in_joins;
       k_count_reg        <= s_chunk_count;
       k_mark_zero_reg    <= in_mark_zero;
@@ -555,12 +562,16 @@ module tjw_normalizer_back #(
 
   // Next held tail: the last TAIL joined bytes, of which the unfinished
   // sequence is a suffix
-  reg [LEN_W-1:0] held_count;
+  reg [LEN_W-1:0] tail_held_length;
+  reg [LEN_W-1:0] tail_distance_end;
 
   always @* begin
-    held_count = {LEN_W{1'b0}};
-    for (c = 0; c < IN_LANES; c = c + 1) begin
-      held_count = held_count + {{(LEN_W - 1) {1'b0}}, k_held_reg[c]};
+    tail_held_length = {LEN_W{1'b0}};
+    for (l = 0; l < TAIL; l = l + 1) begin
+      tail_distance_end = TAIL[LEN_W-1:0] + k_count_reg[LEN_W-1:0] - l[LEN_W-1:0];
+      if (tail_pending[l]) begin
+        tail_held_length = tail_held_length | tail_distance_end;
+      end
     end
     state_next = {TAIL_W{1'b0}};
     state_next[T_SECTION+:SEC_W] = tail_section;
@@ -579,9 +590,9 @@ module tjw_normalizer_back #(
       end
     end
     if (tail_still_pending) begin
-      state_next[T_LENGTH+:LEN_W] = tail_length + k_count_reg[LEN_W-1:0];
+      state_next[T_LENGTH+:LEN_W] = tail_held_length;
     end else begin
-      state_next[T_LENGTH+:LEN_W] = held_count;
+      state_next[T_LENGTH+:LEN_W] = k_held_length_reg;
     end
     state_next[T_ENCODED] = rest_encoded;
   end
