@@ -26,6 +26,7 @@ class Chunk:
     def __init__(self):
         self.lanes = []
         self.marks = []
+        self.hold = None
 
     def room(self):
         return IN_LANES - len(self.lanes)
@@ -46,6 +47,8 @@ class Chunk:
         for slot in range(len(self.marks), MARKERS):
             fields["mark"] |= rng.getrandbits(MARK_BITS) << (MARK_BITS * slot)
         fields["count"] = len(self.lanes)
+        fields["hold"] = int(self.hold is not None)
+        fields["hold_section"] = rng.randrange(8) if self.hold is None else self.hold
         return fields
 
 
@@ -67,6 +70,7 @@ class Source:
         self.norm_ctrl = norm_ctrl
         self.reqnum = rng.getrandbits(16)
         self.queue = []
+        self.encoded_kinds = set()
         self.restart()
 
     def restart(self):
@@ -95,6 +99,8 @@ class Source:
         if flags is None:
             flags = self.rng.getrandbits(10)
         chunk.marks.append((len(chunk.lanes), self.reqnum, self.image, flags))
+        self.stream.end_run()
+        self.encoded_kinds.add((flags >> 9 & 1, int(self.stream.encoded)))
         self.stream.end(self.reqnum, self.image, flags)
         self.reqnum = (self.reqnum + 1) & 0xFFFF
         self.new_request()
@@ -136,7 +142,7 @@ class Source:
 
 
 class Harness:
-    def __init__(self, dut, seed, norm_ctrl, valid_chance=0.9, ready_chance=0.8):
+    def __init__(self, dut, seed, norm_ctrl, valid_chance=0.9, ready_chance=0.8, holds=True):
         self.dut = dut
         self.rng = random.Random(seed)
         self.norm_ctrl = norm_ctrl
@@ -145,6 +151,7 @@ class Harness:
         self.ready_chance = ready_chance
         self.segments = []
         self.checker = Checker(dut._log)
+        self.holds = holds
         self.input_waits = 0
         self.wait_cycles = []
         self.stall_cycles = 0
@@ -173,6 +180,39 @@ class Harness:
             count = self.rng.randint(1, 2)
         self.add_random([0xA00, 0xA01, 0x5A5], count, max_chunks=2)
 
+    def mark_holds(self):
+        """Tell the back half, as the front half would, that it holds the flow's next bytes.
+
+        The front half can hold bytes after a chunk only when the flow's next item is a text
+        byte, so we set hold on about half of those chunks, with that byte's section. A segment that
+        ends so with a new section has ended its run."""
+        rng = self.rng
+        order = {}
+        for segment in self.segments:
+            if segment.init:
+                order[segment.flow] = []
+            order.setdefault(segment.flow, []).extend((segment, index)
+                                                      for index in range(len(segment.chunks)))
+        for chunks in order.values():
+            for place, (segment, index) in enumerate(chunks):
+                chunk = segment.chunks[index]
+                section = None
+                if not chunk.marks or chunk.marks[-1][0] < len(chunk.lanes):
+                    for later, later_index in chunks[place + 1:]:
+                        following = later.chunks[later_index]
+                        if following.marks and following.marks[0][0] == 0:
+                            break
+                        if following.lanes:
+                            section = following.lanes[0][1]
+                            break
+                if section in (None, SEP) or rng.random() < 0.5:
+                    continue
+                chunk.hold = section
+                expected = segment.expected
+                if index == len(segment.chunks) - 1 and expected.raw and \
+                        section != expected.section:
+                    expected.run_ended = True
+
     def drive(self, segment, index):
         dut = self.dut
         for name, value in segment.chunks[index].encode(self.rng).items():
@@ -189,6 +229,8 @@ class Harness:
         dut.norm_ctrl.value = self.norm_ctrl
         for source in self.sources.values():
             source.stream.abandon()
+        if self.holds:
+            self.mark_holds()
         chunks = [(segment, index) for segment in self.segments
                   for index in range(len(segment.chunks))]
         self.segments = []
@@ -447,6 +489,12 @@ async def test_encoded_marker(dut):
     await harness.run()
     harness.check()
 
+    # Every pairing of the incoming flag with the back half's own decode
+    kinds = set()
+    for source in harness.sources.values():
+        kinds |= source.encoded_kinds
+    assert kinds == {(0, 0), (0, 1), (1, 0), (1, 1)}, f"pairings seen {sorted(kinds)}"
+
 
 def with_nested(norm_ctrl):
     # PCT_NESTED means nothing to the back half, so we set it in two of the four runs
@@ -456,13 +504,18 @@ def with_nested(norm_ctrl):
 @cocotb.test(timeout_time=3000, timeout_unit="us")
 async def test_random_settings(dut):
     """Random chunks at each setting of step 3, with random valid and output ready."""
+    failures = []
     for norm_ctrl in SETTINGS:
         harness = await start(dut, cocotb.RANDOM_SEED + 20 + norm_ctrl, with_nested(norm_ctrl),
                               clock=norm_ctrl == SETTINGS[0], valid_chance=0.85,
                               ready_chance=0.7)
         harness.add_random([0x000, 0x001, 0x7FF, 0x800, 0xFFF], 250, end_chance=0.03)
         await harness.run()
-        harness.check()
+        try:
+            harness.check()
+        except AssertionError as failure:
+            failures.append(f"NORM_CTRL {norm_ctrl}: {failure}")
+    assert not failures, "; ".join(failures)
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
