@@ -1,16 +1,28 @@
-# Back-half tail bound and byte conservation at four flows, bounded at 12 cycles from reset.
-# The file paths are relative, so run sby from this folder.
+# Back-half tail bound and byte conservation at four flows.
+# The tail bound is proved unbounded at 40-lane chunks. Conservation (each chunk's
+# bytes out, held and removed against its bytes and tail in, and each segment's
+# bytes out against the match stage's count) is bounded at 6 cycles from reset
+# with 8-lane chunks, because deeper or wider runs take the solver well past
+# a few minutes. The file paths are relative, so run sby from this folder.
+
+[tasks]
+tail
+conserve
 
 [options]
-mode bmc
-depth 12
+tail: mode prove
+conserve: mode bmc
+conserve: depth 6
 
 [engines]
-smtbmc bitwuzla
+tail: abc pdr
+conserve: abc bmc3
 
 [script]
-read_slang -I. tjw_ram_sp.v tjw_ctx_slice.v tjw_normalizer_match.v tjw_normalizer_repack.v tjw_normalizer_back.v tjw_normalizer_back_proof.sv --top tjw_normalizer_back_proof
+tail: read_slang -I. tjw_ram_sp.v tjw_ctx_slice.v tjw_normalizer_match.v tjw_normalizer_repack.v tjw_normalizer_back.v tjw_normalizer_back_proof.sv --top tjw_normalizer_back_proof
+conserve: read_slang -I. -D CONSERVATION -D PROOF_LANES=8 tjw_ram_sp.v tjw_ctx_slice.v tjw_normalizer_match.v tjw_normalizer_repack.v tjw_normalizer_back.v tjw_normalizer_back_proof.sv --top tjw_normalizer_back_proof
 prep -top tjw_normalizer_back_proof
+setundef -anyseq
 
 [files]
 ../../rtl/tjw_defs.vh

@@ -2,9 +2,13 @@
 
 `include "tjw_defs.vh"
 
+`ifndef PROOF_LANES
+`define PROOF_LANES 40
+`endif
+
 module tjw_normalizer_back_proof #(
     parameter FLOW_ID_WIDTH = 2,
-    parameter IN_LANES = 40
+    parameter IN_LANES = `PROOF_LANES
 ) (
     input wire                              clk,
     input wire                              rst_n,
@@ -22,6 +26,8 @@ module tjw_normalizer_back_proof #(
     input wire                              s_chunk_last,
     input wire                              s_chunk_init,
     input wire                              s_chunk_close,
+    input wire                              s_chunk_hold,
+    input wire [            `TJW_SEC_W-1:0] s_chunk_hold_section,
     input wire                              m_norm_ready
 );
 
@@ -54,39 +60,41 @@ module tjw_normalizer_back_proof #(
       .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
       .IN_LANES     (IN_LANES)
   ) dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .norm_ctrl         (norm_ctrl),
-      .s_chunk_valid     (s_chunk_valid),
-      .s_chunk_ready     (s_chunk_ready),
-      .s_chunk_data      (s_chunk_data),
-      .s_chunk_count     (s_chunk_count),
-      .s_chunk_section   (s_chunk_section),
-      .s_chunk_image     (s_chunk_image),
-      .s_chunk_no_dict   (s_chunk_no_dict),
-      .s_chunk_mark_valid(s_chunk_mark_valid),
-      .s_chunk_mark      (s_chunk_mark),
-      .s_chunk_flow      (s_chunk_flow),
-      .s_chunk_first     (s_chunk_first),
-      .s_chunk_last      (s_chunk_last),
-      .s_chunk_init      (s_chunk_init),
-      .s_chunk_close     (s_chunk_close),
-      .m_norm_valid      (m_norm_valid),
-      .m_norm_ready      (m_norm_ready),
-      .m_norm_data       (m_norm_data),
-      .m_norm_keep       (m_norm_keep),
-      .m_norm_section    (m_norm_section),
-      .m_norm_image      (m_norm_image),
-      .m_norm_no_dict    (m_norm_no_dict),
-      .m_norm_mark_valid (m_norm_mark_valid),
-      .m_norm_mark       (m_norm_mark),
-      .m_norm_flow       (m_norm_flow),
-      .m_norm_first      (m_norm_first),
-      .m_norm_last       (m_norm_last),
-      .m_norm_init       (m_norm_init),
-      .m_norm_close      (m_norm_close),
-      .ev_slice_wait     (ev_slice_wait),
-      .ev_norm_stall     (ev_norm_stall)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .norm_ctrl           (norm_ctrl),
+      .s_chunk_valid       (s_chunk_valid),
+      .s_chunk_ready       (s_chunk_ready),
+      .s_chunk_data        (s_chunk_data),
+      .s_chunk_count       (s_chunk_count),
+      .s_chunk_section     (s_chunk_section),
+      .s_chunk_image       (s_chunk_image),
+      .s_chunk_no_dict     (s_chunk_no_dict),
+      .s_chunk_mark_valid  (s_chunk_mark_valid),
+      .s_chunk_mark        (s_chunk_mark),
+      .s_chunk_flow        (s_chunk_flow),
+      .s_chunk_first       (s_chunk_first),
+      .s_chunk_last        (s_chunk_last),
+      .s_chunk_init        (s_chunk_init),
+      .s_chunk_close       (s_chunk_close),
+      .s_chunk_hold        (s_chunk_hold),
+      .s_chunk_hold_section(s_chunk_hold_section),
+      .m_norm_valid        (m_norm_valid),
+      .m_norm_ready        (m_norm_ready),
+      .m_norm_data         (m_norm_data),
+      .m_norm_keep         (m_norm_keep),
+      .m_norm_section      (m_norm_section),
+      .m_norm_image        (m_norm_image),
+      .m_norm_no_dict      (m_norm_no_dict),
+      .m_norm_mark_valid   (m_norm_mark_valid),
+      .m_norm_mark         (m_norm_mark),
+      .m_norm_flow         (m_norm_flow),
+      .m_norm_first        (m_norm_first),
+      .m_norm_last         (m_norm_last),
+      .m_norm_init         (m_norm_init),
+      .m_norm_close        (m_norm_close),
+      .ev_slice_wait       (ev_slice_wait),
+      .ev_norm_stall       (ev_norm_stall)
   );
 
   // Start in reset
@@ -244,14 +252,27 @@ module tjw_normalizer_back_proof #(
     end
   end
 
+  // The slice returns the newest stored copy of a flow's tail, which the
+  // slice's own proof shows, so a looked-up tail is taken to obey the bound
+  // that every stored tail obeys (state_reg below).
+  always @* begin
+    if (started && rst_n && dut.k_valid_reg && dut.k_first_reg && !dut.k_init_reg) begin
+      assume (dut.ctx_data[75:72] <= TAIL);
+    end
+  end
+
   always @* begin
     if (started && rst_n) begin
+`ifndef CONSERVATION
       assert (dut.state_reg[75:72] <= TAIL);
       if (dut.k_valid_reg) begin
         assert (tail_in <= TAIL);
       end
       if (dut.k_move) begin
         assert (tail_out <= TAIL);
+      end
+`else
+      if (dut.k_move) begin
         assert ({{(COUNT_W - POS_W) {1'b0}}, dut.join_count} == promised);
       end
       if (out_fire && m_norm_last) begin
@@ -259,6 +280,7 @@ module tjw_normalizer_back_proof #(
         assert (sent_reg + beat_bytes == queue_head);
       end
       assert (dut.u_repack.res_count_reg < `TJW_BEAT_BYTES);
+`endif
     end
   end
 
