@@ -22,6 +22,8 @@ module tjw_normalizer_back_cover #(
     input logic                     k_mark_zero,
     input logic                     k_last,
     input logic                     k_close,
+    input logic                     k_hold,
+    input logic [   `TJW_SEC_W-1:0] k_hold_section,
     input logic [              3:0] state_length,
     input logic                     ev_norm_stall
 );
@@ -100,8 +102,11 @@ module tjw_normalizer_back_cover #(
 
   // Held tails ended by each kind of run end, at each length
   wire flushed = k_move && (tail_length != 0) && !tail_pending;
+  // A section change is seen in the chunk's first lane, or behind an empty
+  // chunk in the bytes the front half holds back
   wire [2:0] flush_cause = {
-    !k_mark_zero && k_count != 0 && first_section != tail_section,
+    !k_mark_zero && ((k_count != 0 && first_section != tail_section) ||
+                     (k_count == 0 && k_hold && k_hold_section != tail_section)),
     !k_mark_zero && k_count == 0 && k_last && k_close,
     k_mark_zero
   };
@@ -136,23 +141,25 @@ endmodule
 bind tjw_normalizer_back tjw_normalizer_back_cover #(
     .IN_LANES(IN_LANES)
 ) u_back_cover (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .norm_ctrl    (norm_ctrl),
-    .k_load       (k_load),
-    .k_move       (k_move),
-    .chunk_window (in_window),
-    .chunk_decode (in_decode),
-    .tail_window  (tail_window),
-    .tail_decode  (tail_decode),
-    .tail_length  (tail_length),
-    .tail_pending (tail_still_pending),
-    .tail_section (tail_section),
-    .first_section(k_section_reg[2:0]),
-    .k_count      (k_count_reg),
-    .k_mark_zero  (k_mark_zero_reg),
-    .k_last       (k_last_reg),
-    .k_close      (k_close_reg),
-    .state_length (state_reg[75:72]),
-    .ev_norm_stall(ev_norm_stall)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .norm_ctrl     (norm_ctrl),
+    .k_load        (k_load),
+    .k_move        (k_move),
+    .chunk_window  (in_window),
+    .chunk_decode  (in_decode),
+    .tail_window   (tail_window),
+    .tail_decode   (tail_decode),
+    .tail_length   (tail_length),
+    .tail_pending  (tail_still_pending),
+    .tail_section  (tail_section),
+    .first_section (k_section_reg[2:0]),
+    .k_count       (k_count_reg),
+    .k_mark_zero   (k_mark_zero_reg),
+    .k_last        (k_last_reg),
+    .k_close       (k_close_reg),
+    .k_hold        (k_hold_reg),
+    .k_hold_section(k_hold_section_reg),
+    .state_length  (state_reg[75:72]),
+    .ev_norm_stall (ev_norm_stall)
 );
