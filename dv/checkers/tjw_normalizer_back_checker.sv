@@ -71,6 +71,10 @@ module tjw_normalizer_back_checker #(
   a_next_tail_bound :
   assert property (@(posedge clk) disable iff (!rst_n) k_move |-> next_length <= TAIL);
 
+  // A held tail is one unfinished sequence, so only its first byte can start one
+  a_one_tail_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n) k_move |-> $onehot0(tail_decode));
+
   // Every joined byte leaves, stays held or is removed by a sequence
   int chunk_balance;
 
