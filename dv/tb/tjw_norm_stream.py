@@ -143,11 +143,21 @@ def render(items):
     return "".join(text)
 
 
-def expand(items):
-    """Every item list that a stream with choices stands for."""
-    pieces = [[[item]] if item[0] != "choice" else item[1] for item in items]
-    for combination in itertools.product(*pieces):
-        yield [item for piece in combination for item in piece]
+def match(items, seen):
+    """Where seen stops matching a stream with choices, or None when all of it matches.
+
+    The options of a choice each end with their request's end, so at most one of them can
+    match at a given place and the first that does is taken."""
+    position = 0
+    for item in items:
+        options = item[1] if item[0] == "choice" else [[item]]
+        for option in options:
+            if seen[position:position + len(option)] == option:
+                position += len(option)
+                break
+        else:
+            return position
+    return None if position == len(seen) else position
 
 
 class Expected:
@@ -300,11 +310,11 @@ class Checker:
         if self.loose:
             for key, stream in self.streams.items():
                 seen = self.gathered.get(key, [])
-                if not any(seen == choice[:len(seen)] and len(choice) - len(seen) <= stream.slack
-                           for choice in expand(stream.items)):
-                    first = next(expand(stream.items))
-                    self.error(f"stream of {len(seen)} items matches none of its outcomes: "
-                               f"seen {seen[-24:]}, first outcome {first[-24:]}")
+                place = match(stream.items, seen)
+                if place is not None:
+                    self.error(f"stream of {len(seen)} items matches none of its outcomes from "
+                               f"item {place}: after {render(seen[max(0, place - 16):place])}, "
+                               f"seen {render(seen[place:place + 16])}")
         if self.held_longer:
             self.log.info(f"{len(self.held_longer)} segment ends held more than the undecided "
                           f"sequence, first {self.held_longer[0]}")

@@ -1,5 +1,6 @@
 """Unit tests of tjw_normalizer against the reference model's run decoding."""
 
+import itertools
 import random
 
 import cocotb
@@ -274,10 +275,12 @@ class Harness:
             return self.ready_pattern(cycle)
         return self.rng.random() < self.ready_chance
 
-    async def run(self, limit=200000, final=True):
+    async def run(self, limit=200000, final=True, changes=()):
         """Drive the queued segments and check every output segment until all are back.
-        A final run cuts every open run short, as nothing more of it will come."""
+        A final run cuts every open run short, as nothing more of it will come. Changes are
+        (cycle, setting) pairs applied to norm_ctrl while the beats flow."""
         dut = self.dut
+        changes = dict(changes)
         dut.norm_ctrl.value = self.norm_ctrl
         if final:
             for source in self.sources.values():
@@ -288,6 +291,8 @@ class Harness:
         checker = self.checker
         position = 0
         for cycle in range(limit):
+            if cycle in changes:
+                dut.norm_ctrl.value = changes[cycle]
             offered = position < len(beats) and self.rng.random() < self.valid_chance
             if offered:
                 self.drive(*beats[position])
@@ -824,3 +829,85 @@ async def test_stall_count(dut):
                 f"{harness.stall_cycles} stall cycles, input held {harness.input_waits}"
         else:
             assert harness.stall_cycles == 0, f"{harness.stall_cycles} stall cycles without tails"
+
+
+def live_piece(rng):
+    """A whole sequence of one kind, or letters, that decodes the same inside a run as alone."""
+    return rng.choice([
+        level2_escape(rng, *rng.choice(LEVEL2_FORMS), value=rng.choice(b"ghijkmnoqrsuvwyz")),
+        rng.choice([b"&lt;", b"&gt;", b"&amp;", b"&quot;", b"&apos;"]),
+        numeric_reference(rng, value=rng.randrange(0x41, 0x5B), digits=rng.randint(1, 5)),
+        rng.choice([b"\xC1\x81", b"\xE0\x81\x81", b"\xF0\x80\x81\x81", b"%C1%81"]),
+        b"%26lt;", b"%2B", bytes(rng.choice(b"ghijkmnoqrsuvwyz") for _ in range(3)),
+    ])
+
+
+def request_outcomes(source, pieces, section, flags, settings):
+    """Item lists of one request whose pieces may each be decoded under either setting."""
+    options = []
+    for choice in itertools.product(settings, repeat=len(pieces)):
+        decoded = [normalize_run(piece, False, setting) for piece, setting in zip(pieces, choice)]
+        encoded = any(flag for _, flag in decoded)
+        items = [("byte", value, section, source.image, source.no_dict)
+                 for data, _ in decoded for value in data]
+        items.append(("end", source.reqnum, source.image, flags | (FLAG_ENCODED if encoded else 0)))
+        options.append(items)
+    return options
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_ctrl_change_in_traffic(dut):
+    """NORM_CTRL changes while beats of four flows are in flight. Every sequence must leave
+    decoded wholly under one of the two settings, and no byte may be lost or duplicated."""
+    harness = await start(dut, cocotb.RANDOM_SEED + 70, norm_ctrl=0, loose=True,
+                          valid_chance=0.9, ready_chance=0.8)
+    rng = harness.rng
+    flows = [0xC00, 0xC01, 0xC02, 0xC03]
+    for _ in range(12):
+        old = harness.norm_ctrl
+        new = rng.choice([setting for setting in range(8) if setting != old])
+        segments = {}
+        for flow in flows:
+            source = harness.source(flow)
+            stream = Stream(None, 0)
+            beats = [Beat(rng)]
+            lane = 0
+            for _ in range(rng.randint(4, 8)):
+                section = rng.choice((LINE, URI, HDR))
+                pieces = [live_piece(rng) + b"z" for _ in range(rng.randint(1, 4))]
+                flags = rng.getrandbits(9)
+                stream.items.append(("choice", request_outcomes(source, pieces, section, flags,
+                                                                (old, new))))
+
+                # Bytes with a few holes, and the request's end right after its last byte
+                for value in b"".join(pieces):
+                    if lane and rng.random() < 0.1:
+                        lane += 1
+                    if lane >= BEAT_BYTES or (lane and rng.random() < 0.03):
+                        beats.append(Beat(rng))
+                        lane = 0
+                    source.put(beats[-1], lane, value, section)
+                    lane += 1
+                if len(beats[-1].marks) == MARKERS:
+                    beats.append(Beat(rng))
+                    lane = 0
+                source.mark(beats[-1], lane, flags)
+
+            cut = rng.randint(1, len(beats))
+            segments[flow] = []
+            for part in (beats[:cut], beats[cut:]):
+                if part:
+                    init = not source.started
+                    source.started = True
+                    segment = Segment(flow, part, init, False, None)
+                    segment.expected = Expected(flow, init, False, stream)
+                    segments[flow].append(segment)
+
+        # Segments of the four flows in turn
+        while any(segments.values()):
+            for flow in flows:
+                if segments[flow]:
+                    harness.add(segments[flow].pop(0))
+        await harness.run(final=False, changes=[(rng.randrange(2, 40), new)])
+        harness.norm_ctrl = new
+    harness.check()
