@@ -615,6 +615,8 @@ cannot change), and the test logs how often it did.
      - A segment with ``init`` after one that left a tail, so the tail is lost and the new bytes decode alone
    * - ``test_ctrl_change_with_tails``
      - ``NORM_CTRL`` changed from each setting to each other while 13 flows hold tails of both halves in their slices. Each held sequence must leave decoded wholly under the old or wholly under the new setting, with ENCODED to match
+   * - ``test_ctrl_change_in_traffic``
+     - ``NORM_CTRL`` changed twelve times while beats of four flows are in flight. Each request is whole sequences separated by letters, and each sequence may leave decoded under either setting, but no byte may be lost or duplicated
    * - ``test_random_settings``
      - Random beats rich in nested escapes, references and overlong forms at each of the eight settings, random valid and ready, and at least one ENCODED request per setting with a step on
    * - ``test_stall_count``
