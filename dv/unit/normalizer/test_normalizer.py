@@ -911,3 +911,61 @@ async def test_ctrl_change_in_traffic(dut):
         await harness.run(final=False, changes=[(rng.randrange(2, 40), new)])
         harness.norm_ctrl = new
     harness.check()
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_pause_inside_segment(dut):
+    """Input idle for 30 cycles before a segment's last beat: every byte already decided must
+    have left by then, as the bytes of a request never wait for later traffic."""
+    for norm_ctrl in (0, ALL_ON):
+        harness = await start(dut, cocotb.RANDOM_SEED + 80 + norm_ctrl, clock=norm_ctrl == 0,
+                              norm_ctrl=norm_ctrl)
+        rng = harness.rng
+        checker = harness.checker
+        plan = []
+        for round_index in range(40):
+            source = harness.source(0xD00 + round_index % 3)
+            profile = PROFILES[rng.choice(["plain", "encoded", "step3", "escapes"])]
+            beats = [source.random_beat(profile) for _ in range(rng.randint(1, 3))]
+            middle = Expected(source.flow, False, False, source.stream)
+            beats.append(source.random_beat(profile))
+            segment = source.segment(beats)
+            harness.add(segment)
+            plan.append((segment, middle))
+        for source in harness.sources.values():
+            source.stream.abandon()
+
+        dut = harness.dut
+        dut.m_norm_ready.value = 1
+        for segment, middle in plan:
+            for index in range(len(segment.beats)):
+                if index == len(segment.beats) - 1:
+                    dut.s_byte_valid.value = 0
+                    for _ in range(30):
+                        await ReadOnly()
+                        if int(dut.m_norm_valid.value):
+                            checker.collect(sample(dut))
+                        await RisingEdge(dut.clk)
+                    key = id(segment.expected.stream)
+                    sent = checker.position.get(key, 0)
+                    if checker.open_segment is not None:
+                        sent += len(checker.open_segment["items"])
+                    low, _ = middle.bounds()
+                    assert sent >= low, \
+                        f"flow {segment.flow:#x}: {sent} items out after the pause, {low} decided"
+                harness.drive(segment, index)
+                while True:
+                    await ReadOnly()
+                    taken = int(dut.s_byte_ready.value)
+                    if int(dut.m_norm_valid.value):
+                        checker.collect(sample(dut))
+                    await RisingEdge(dut.clk)
+                    if taken:
+                        break
+        dut.s_byte_valid.value = 0
+        for _ in range(40):
+            await ReadOnly()
+            if int(dut.m_norm_valid.value):
+                checker.collect(sample(dut))
+            await RisingEdge(dut.clk)
+        harness.check()
