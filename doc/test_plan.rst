@@ -619,6 +619,8 @@ cannot change), and the test logs how often it did.
      - ``NORM_CTRL`` changed twelve times while beats of four flows are in flight. Each request is whole sequences separated by letters, and each sequence may leave decoded under either setting, but no byte may be lost or duplicated
    * - ``test_random_settings``
      - Random beats rich in nested escapes, references and overlong forms at each of the eight settings, random valid and ready, and at least one ENCODED request per setting with a step on
+   * - ``test_pause_inside_segment``
+     - The input idle for 30 cycles before a segment's last beat, at settings 0 and 7. Every byte already decided must have left by then, because a request's bytes never wait for later traffic
    * - ``test_stall_count``
      - Segments of two full beats, every other one carrying ``&#0000065`` into the next, at full rate. The beats out beyond the beats in must cost as many input cycles, counted on ``ev_norm_stall``, and the same traffic without the tail counts none
 
