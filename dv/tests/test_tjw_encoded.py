@@ -1,0 +1,593 @@
+"""Nested percent, overlong UTF-8 and character-reference decoding at the top level."""
+
+import codecs
+import copy
+import os
+
+import cocotb
+
+import tjw_http as http
+import tjw_regs as regs
+import tjw_traffic as traffic
+from test_tjw_scrub import preload
+from tjw_dict_ram import DictRam
+from tjw_env import TjwEnv
+
+BEAT = traffic.BEAT_BYTES
+CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "cases", "encoded_sequences.txt")
+CHECKED_COUNTERS = regs.MODEL_COUNTERS + [regs.CNT_FLAG_ENCODED]
+LINE_LIMIT = 8192
+SCRUB_DEFAULT = regs.scrub_ctrl(True, 4096)
+SECTIONS = ("uri", "query", "header", "form", "body")
+
+
+def load_sequences():
+    groups = {}
+    with open(CASES, encoding="ascii") as handle:
+        for line in handle:
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            group, text = line.split(None, 1)
+            groups.setdefault(group, []).append(codecs.escape_decode(text)[0])
+    return groups
+
+
+SEQUENCES = load_sequences()
+DECODING = SEQUENCES["nested"] + SEQUENCES["entity"] + SEQUENCES["overlong"]
+FAILING = SEQUENCES["failing"]
+
+# The longest undecided tails: front (second-level escape) and back (reference), with the byte
+# that completes each and one that leaves it literal
+FRONT_TAILS = [(b"%25%34%3", b"1", b"G"), (b"%25%32%3", b"7", b"%"), (b"%%34%3", b"1", b"z")]
+BACK_TAILS = [(b"&#0000065", b";", b"5"), (b"&#x000041", b"g", b"F"), (b"&#0000039", b"x", b"0")]
+
+
+# Set-up and checks
+
+async def start(env, norm=regs.NORM_ALL, image_seed=7):
+    """Reset, one image through the back door, NORM_CTRL set."""
+    await env.start()
+    await env.reg_write(regs.SCRUB_CTRL, SCRUB_DEFAULT)
+    await preload(env, DictRam(env.dut, env.model), 0, traffic.random_image(image_seed, env.dict_addr_width))
+    await env.commit(0)
+    await env.reg_read(regs.ID)
+    await set_norm(env, norm)
+
+
+async def set_norm(env, value):
+    await env.reg_write(regs.NORM_CTRL, value)
+    await env.reg_read(regs.NORM_CTRL)
+
+
+async def finish(env, limit=100000):
+    await env.drain(limit=limit)
+    env.set_backpressure(0)
+    await env.check_counters(CHECKED_COUNTERS)
+    env.check()
+
+
+def encoded_share(env):
+    verdicts = [verdict for _, verdict in env.scoreboard.received]
+    return sum(1 for verdict in verdicts if verdict.flags & regs.ENCODED), len(verdicts)
+
+
+# Requests that carry a sequence
+
+def carrier(section, text):
+    """A whole request that holds text in one section."""
+    if section == "uri":
+        return http.get(b"/p" + text + b"/q?x=1")
+    if section == "query":
+        return http.get(b"/p?v=" + text + b"&w=2")
+    if section == "header":
+        return http.request_head(b"GET", b"/h", [(b"Host", b"example.com"), (b"X-Value", text)])
+    if section == "form":
+        return http.post(b"/f", b"v=" + text + b"&w=2")
+    return http.post(b"/b", b"v=" + text, form=False)
+
+
+def carried(section, sequence):
+    """A request with ab, the sequence and cd in one section, and the sequence's offset."""
+    text = b"ab" + sequence + b"cd"
+    request = carrier(section, text)
+    return request, request.index(text) + 2
+
+
+def run_end_cases(prefix):
+    """(name, segments, close) for a run cut right after prefix in several ways. Each segment is
+    (bytes, open); the flow is closed at the end of the last one unless close says otherwise."""
+    value = b"ab" + prefix
+    head = b"POST /c HTTP/1.1\r\nHost: example.com\r\n"
+    return [
+        ("uri end", [(http.get(b"/" + value + b"?x=1"), True)], "close"),
+        ("query end", [(http.get(b"/p?v=" + value), True)], "close"),
+        ("header end", [(http.request_head(b"GET", b"/h", [(b"X-Value", value)]), True)], "close"),
+        ("body end", [(http.post(b"/e", value, form=False) + http.get(b"/next?x=y"), True)], "close"),
+        ("form end", [(http.post(b"/e", b"v=" + value), True)], "close"),
+        ("chunk end", [(http.chunked(b"/k", [b"v=a", value]), True)], "close"),
+        ("close in query", [(b"GET /p?v=" + value, True)], "close"),
+        ("abort in header", [(b"GET /h HTTP/1.1\r\nX-Value: " + value, True)], "abort"),
+        ("close in body", [(head + b"Content-Length: 90\r\n\r\n" + value, True)], "close"),
+        ("abort in uri", [(b"GET /" + value, True)], "abort"),
+        ("reopen in form", [(head + b"Content-Type: application/x-www-form-urlencoded\r\n"
+                             b"Content-Length: 90\r\n\r\nv=" + value, True),
+                            (http.get(b"/again?after=reopen"), True)], "close"),
+    ]
+
+
+# Every undecided tail, byte by byte
+
+@cocotb.test()
+async def test_tails_across_segments(dut):
+    """Each prefix of every decoding sequence ends a segment, the rest of the request follows after
+    another flow's segment. The same prefixes end a beat inside one segment."""
+    env = TjwEnv(dut, seed=301)
+    await start(env)
+    flow = 0x100
+    for index, sequence in enumerate(DECODING):
+        if index == len(DECODING) // 2:
+            env.set_backpressure(0.4, long_chance=0.005, long_cycles=(50, 400))
+        for length in range(1, len(sequence)):
+            section = SECTIONS[(index + length) % len(SECTIONS)]
+            request, offset = carried(section, sequence)
+            cut = offset + length
+            env.send(traffic.segment_beats(flow, request[:cut], open=True))
+            for segment in env.other_flows(1, exclude=(flow,)):
+                env.send(segment)
+            env.send(traffic.segment_beats(flow, request[cut:], close=True))
+
+            # Cut by a beat end instead
+            sizes = [BEAT] * (cut // BEAT) + ([cut % BEAT] if cut % BEAT else [])
+            env.send(traffic.segment_beats(flow + 1, request + request, open=True, close=True,
+                                           beat_sizes=sizes + [BEAT] * 8))
+            flow = 0x100 + (flow + 2 - 0x100) % 0x800
+        await env.drain()
+    await finish(env)
+    encoded, total = encoded_share(env)
+    dut._log.info("%d of %d verdicts flagged ENCODED", encoded, total)
+    assert encoded > total // 3, f"only {encoded} of {total} verdicts flagged ENCODED"
+
+
+@cocotb.test()
+async def test_tails_cut_by_run_end(dut):
+    """Each prefix of every decoding sequence, and the whole sequence, ends its run: at a section
+    change, a request end, a close, an abort and a reopen."""
+    env = TjwEnv(dut, seed=302)
+    await start(env)
+    flow = 0x900
+    count = 0
+    for index, sequence in enumerate(DECODING):
+        if index == len(DECODING) // 2:
+            env.set_backpressure(0.3, long_chance=0.005, long_cycles=(50, 400))
+        for length in range(1, len(sequence) + 1):
+            for _, segments, ending in run_end_cases(sequence[:length]):
+                for number, (data, reopen) in enumerate(segments):
+                    final = number == len(segments) - 1
+                    env.send(traffic.segment_beats(flow, data, open=reopen, close=final and ending == "close",
+                                                   abort=final and ending == "abort"))
+                flow = 0x900 + (flow + 1 - 0x900) % 0x600
+                count += 1
+        await env.drain()
+    await finish(env)
+    dut._log.info("%d cut runs", count)
+
+
+def long_line_request(prefix, where, rng):
+    """A request whose line reaches the specification's limit right after prefix, so that the
+    malformed-line cut falls inside the sequence."""
+    filler = b"".join(http.random_word(rng, 3, 8) + b"/" for _ in range(LINE_LIMIT // 5))
+    if where == "query":
+        head = b"GET /long?v="
+        room = LINE_LIMIT - len(head) - len(prefix)
+        return head + filler[:room] + prefix + b"more HTTP/1.1\r\n\r\n"
+    head = b"GET /h HTTP/1.1\r\n"
+    name = b"X-Long: "
+    room = LINE_LIMIT - len(name) - len(prefix)
+    return head + name + filler[:room] + prefix + b"more\r\n\r\n"
+
+
+@cocotb.test()
+async def test_tails_cut_by_long_line(dut):
+    """A line over the limit cuts the request right after each prefix of the longest sequences."""
+    env = TjwEnv(dut, seed=303)
+    await start(env)
+    longest = [b"%25%32%37", b"%%34%31", b"&#0000065;", b"&#x000041;", b"&quot;", b"&apos;",
+               b"\xF0\x80\x81\x81", b"\xE0\x81\x81", b"\xC1\x81"]
+    flow = 0xE00
+    for index, sequence in enumerate(longest):
+        if index % 3 == 2:
+            env.set_backpressure(0.3)
+        for length in range(1, len(sequence) + 1):
+            where = ("query", "header")[(index + length) % 2]
+            request = long_line_request(sequence[:length], where, env.rng)
+            env.send(traffic.segment_beats(flow, request, open=True, close=True))
+            flow += 1
+        await env.drain()
+        env.set_backpressure(0)
+    await finish(env)
+    flags = [verdict.flags for _, verdict in env.scoreboard.received]
+    assert all(flag & regs.MALFORMED_LINE for flag in flags), "a long line was not cut"
+
+
+# Sequences that fail
+
+@cocotb.test()
+async def test_sequences_left_literal(dut):
+    """Sequences that must stay literal in whole or in part, in every section, whole, split across
+    segments at every byte and cut by a request end."""
+    env = TjwEnv(dut, seed=304)
+    await start(env)
+    flow = 0x400
+    for index, sequence in enumerate(FAILING):
+        for section in SECTIONS:
+            request, offset = carried(section, sequence)
+            env.send(traffic.segment_beats(flow, request, open=True, close=True))
+            flow += 1
+        for length in range(1, len(sequence)):
+            request, offset = carried(SECTIONS[(index + length) % len(SECTIONS)], sequence)
+            env.send(traffic.segment_beats(flow, request[:offset + length], open=True))
+            for segment in env.other_flows(1, exclude=(flow,)):
+                env.send(segment)
+            env.send(traffic.segment_beats(flow, request[offset + length:], close=True))
+            flow += 1
+        env.send(traffic.segment_beats(flow, http.post(b"/e", b"v=ab" + sequence) + http.get(b"/n"),
+                                       open=True, close=True))
+        flow = 0x400 + (flow + 1 - 0x400) % 0x400
+        if index % 8 == 7:
+            await env.drain()
+    await finish(env)
+
+
+# Release sweeps between the segments of flows that hold tails
+
+# (request head ending in held tails, rest of the request)
+HELD = [
+    (b"GET /r?v=ab&#6%25%3", b"35;cd&w=%2541 HTTP/1.1\r\nHost: example.com\r\n\r\n"),
+    (b"GET /r?v=&#x4%%3", b"41;x&w=1 HTTP/1.1\r\n\r\n"),
+    (b"GET /h HTTP/1.1\r\nX-Value: ab&#00000", b"97;cd\r\n\r\n"),
+    (b"GET /h HTTP/1.1\r\nX-Value: ab%25%3", b"41cd\r\nX-Other: &lt;\r\n\r\n"),
+    (b"GET /u\xE0\x81", b"\x81x HTTP/1.1\r\n\r\n"),
+    (b"GET /u%E0%81%", b"81x HTTP/1.1\r\n\r\n"),
+    (b"POST /f HTTP/1.1\r\nContent-Type: application/x-www-form-urlencoded\r\nContent-Length: 24\r\n\r\n"
+     b"v=&am", b"p;&w=&#000006%2535;&z=1"),
+    (b"POST /b HTTP/1.1\r\nContent-Length: 20\r\n\r\nv=\xC0", b"\xA6lt;&#x00004a;x"),
+    (b"GET /p?v=&#0000065", b";&w=%25%34%31 HTTP/1.1\r\n\r\n"),
+    (b"GET /p?v=%25%32%3", b"7&w=&apos; HTTP/1.1\r\n\r\n"),
+]
+
+
+def held_segments(flow, index, more=True):
+    """The head of a request that ends holding tails, and the segment that finishes it."""
+    head, rest = HELD[index % len(HELD)]
+    first = traffic.segment_beats(flow, head, open=True)
+    if more:
+        rest += http.get(b"/later?q=%2541&r=&#66;")
+    return first, traffic.segment_beats(flow, rest, close=True)
+
+
+@cocotb.test()
+async def test_release_with_held_tails(dut):
+    """A release sweep meets flows that hold tails of both kinds. Requests on the inactive image
+    expire, their tails decoded ahead of the verdict; requests on the active image keep theirs."""
+    env = TjwEnv(dut, seed=305)
+    await start(env)
+    rests = {}
+
+    # Image 0 requests, then image 1 committed and its own requests
+    for number in range(20):
+        first, rests[0x500 + number] = held_segments(0x500 + number, number)
+        env.send(first)
+    await env.drain()
+    await preload(env, DictRam(env.dut, env.model), 1, traffic.random_image(8, env.dict_addr_width))
+    await env.commit(1)
+    for number in range(20):
+        first, rests[0x600 + number] = held_segments(0x600 + number, number + 3)
+        env.send(first)
+    await env.drain()
+
+    await env.release()
+    await env.drain()
+    expired = [verdict for _, verdict in env.scoreboard.received if verdict.flags & regs.EXPIRED]
+    assert len(expired) == 20, f"{len(expired)} requests expired, 20 expected"
+
+    # The rest of every request, with other flows between and the verdict port stalling
+    env.set_backpressure(0.3, long_chance=0.005, long_cycles=(50, 300))
+    flows = list(rests)
+    env.rng.shuffle(flows)
+    for flow in flows:
+        env.send(rests[flow])
+        for segment in env.other_flows(1, exclude=flows):
+            env.send(segment)
+    await env.drain()
+    env.set_backpressure(0)
+
+    # A sweep while the flows of the active image hold tails and traffic runs
+    for number in range(20):
+        first, rests[0x700 + number] = held_segments(0x700 + number, number + 5)
+        env.send(first)
+    await env.drain()
+    for flow in range(0x700, 0x714):
+        for segment in env.other_flows(2, exclude=range(0x700, 0x714)):
+            env.send(segment)
+        env.send(rests[flow])
+    await env.release()
+    await finish(env)
+    for flow in range(0x600, 0x614):
+        assert not any(verdict.flags & regs.TRUNCATED for verdict in env.verdicts(flow)), \
+            f"flow {flow:#x} lost its request to the sweep"
+
+
+# Longest tails carried from segment to segment
+
+def filler(rng, size):
+    """Letters with a delimiter every few bytes, at most eight token ends per beat."""
+    data = bytearray()
+    while len(data) < size:
+        data += bytes(rng.choice(b"abcdefghijklmnopqrstuvwxyz") for _ in range(rng.randint(4, 9))) + b"="
+    return bytes(data[:size])
+
+
+def tail_piece(rng, decode):
+    """A longest tail and the byte that follows it in the next segment."""
+    kind = rng.randrange(3)
+    if kind == 0:
+        tail, good, bad = rng.choice(FRONT_TAILS)
+    elif kind == 1:
+        tail, good, bad = rng.choice(BACK_TAILS)
+    else:
+        # Both at once: the back tail waits for the byte the front tail decodes to
+        tail, good, bad = rng.choice([(b"&#0000065%25%33%3", b"B", b"5"), (b"&#x00004%%3", b"1", b"G")])
+    return tail, good if decode else bad
+
+
+def carried_body(rng, pieces, low, high):
+    """A body in pieces that each end with a longest tail, and the cut offsets after each tail."""
+    body = bytearray(b"v=")
+    cuts = []
+    for _ in range(pieces):
+        tail, follow = tail_piece(rng, rng.random() < 0.5)
+        body += filler(rng, rng.randint(low, high) - len(tail)) + tail
+        cuts.append(len(body))
+        body += follow
+    body += filler(rng, 20)
+    return bytes(body), cuts
+
+
+@cocotb.test()
+async def test_longest_tails_every_segment(dut):
+    """Segments that each hand the longest tails to the flow's next one, other flows between;
+    then segments whose literal tails make the repacker stall, at full rate."""
+    env = TjwEnv(dut, seed=306)
+    await start(env)
+    segments = {}
+    for flow in range(0x200, 0x218):
+        body, cuts = carried_body(env.rng, 12, 24, 100)
+        request = http.post(b"/t", body, form=flow % 2 == 0)
+        offset = len(request) - len(body)
+        segments[flow] = env.flow_segments(flow, request, cuts=[offset + cut for cut in cuts], close=True)
+    for segment in env.other_flows(40, exclude=range(0x200, 0x218)):
+        segments[len(segments) + 0x1000] = [segment]
+    env.set_backpressure(0.3, long_chance=0.003, long_cycles=(50, 300))
+    env.send(traffic.interleave(segments, env.rng))
+    await env.drain()
+    env.set_backpressure(0)
+    await env.check_counters(CHECKED_COUNTERS)
+
+    # Each flow alternates a segment that ends holding &#0000065 and one that opens with a digit,
+    # which leaves those 9 bytes literal: 73 bytes out of 64 in, three beats from two
+    stalls = await env.read_counter(regs.CNT_SLOW_NORMALIZER, check=False)
+    flows = range(0x300, 0x308)
+    rounds = 24
+    bodies = {}
+    for flow in flows:
+        body = bytearray(b"v=")
+        for _ in range(rounds):
+            body += filler(env.rng, 64 - 9) + b"&#0000065" + b"5" + filler(env.rng, 63)
+        bodies[flow] = bytes(body)
+    heads = {flow: http.post(b"/s", bodies[flow], form=True)[:-len(bodies[flow])] for flow in flows}
+    for flow in flows:
+        env.send(traffic.segment_beats(flow, heads[flow] + bodies[flow][:64 - 9 + 2 + 9], open=True))
+    await env.drain()
+    stalled = await env.read_counter(regs.CNT_SLOW_NORMALIZER, check=False)
+    beats, start_cycle = env.accepted_beats, env.cycle
+    position = {flow: 64 - 9 + 2 + 9 for flow in flows}
+    for _ in range(2 * rounds - 1):
+        for flow in flows:
+            piece = bodies[flow][position[flow]:position[flow] + 64]
+            position[flow] += len(piece)
+            env.send(traffic.segment_beats(flow, piece, close=position[flow] >= len(bodies[flow])))
+    await env.source.wait()
+    cycles = env.cycle - start_cycle
+    rate = (env.accepted_beats - beats) / cycles
+    await finish(env)
+    stalls = await env.read_counter(regs.CNT_SLOW_NORMALIZER, check=False)
+    dut._log.info("literal longest tails: beats accepted on %.3f of %d cycles, SLOW_NORMALIZER %d "
+                  "(%d before this part)", rate, cycles, stalls, stalled)
+    assert stalls > stalled, "SLOW_NORMALIZER did not count the repacker's stalls"
+
+
+ESCAPE_KINDS = {
+    "escapes": lambda rng: b"%%%02X" % rng.choice(b"abcdefghijklmnopqrstuvwxyzABCDEFGHIJKLMNOPQRSTUVWXYZ"),
+    "nested escapes": lambda rng: b"%%25%02x" % rng.choice(b"abcdefghijklmnopqrstuvwxyz"),
+    "references": lambda rng: b"&#%d;" % rng.choice(b"abcdefghijklmnopqrstuvwxyz"),
+    "hex references": lambda rng: b"&#x%02X;" % rng.choice(b"abcdefghijklmnopqrstuvwxyz"),
+    "overlong": lambda rng: bytes([0xC1, 0x80 | rng.choice(b"abcdefghijklmnopqrstuvwxyz") & 0x3F]),
+}
+
+
+@cocotb.test()
+async def test_sequence_only_beats_full_rate(dut):
+    """Bodies made wholly of escapes or wholly of references, in long segments at full rate."""
+    env = TjwEnv(dut, seed=307)
+    await start(env)
+    for name, make in ESCAPE_KINDS.items():
+        segments = {}
+        for flow in range(0x380, 0x388):
+            body = b"v="
+            while len(body) < 2900:
+                body += make(env.rng)
+            segments[flow] = env.flow_segments(flow, http.post(b"/x", body), close=True, low=1200, high=1460)
+        beats, offered, stalled = env.accepted_beats, env.offered_cycles, env.stall_cycles
+        env.send(traffic.interleave(segments, env.rng))
+        await env.source.wait()
+        offered = env.offered_cycles - offered
+        rate = (env.accepted_beats - beats) / offered
+        await env.drain()
+        dut._log.info("%s only: beats accepted on %.4f of %d offered cycles", name, rate, offered)
+        assert rate >= 0.99, f"{name}: beats accepted on {rate:.4f} of offered cycles"
+    stalls = await env.read_counter(regs.CNT_SLOW_NORMALIZER, check=False)
+    dut._log.info("SLOW_NORMALIZER %d", stalls)
+    await finish(env)
+
+
+# Chunk framing inside sequences
+
+def chunked_request(chunks, form, extension=b""):
+    """A chunked request and the offset of every chunk-size line."""
+    fields = [(b"Host", b"example.com"), (b"Transfer-Encoding", b"chunked")]
+    if form:
+        fields.append((b"Content-Type", http.FORM))
+    data = http.request_head(b"POST", b"/k", fields)
+    lines = []
+    for chunk in chunks:
+        lines.append(len(data))
+        data += b"%x%s\r\n" % (len(chunk), extension) + chunk + b"\r\n"
+    lines.append(len(data))
+    return data + b"0\r\n\r\n", lines
+
+
+@cocotb.test()
+async def test_chunk_lines_inside_sequences(dut):
+    """Chunk-size lines at every byte inside second-level escapes, references and overlong forms,
+    with segments cut inside those lines."""
+    env = TjwEnv(dut, seed=308)
+    await start(env)
+    flow = 0x800
+    for index, sequence in enumerate(DECODING):
+        if index == len(DECODING) // 2:
+            env.set_backpressure(0.3, long_chance=0.005, long_cycles=(50, 300))
+        body = b"v=ab" + sequence + b"cd&w=" + sequence
+        for cut in range(5, 4 + len(sequence)):
+            if (index + cut) % 2:
+                chunks = [body[:cut], body[cut:]]
+            else:
+                chunks = [body[:cut], body[cut:cut + 1], body[cut + 1:]]
+            extension = b";ext=1" if cut % 3 == 0 else b""
+            request, lines = chunked_request(chunks, form=(index + cut) % 3 != 0, extension=extension)
+            cuts = [line + 1 for line in lines[1:]]
+            pieces = env.flow_segments(flow, request, cuts=cuts, close=True)
+            for piece in pieces:
+                env.send(piece)
+                for segment in env.other_flows(1, exclude=(flow,)):
+                    env.send(segment)
+            flow = 0x800 + (flow + 1 - 0x800) % 0x200
+        if index % 8 == 7:
+            await env.drain()
+    await finish(env)
+
+
+# Random encoded traffic
+
+def overlong(value, size):
+    if size == 2:
+        return bytes([0xC0 | value >> 6, 0x80 | value & 0x3F])
+    if size == 3:
+        return bytes([0xE0, 0x80 | value >> 6, 0x80 | value & 0x3F])
+    return bytes([0xF0, 0x80, 0x80 | value >> 6, 0x80 | value & 0x3F])
+
+
+NAMED = {ord("<"): b"&lt;", ord(">"): b"&gt;", ord("&"): b"&amp;", ord('"'): b"&quot;", ord("'"): b"&apos;"}
+
+
+def encode_byte(rng, value):
+    """One byte written plainly or in one of the encodings, some of them broken."""
+    roll = rng.random()
+    if roll < 0.55:
+        return bytes([value])
+    if roll < 0.63:
+        return (b"%%%02X" if rng.random() < 0.5 else b"%%%02x") % value
+    if roll < 0.71:
+        pattern = rng.choice([b"%%25%02X", b"%%25%%3%X%%3%X", b"%%%%3%X%%3%X", b"%%25%X%%3%X", b"%%2%%35%02X"])
+        if pattern.count(b"%X") == 2:
+            return pattern % (value >> 4, value & 15)
+        return pattern % value
+    if roll < 0.78:
+        digits = b"%d" % value
+        return b"&#" + b"0" * rng.randint(0, 7 - len(digits)) + digits + rng.choice([b";", b";", b""])
+    if roll < 0.84:
+        digits = (b"%x" if rng.random() < 0.5 else b"%X") % value
+        return b"&#" + rng.choice(b"xX").to_bytes(1, "big") + b"0" * rng.randint(0, 6 - len(digits)) + digits + b";"
+    if roll < 0.9 and value < 0x80:
+        raw = overlong(value, rng.choice((2, 3, 4)))
+        if rng.random() < 0.3:
+            return b"".join(b"%%%02X" % byte for byte in raw)
+        return raw
+    if roll < 0.93 and value in NAMED:
+        return NAMED[value]
+    if roll < 0.97:
+        return rng.choice(FAILING)
+    return rng.choice(DECODING)
+
+
+def encoded(rng, text):
+    return b"".join(encode_byte(rng, value) for value in text)
+
+
+ATTACK_TEXT = [b"<script>alert(1)</script>", b"' or '1'='1", b"../../etc/passwd", b"union select name from users",
+               b"*)(uid=*))(|(uid=*", b";cat /etc/hostname", b"<!--#exec cmd=\"id\"-->", b"//user[name/text()='a']"]
+
+
+def encoded_request(rng):
+    """A random request with encoded bytes in its target, a header and its body."""
+    text = lambda: rng.choice(ATTACK_TEXT) if rng.random() < 0.3 else http.random_word(rng, 2, 9)
+    path = b"/" + b"/".join(encoded(rng, http.random_word(rng, 2, 8)) for _ in range(rng.randint(1, 3)))
+    query = b"&".join(encoded(rng, http.random_word(rng, 1, 6)) + b"=" + encoded(rng, text())
+                      for _ in range(rng.randint(0, 3)))
+    target = (path + b"?" + query if query else path).replace(b" ", b"+")
+    headers = [(b"Host", b"www.example.com"), (b"X-Data", encoded(rng, text()))]
+    body = b"&".join(encoded(rng, http.random_word(rng, 1, 6)) + b"=" + encoded(rng, text()).replace(b" ", b"+")
+                     for _ in range(rng.randint(1, 4)))
+    body = body.replace(b"\r", b"").replace(b"\n", b"")
+    headers[1] = (b"X-Data", headers[1][1].replace(b"\r", b"").replace(b"\n", b""))
+    roll = rng.random()
+    if roll < 0.35:
+        return http.request_head(b"GET", target, headers)
+    if roll < 0.7:
+        return http.post(target, body, form=rng.random() < 0.7, headers=headers)
+    pieces = []
+    position = 0
+    while position < len(body):
+        size = rng.randint(1, 24)
+        pieces.append(body[position:position + size])
+        position += size
+    return http.chunked(target, pieces, form=rng.random() < 0.7, headers=headers)
+
+
+async def random_run(env, norm, flows, requests):
+    await set_norm(env, norm)
+    segments = {}
+    for flow in flows:
+        stream = b"".join(encoded_request(env.rng) for _ in range(requests))
+        segments[flow] = env.flow_segments(flow, stream, close=True, low=8, high=300, holes=0.2)
+    env.send(traffic.interleave(segments, env.rng, repeat=0.2))
+    await env.drain(limit=200000)
+
+
+@cocotb.test()
+async def test_random_at_every_setting(dut):
+    """Random encoded traffic at each NORM_CTRL setting in turn, changed between requests."""
+    env = TjwEnv(dut, seed=309)
+    await start(env, norm=0)
+    for norm in range(8):
+        env.set_backpressure(0.3 if norm % 2 else 0.0, long_chance=0.002 if norm % 2 else 0.0,
+                             long_cycles=(50, 300))
+        flows = env.rng.sample(range(env.flows), 24)
+        before = len(env.scoreboard.received)
+        await random_run(env, norm, flows, 3)
+        await env.check_counters(CHECKED_COUNTERS)
+        seen = [verdict for _, verdict in env.scoreboard.received[before:]]
+        encoded_count = sum(1 for verdict in seen if verdict.flags & regs.ENCODED)
+        dut._log.info("NORM_CTRL %d: %d verdicts, %d ENCODED", norm, len(seen), encoded_count)
+        assert (encoded_count > 0) == (norm != 0), f"NORM_CTRL {norm}: {encoded_count} verdicts ENCODED"
+    await finish(env)
