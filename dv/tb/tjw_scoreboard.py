@@ -16,7 +16,8 @@ class Expected:
         self.free = free
         self.done = False
         self.tag = tag
-        # A second verdict that is just as right, for requests that may hold either image
+        # Verdicts that are just as right: one for a request that may hold either image, or a
+        # list for one that spans a NORM_CTRL change
         self.alternate = alternate
         self.taken = None
 
@@ -82,12 +83,17 @@ class Scoreboard:
             del self.pending[verdict.flow]
         taken = entry.verdict
         if entry.packed != packed:
-            if entry.alternate is not None and entry.alternate.pack() == packed:
-                taken = entry.alternate
+            others = entry.alternate if isinstance(entry.alternate, list) else [entry.alternate]
+            others = [other for other in others if other is not None]
+            matches = [other for other in others if other.pack() == packed]
+            if matches:
+                taken = matches[0]
             else:
                 text = self.difference(entry.verdict, verdict)
-                if entry.alternate is not None:
-                    text += "; against the other image: " + self.difference(entry.alternate, verdict)
+                if len(others) == 1:
+                    text += "; against the other image: " + self.difference(others[0], verdict)
+                elif others:
+                    text += f"; nor any of {len(others)} other outcomes"
                 self.error(f"cycle {cycle}: flow {verdict.flow:#x} request {entry.verdict.request}: " + text)
         entry.taken = taken
         if not entry.free:

@@ -487,6 +487,153 @@ async def test_chunk_lines_inside_sequences(dut):
     await finish(env)
 
 
+# NORM_CTRL changed with requests open
+
+class NormWindow:
+    """Requests open while NORM_CTRL changes may decode each sequence under either setting.
+
+    Copies of the model are fed the same beats. Each switches the percent bit after one number of
+    the flow's beats and the step-3 bits after another, counted from the window's opening, so a
+    spanning request may match any copy. Requests that start after the write must match the
+    env's own model, which took the new value when the write was answered."""
+
+    def __init__(self, model, old, new, reach, skew):
+        self.old = old
+        self.new = new
+        self.writing = True
+        self.entries = []
+        self.seen = {}
+        base = copy.deepcopy(model)
+        base.reg_write(regs.NORM_CTRL, old)
+        never = reach + 1
+        points = range(never + 1)
+        self.copies = [(front, back, copy.deepcopy(base)) for front in points for back in points
+                       if abs(front - back) <= skew or never in (front, back)]
+        self.spanning = {(flow, state.framer.reqnum) for flow, state in model.flows.items()
+                         if state.framer.open_request}
+
+    def written(self):
+        self.writing = False
+
+    @property
+    def done(self):
+        return not self.writing and not self.spanning
+
+    def setting(self, count, front, back):
+        percent = self.old if count < front else self.new
+        later = self.old if count < back else self.new
+        return percent & regs.NORM_PCT_NESTED | later & (regs.NORM_UTF8_OVERLONG | regs.NORM_HTML_ENTITY)
+
+    def before_beat(self, model, flow):
+        state = model.flows.get(flow)
+        return state.framer.starts if state else 0
+
+    def after_beat(self, model, flow, starts, beat, verdicts):
+        count = self.seen.get(flow, 0)
+        self.seen[flow] = count + 1
+        outcomes = {}
+        for front, back, shadow in self.copies:
+            shadow.reg_write(regs.NORM_CTRL, self.setting(count, front, back))
+            for verdict in shadow.beat(flow, *beat[:3], **beat[3]):
+                outcomes.setdefault((verdict.flow, verdict.request), []).append(verdict)
+        if self.writing:
+            framer = model.flows[flow].framer
+            started = framer.starts - starts
+            for index in range(started):
+                self.spanning.add((flow, (framer.next_reqnum - started + index) & 0xFFFF))
+        alternates = {}
+        tagged = []
+        for verdict in verdicts:
+            key = (verdict.flow, verdict.request)
+            if key in self.spanning:
+                self.spanning.discard(key)
+                alternates[key] = outcomes.get(key, [])
+                tagged.append((key, len(tagged)))
+        return alternates, tagged
+
+    def settle(self, model):
+        """Token counts of the outcomes taken, into the model's TOKENS counter."""
+        taken = 0
+        for _, entry in self.entries:
+            if entry.taken is not None and entry.taken is not entry.verdict:
+                model.counters[regs.CNT_TOKENS] += entry.taken.tokens - entry.verdict.tokens
+                taken += 1
+        return taken
+
+
+def open_window(env, old, new, reach, skew):
+    window = NormWindow(env.model, old, new, reach, skew)
+    env.window = window
+    return window
+
+
+async def write_norm(env, window, hold=0):
+    """NORM_CTRL written once hold more beats went in."""
+    target = env.accepted_beats + hold
+    while env.accepted_beats < target:
+        await env.wait_cycles(1)
+    await env.reg_write(regs.NORM_CTRL, window.new)
+    window.written()
+
+
+async def close_window(env, window):
+    await env.drain()
+    assert window.done, f"requests {sorted(window.spanning)[:4]} never ended"
+    env.window = None
+    return window.settle(env.model)
+
+
+@cocotb.test()
+async def test_norm_ctrl_changes(dut):
+    """NORM_CTRL written while flows hold tails, then while traffic runs, then between requests."""
+    env = TjwEnv(dut, seed=310)
+    await start(env)
+    alternative = 0
+
+    # Quiet changes with both tails held in the slices
+    for old, new in ((7, 0), (0, 7), (1, 6), (6, 1), (5, 2), (3, 4)):
+        await set_norm(env, old)
+        rests = {}
+        for number in range(len(HELD)):
+            flow = 0x200 + number
+            first, rests[flow] = held_segments(flow, number + old)
+            env.send(first)
+        await env.drain()
+        window = open_window(env, old, new, reach=3, skew=3)
+        await write_norm(env, window)
+        for flow, rest in rests.items():
+            data = b"".join(beat.data for beat in rest)
+            env.send(traffic.segment_beats(flow, data, close=True, beat_sizes=[env.rng.randint(1, 9)]))
+            for segment in env.other_flows(1, exclude=rests):
+                env.send(segment)
+        alternative += await close_window(env, window)
+        await env.check_counters(CHECKED_COUNTERS)
+
+    # Changes under traffic, with the verdict port stalling in the second half
+    for turn, (old, new) in enumerate(((7, 0), (0, 7), (2, 5), (4, 1))):
+        if turn == 2:
+            env.set_backpressure(0.3)
+        await set_norm(env, old)
+        segments = {}
+        for flow in range(0x300, 0x306):
+            stream = b"".join(encoded_request(env.rng) for _ in range(2))
+            segments[flow] = env.flow_segments(flow, stream, close=True, low=16, high=90)
+        # Beats taken before the window opened may still be ahead of the normalizer, so the
+        # window opens before the traffic starts and the write waits for 20 beats
+        window = open_window(env, old, new, reach=10, skew=3)
+        env.send(traffic.interleave(segments, env.rng))
+        await write_norm(env, window, hold=20)
+        alternative += await close_window(env, window)
+        await env.check_counters(CHECKED_COUNTERS)
+    env.set_backpressure(0)
+
+    # Exact results after a change between requests
+    for norm in (7, 0, 5):
+        await random_run(env, norm, range(0x400, 0x410), 2)
+    dut._log.info("%d spanning requests took an outcome other than the env model's", alternative)
+    await finish(env)
+
+
 # Random encoded traffic
 
 def overlong(value, size):
