@@ -241,29 +241,36 @@ async def test_sequences_left_literal(dut):
 
 # Release sweeps between the segments of flows that hold tails
 
-# (request head ending in held tails, rest of the request)
+def body_head(length, form):
+    fields = [(b"Host", b"example.com"), (b"Content-Length", b"%d" % length)]
+    if form:
+        fields.append((b"Content-Type", http.FORM))
+    return http.request_head(b"POST", b"/f", fields)
+
+
+# Request heads that end holding tails, the bytes that finish the run, and the rest of the request.
+# Each run that holds a tail carries no other sequence.
 HELD = [
-    (b"GET /r?v=ab&#6%25%3", b"35;cd&w=%2541 HTTP/1.1\r\nHost: example.com\r\n\r\n"),
-    (b"GET /r?v=&#x4%%3", b"41;x&w=1 HTTP/1.1\r\n\r\n"),
-    (b"GET /h HTTP/1.1\r\nX-Value: ab&#00000", b"97;cd\r\n\r\n"),
-    (b"GET /h HTTP/1.1\r\nX-Value: ab%25%3", b"41cd\r\nX-Other: &lt;\r\n\r\n"),
-    (b"GET /u\xE0\x81", b"\x81x HTTP/1.1\r\n\r\n"),
-    (b"GET /u%E0%81%", b"81x HTTP/1.1\r\n\r\n"),
-    (b"POST /f HTTP/1.1\r\nContent-Type: application/x-www-form-urlencoded\r\nContent-Length: 24\r\n\r\n"
-     b"v=&am", b"p;&w=&#000006%2535;&z=1"),
-    (b"POST /b HTTP/1.1\r\nContent-Length: 20\r\n\r\nv=\xC0", b"\xA6lt;&#x00004a;x"),
-    (b"GET /p?v=&#0000065", b";&w=%25%34%31 HTTP/1.1\r\n\r\n"),
-    (b"GET /p?v=%25%32%3", b"7&w=&apos; HTTP/1.1\r\n\r\n"),
+    (b"GET /r?v=ab&#6%25%3", b"35;cd ", b"HTTP/1.1\r\nHost: example.com\r\nX-Later: %2541\r\n\r\n"),
+    (b"GET /r?v=&#x4%%3", b"41;x ", b"HTTP/1.1\r\nX-Later: &#66;\r\n\r\n"),
+    (b"GET /h HTTP/1.1\r\nX-Value: ab&#00000", b"97;cd\r", b"\nX-Later: %%341\r\n\r\n"),
+    (b"GET /h HTTP/1.1\r\nX-Value: ab%25%3", b"41cd\r", b"\nX-Other: &lt;\r\n\r\n"),
+    (b"GET /u\xE0\x81", b"\x81x ", b"HTTP/1.1\r\nX-Later: \xC1\x81\r\n\r\n"),
+    (b"GET /u%E0%81%", b"81x?", b"q=%2541 HTTP/1.1\r\n\r\n"),
+    (body_head(7, True) + b"v=&am", b"p;", http.get(b"/later?q=%2541")),
+    (body_head(8, False) + b"v=\xC0", b"\xA6lt;", http.get(b"/later?q=&#x4a;")),
+    (b"GET /p?v=&#0000065", b"; ", b"HTTP/1.1\r\nX-Later: %25%34%31\r\n\r\n"),
+    (b"GET /p?v=%25%32%3", b"7 ", b"HTTP/1.1\r\nX-Later: &apos;\r\n\r\n"),
 ]
 
 
-def held_segments(flow, index, more=True):
-    """The head of a request that ends holding tails, and the segment that finishes it."""
-    head, rest = HELD[index % len(HELD)]
+def held_segments(flow, index):
+    """The head of a request that ends holding tails, and the segment that finishes it. The run
+    that held the tails ends in that segment's first beat."""
+    head, finish, rest = HELD[index % len(HELD)]
+    rest += http.get(b"/later?q=%2541&r=&#66;")
     first = traffic.segment_beats(flow, head, open=True)
-    if more:
-        rest += http.get(b"/later?q=%2541&r=&#66;")
-    return first, traffic.segment_beats(flow, rest, close=True)
+    return first, traffic.segment_beats(flow, finish + rest, close=True, beat_sizes=[len(finish)])
 
 
 @cocotb.test()
@@ -561,6 +568,22 @@ class NormWindow:
         return taken
 
 
+# Sequences of one decoding step of each kind at most, for traffic that spans a change
+SINGLE = [b"%2541", b"%25%34%31", b"%%341", b"%253C", b"%252541", b"&#65;", b"&#x41;", b"&lt;", b"&#0000065",
+          b"&#256;", b"\xC1\x81", b"%C1%81", b"\xE0\x81\x81", b"&#000006%2535;", b"%26%2366;"]
+
+
+def single_sequence_request(rng):
+    """A request in which every run holds at most one of SINGLE. The model decodes a run under one
+    setting, so a run with two sequences could not follow a change that falls between them."""
+    pick = lambda: rng.choice(SINGLE)
+    fields = [(b"X-S%d" % number, b"ab" + pick() + b"cd") for number in range(rng.randint(2, 6))]
+    target = b"/" + http.random_word(rng, 2, 6) + pick() + b"?v=" + pick() + b"x"
+    if rng.random() < 0.5:
+        return http.request_head(b"GET", target, fields)
+    return http.post(target, b"v=" + pick() + b"&w=1", form=rng.random() < 0.5, headers=fields)
+
+
 def open_window(env, old, new, reach, skew):
     window = NormWindow(env.model, old, new, reach, skew)
     env.window = window
@@ -602,8 +625,7 @@ async def test_norm_ctrl_changes(dut):
         window = open_window(env, old, new, reach=3, skew=3)
         await write_norm(env, window)
         for flow, rest in rests.items():
-            data = b"".join(beat.data for beat in rest)
-            env.send(traffic.segment_beats(flow, data, close=True, beat_sizes=[env.rng.randint(1, 9)]))
+            env.send(rest)
             for segment in env.other_flows(1, exclude=rests):
                 env.send(segment)
         alternative += await close_window(env, window)
@@ -616,7 +638,7 @@ async def test_norm_ctrl_changes(dut):
         await set_norm(env, old)
         segments = {}
         for flow in range(0x300, 0x306):
-            stream = b"".join(encoded_request(env.rng) for _ in range(2))
+            stream = b"".join(single_sequence_request(env.rng) for _ in range(3))
             segments[flow] = env.flow_segments(flow, stream, close=True, low=16, high=90)
         # Beats taken before the window opened may still be ahead of the normalizer, so the
         # window opens before the traffic starts and the write waits for 20 beats
