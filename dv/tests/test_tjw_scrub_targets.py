@@ -2,9 +2,11 @@
 
 import cocotb
 
-from test_tjw_scrub import SHORT_INTERVAL, UNTIMED_COUNTERS, ScrubProbe, set_scrub, start_with_image
-from test_tjw_targets import (ACCEPT_TARGET, LATENCY_TARGET, WINDOW, FlowStreams, accuracy, bounded_request,
-                              loaded_traffic, measure_window, one_character_tokens)
+import tjw_regs as regs
+from test_tjw_scrub import SHORT_INTERVAL, UNTIMED_COUNTERS, ScrubProbe, preload, set_scrub
+from test_tjw_targets import (ACCEPT_TARGET, LATENCY_TARGET, NORM, WINDOW, FlowStreams, accuracy, corpus_requests,
+                              encoded_corpus, loaded_traffic, measure_window, one_character_tokens)
+from tjw_dict_ram import DictRam
 from tjw_env import TjwEnv
 
 DEFAULT_INTERVAL = 4096
@@ -12,9 +14,15 @@ DEFAULT_INTERVAL = 4096
 
 async def accept_rate_and_latency(dut, interval, seed):
     env = TjwEnv(dut, seed=seed)
-    await start_with_image(env, interval=interval, enable=True)
+    _, _, image, _ = encoded_corpus(env.dict_addr_width)
+    await env.start()
+    await set_scrub(env, True, interval)
+    await preload(env, DictRam(env.dut, env.model), 0, image)
+    await env.commit(0)
+    await env.reg_write(regs.NORM_CTRL, NORM)
     probe = ScrubProbe(env)
-    streams = FlowStreams(env, lambda: bounded_request(env))
+    pool = corpus_requests(env)
+    streams = FlowStreams(env, lambda: env.rng.choice(pool))
     env.send(loaded_traffic(env, streams, WINDOW + 1000))
     holds = probe.holds
     accepted, _ = await measure_window(env, WINDOW)
@@ -28,7 +36,7 @@ async def accept_rate_and_latency(dut, interval, seed):
     dut._log.info("scrub interval %d: beats accepted on %.4f of %d cycles (target %.2f), worst latency %s "
                   "cycles (target %d) over %d verdicts, %d hold cycles, %d passes", interval, rate, WINDOW,
                   ACCEPT_TARGET, worst, LATENCY_TARGET, len(window_latencies), holds, probe.passes)
-    await env.check_counters(UNTIMED_COUNTERS)
+    await env.check_counters(UNTIMED_COUNTERS + [regs.CNT_FLAG_ENCODED])
     env.check()
     assert rate >= ACCEPT_TARGET, f"beats accepted on {rate:.4f} of cycles"
     assert worst is not None and worst <= LATENCY_TARGET, f"worst verdict latency {worst} cycles"

@@ -20,6 +20,10 @@ LATENCY_TARGET = 48
 ACCURACY_TARGET = 0.95
 MAX_TOKEN_ENDS = 8
 
+# Every target is measured with all of NORM_CTRL on, an image built under that setting and the
+# corpus with its encoded variants
+NORM = regs.NORM_ALL
+
 
 class FlowStreams:
     """An endless request stream per flow, handed out in segments."""
@@ -69,11 +73,28 @@ def bounded_request(env, minimum=32):
             return request
 
 
+def corpus_requests(env, minimum=32):
+    """Corpus requests of the first target's load: at least minimum bytes, at most
+    MAX_TOKEN_ENDS - 1 token ends in any 32 bytes."""
+    train, heldout, _, _ = encoded_corpus(env.dict_addr_width)
+    return [data for _, data in train + heldout
+            if len(data) >= minimum and http.token_ends_per_window(data) <= MAX_TOKEN_ENDS - 1]
+
+
+async def start_encoded(env, image=0):
+    """Reset, the corpus image loaded and committed, NORM_CTRL set."""
+    _, _, data, _ = encoded_corpus(env.dict_addr_width)
+    await env.start()
+    await env.load_and_commit(image, data)
+    await env.reg_write(regs.NORM_CTRL, NORM)
+
+
 @cocotb.test()
 async def test_accept_rate_and_latency(dut):
     env = TjwEnv(dut, seed=71)
-    await env.setup()
-    streams = FlowStreams(env, lambda: bounded_request(env))
+    await start_encoded(env)
+    pool = corpus_requests(env)
+    streams = FlowStreams(env, lambda: env.rng.choice(pool))
     env.send(loaded_traffic(env, streams, WINDOW + 1000))
     accepted, _ = await measure_window(env, WINDOW)
     rate = accepted / WINDOW
@@ -82,11 +103,12 @@ async def test_accept_rate_and_latency(dut):
         env.send(streams.finish(flow))
     await env.drain(limit=200000)
     worst = max(window_latencies) if window_latencies else None
+    encoded = sum(1 for _, verdict in env.scoreboard.received if verdict.flags & regs.ENCODED)
     dut._log.info("beats accepted on %.4f of %d cycles (target %.2f)", rate, WINDOW, ACCEPT_TARGET)
     dut._log.info("under load: %d verdicts, worst latency %s cycles (target %d)", len(window_latencies), worst,
                   LATENCY_TARGET)
-    dut._log.info("whole run: %s", env.latency_summary())
-    await env.check_counters()
+    dut._log.info("whole run: %s, %d of them ENCODED", env.latency_summary(), encoded)
+    await env.check_counters(regs.MODEL_COUNTERS + [regs.CNT_FLAG_ENCODED])
     env.check()
     assert rate >= ACCEPT_TARGET, f"beats accepted on {rate:.4f} of cycles"
     assert worst is not None and worst <= LATENCY_TARGET, f"worst verdict latency {worst} cycles"
@@ -129,7 +151,7 @@ def one_char_request(env):
 
 async def one_character_tokens(dut, configure=None):
     env = TjwEnv(dut, seed=72)
-    await env.setup()
+    await start_encoded(env)
     if configure:
         await configure(env)
     streams = FlowStreams(env, lambda: one_char_request(env))
@@ -152,25 +174,36 @@ async def test_one_character_tokens(dut):
 
 def corpus(folder):
     model_dir = os.path.join(os.path.dirname(__file__), "..", "model")
-    subprocess.run([sys.executable, os.path.join(model_dir, "tjw_corpus.py"), "--out", folder], check=True,
-                   stdout=subprocess.DEVNULL)
+    subprocess.run([sys.executable, os.path.join(model_dir, "tjw_corpus.py"), "--out", folder, "--encoded"],
+                   check=True, stdout=subprocess.DEVNULL)
     from tjw_dict import read_corpus
     return read_corpus(os.path.join(folder, "train")), read_corpus(os.path.join(folder, "heldout"))
+
+
+_corpora = {}
+
+
+def encoded_corpus(dict_addr_width):
+    """Training and held-out sets, the image built from the first and its statistics, made once per
+    module run."""
+    if dict_addr_width not in _corpora:
+        from tjw_dict import build
+        with tempfile.TemporaryDirectory() as folder:
+            train, heldout = corpus(folder)
+        image, stats, _ = build(train, dict_addr_width=dict_addr_width, norm_ctrl=NORM)
+        _corpora[dict_addr_width] = (train, heldout, image, stats)
+    return _corpora[dict_addr_width]
 
 
 async def accuracy(dut, configure=None):
     """Labels of the block against the double-precision cosine classifier on the held-out set."""
     from tjw_cosine import CosineClassifier
-    from tjw_dict import CLASS_NAMES, build
+    from tjw_dict import CLASS_NAMES
 
     env = TjwEnv(dut, seed=73)
-    with tempfile.TemporaryDirectory() as folder:
-        train, heldout = corpus(folder)
-    image, stats, _ = build(train, dict_addr_width=env.dict_addr_width)
-    cosine = CosineClassifier(stats)
-    await env.start()
-    await env.load_image(1, image)
-    await env.commit(1)
+    _, heldout, _, stats = encoded_corpus(env.dict_addr_width)
+    cosine = CosineClassifier(stats, norm_ctrl=NORM)
+    await start_encoded(env, image=1)
     if configure:
         await configure(env)
     env.scoreboard.keep_received = True
