@@ -67,6 +67,13 @@ async def finish(env, limit=100000):
     env.check()
 
 
+def other_streams(env, count, exclude):
+    """Short requests on count other flows, each flow's in its own list of segments."""
+    flows = [flow for flow in env.rng.sample(range(env.flows), count + len(exclude)) if flow not in exclude]
+    return {flow: env.flow_segments(flow, http.random_request(env.rng), close=True, low=16, high=200)
+            for flow in flows[:count]}
+
+
 def encoded_share(env):
     verdicts = [verdict for _, verdict in env.scoreboard.received]
     return sum(1 for verdict in verdicts if verdict.flags & regs.ENCODED), len(verdicts)
@@ -373,8 +380,7 @@ async def test_longest_tails_every_segment(dut):
         request = http.post(b"/t", body, form=flow % 2 == 0)
         offset = len(request) - len(body)
         segments[flow] = env.flow_segments(flow, request, cuts=[offset + cut for cut in cuts], close=True)
-    for segment in env.other_flows(40, exclude=range(0x200, 0x218)):
-        segments[len(segments) + 0x1000] = [segment]
+    segments.update(other_streams(env, 40, exclude=range(0x200, 0x218)))
     env.set_backpressure(0.3, long_chance=0.003, long_cycles=(50, 300))
     env.send(traffic.interleave(segments, env.rng))
     await env.drain()
@@ -640,11 +646,10 @@ async def test_norm_ctrl_changes(dut):
         for flow in range(0x300, 0x306):
             stream = b"".join(single_sequence_request(env.rng) for _ in range(3))
             segments[flow] = env.flow_segments(flow, stream, close=True, low=16, high=90)
-        # Beats taken before the window opened may still be ahead of the normalizer, so the
-        # window opens before the traffic starts and the write waits for 20 beats
+        # The window opens with nothing in flight, because the copies cannot switch ahead of it
         window = open_window(env, old, new, reach=10, skew=3)
         env.send(traffic.interleave(segments, env.rng))
-        await write_norm(env, window, hold=20)
+        await write_norm(env, window, hold=8)
         alternative += await close_window(env, window)
         await env.check_counters(CHECKED_COUNTERS)
     env.set_backpressure(0)
