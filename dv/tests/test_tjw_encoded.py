@@ -536,11 +536,13 @@ def switch_run(model, flow, value, percent, later):
 class NormWindow:
     """Requests open while NORM_CTRL changes may decode each sequence under either setting.
 
-    Copies of the model are fed the same beats. Each switches the percent bit after one number of
-    the flow's beats and the step-3 bits after another, counted from the window's opening, so a
-    spanning request may match any copy. The window opens with nothing in flight, because a copy
-    cannot switch ahead of it. Requests that start after the write must match the env's own
-    model, which took the new value when the write was answered."""
+    Copies of the model are fed the same beats. Most switch the percent bit after one number of
+    the flow's beats and the step-3 bits after another, counted from the window's opening, and
+    move the open run along. The rest switch both at once and leave open runs alone, as the model
+    itself does, for hardware that takes the setting per run. A spanning request may match any
+    copy. The window opens with nothing in flight, because a copy cannot switch ahead of it.
+    Requests that start after the write must match the env's own model, which took the new value
+    when the write was answered."""
 
     def __init__(self, model, old, new, reach, skew):
         self.old = old
@@ -552,8 +554,9 @@ class NormWindow:
         base.reg_write(regs.NORM_CTRL, old)
         never = reach + 1
         points = range(never + 1)
-        self.copies = [(front, back, copy.deepcopy(base)) for front in points for back in points
+        self.copies = [(front, back, True, copy.deepcopy(base)) for front in points for back in points
                        if abs(front - back) <= skew or never in (front, back)]
+        self.copies += [(point, point, False, copy.deepcopy(base)) for point in points]
         self.spanning = {(flow, state.framer.reqnum) for flow, state in model.flows.items()
                          if state.framer.open_request}
 
@@ -577,10 +580,10 @@ class NormWindow:
         count = self.seen.get(flow, 0)
         self.seen[flow] = count + 1
         outcomes = {}
-        for front, back, shadow in self.copies:
+        for front, back, moves, shadow in self.copies:
             value = self.setting(count, front, back)
             shadow.reg_write(regs.NORM_CTRL, value)
-            if count in (front, back) and value != self.setting(count - 1, front, back):
+            if moves and count in (front, back) and value != self.setting(count - 1, front, back):
                 switch_run(shadow, flow, value, count == front, count == back)
             for verdict in shadow.beat(flow, *beat[:3], **beat[3]):
                 outcomes.setdefault((verdict.flow, verdict.request), []).append(verdict)
