@@ -765,7 +765,8 @@ async def random_run(env, norm, flows, requests):
     await set_norm(env, norm)
     segments = {}
     for flow in flows:
-        stream = b"".join(encoded_request(env.rng) for _ in range(requests))
+        stream = b"".join(encoded_request(env.rng) if env.rng.random() < 0.8 else http.nasty_request(env.rng, True)
+                          for _ in range(requests))
         segments[flow] = env.flow_segments(flow, stream, close=True, low=8, high=300, holes=0.2)
     env.send(traffic.interleave(segments, env.rng, repeat=0.2))
     await env.drain(limit=200000)

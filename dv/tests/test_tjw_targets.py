@@ -202,7 +202,7 @@ async def accuracy(dut, configure=None):
 
     env = TjwEnv(dut, seed=73)
     _, heldout, _, stats = encoded_corpus(env.dict_addr_width)
-    cosine = CosineClassifier(stats, norm_ctrl=NORM)
+    cosine = CosineClassifier(stats)
     await start_encoded(env, image=1)
     if configure:
         await configure(env)
