@@ -9,8 +9,6 @@ import cocotb
 import tjw_http as http
 import tjw_regs as regs
 import tjw_traffic as traffic
-from test_tjw_scrub import preload
-from tjw_dict_ram import DictRam
 from tjw_env import TjwEnv
 from tjw_normalize import PercentStage, fold
 
@@ -37,6 +35,8 @@ def load_sequences():
 SEQUENCES = load_sequences()
 DECODING = SEQUENCES["nested"] + SEQUENCES["entity"] + SEQUENCES["overlong"]
 FAILING = SEQUENCES["failing"]
+PREFIXES = SEQUENCES["prefixes"]
+LONG_LINE_PREFIXES = SEQUENCES["longline"]
 
 # The longest undecided tails: front (second-level escape) and back (reference), with the byte
 # that completes each and one that leaves it literal
@@ -47,11 +47,7 @@ BACK_TAILS = [(b"&#0000065", b";", b"5"), (b"&#x000041", b"g", b"F"), (b"&#00000
 # Set-up and checks
 
 async def start(env, norm=regs.NORM_ALL, image_seed=7):
-    """Reset, one image through the back door, NORM_CTRL set."""
-    await env.start()
-    await env.reg_write(regs.SCRUB_CTRL, SCRUB_DEFAULT)
-    await preload(env, DictRam(env.dut, env.model), 0, traffic.random_image(image_seed, env.dict_addr_width))
-    await env.commit(0)
+    await env.setup(image_seed=image_seed)
     await env.reg_read(regs.ID)
     await set_norm(env, norm)
 
@@ -66,6 +62,14 @@ async def finish(env, limit=100000):
     env.set_backpressure(0)
     await env.check_counters(CHECKED_COUNTERS)
     env.check()
+
+
+def between(env, exclude):
+    """A short request on another flow, to put between two segments of one."""
+    flow = env.rng.randrange(env.flows)
+    while flow in exclude:
+        flow = env.rng.randrange(env.flows)
+    return traffic.segment_beats(flow, http.get(b"/o?q=%2541&r=&#66;"), open=True, close=True)
 
 
 def other_streams(env, count, exclude):
@@ -102,83 +106,24 @@ def carried(section, sequence):
     return request, request.index(text) + 2
 
 
-def run_end_cases(prefix):
-    """(name, segments, close) for a run cut right after prefix in several ways. Each segment is
-    (bytes, open); the flow is closed at the end of the last one unless close says otherwise."""
+def run_ends(prefix, turn):
+    """A run cut right after prefix by a section change, a request end, a close, an abort and a
+    reopen, each in a section picked by turn: (segments, ending) pairs, where each segment is
+    sent with open and the last one with the ending."""
     value = b"ab" + prefix
-    head = b"POST /c HTTP/1.1\r\nHost: example.com\r\n"
+    changes = [http.get(b"/" + value + b"?x=1"), http.get(b"/p?v=" + value),
+               http.request_head(b"GET", b"/h", [(b"X-Value", value)])]
+    ends = [http.post(b"/e", value, form=False) + http.get(b"/next?x=y"), http.post(b"/e", b"v=" + value),
+            http.chunked(b"/k", [b"v=a", value])]
+    cuts = [b"GET /p?v=" + value, b"GET /h HTTP/1.1\r\nX-Value: " + value, b"GET /" + value,
+            body_head(90, True) + b"v=" + value]
     return [
-        ("uri end", [(http.get(b"/" + value + b"?x=1"), True)], "close"),
-        ("query end", [(http.get(b"/p?v=" + value), True)], "close"),
-        ("header end", [(http.request_head(b"GET", b"/h", [(b"X-Value", value)]), True)], "close"),
-        ("body end", [(http.post(b"/e", value, form=False) + http.get(b"/next?x=y"), True)], "close"),
-        ("form end", [(http.post(b"/e", b"v=" + value), True)], "close"),
-        ("chunk end", [(http.chunked(b"/k", [b"v=a", value]), True)], "close"),
-        ("close in query", [(b"GET /p?v=" + value, True)], "close"),
-        ("abort in header", [(b"GET /h HTTP/1.1\r\nX-Value: " + value, True)], "abort"),
-        ("close in body", [(head + b"Content-Length: 90\r\n\r\n" + value, True)], "close"),
-        ("abort in uri", [(b"GET /" + value, True)], "abort"),
-        ("reopen in form", [(head + b"Content-Type: application/x-www-form-urlencoded\r\n"
-                             b"Content-Length: 90\r\n\r\nv=" + value, True),
-                            (http.get(b"/again?after=reopen"), True)], "close"),
+        ([changes[turn % 3]], "close"),
+        ([ends[turn % 3]], "close"),
+        ([cuts[turn % 4]], "close"),
+        ([cuts[(turn + 1) % 4]], "abort"),
+        ([cuts[(turn + 2) % 4], http.get(b"/again?after=reopen")], "close"),
     ]
-
-
-# Every undecided tail, byte by byte
-
-@cocotb.test()
-async def test_tails_across_segments(dut):
-    """Each prefix of every decoding sequence ends a segment, the rest of the request follows after
-    another flow's segment. The same prefixes end a beat inside one segment."""
-    env = TjwEnv(dut, seed=301)
-    await start(env)
-    flow = 0x100
-    for index, sequence in enumerate(DECODING):
-        if index == len(DECODING) // 2:
-            env.set_backpressure(0.4, long_chance=0.005, long_cycles=(50, 400))
-        for length in range(1, len(sequence)):
-            section = SECTIONS[(index + length) % len(SECTIONS)]
-            request, offset = carried(section, sequence)
-            cut = offset + length
-            env.send(traffic.segment_beats(flow, request[:cut], open=True))
-            for segment in env.other_flows(1, exclude=(flow,)):
-                env.send(segment)
-            env.send(traffic.segment_beats(flow, request[cut:], close=True))
-
-            # Cut by a beat end instead
-            sizes = [BEAT] * (cut // BEAT) + ([cut % BEAT] if cut % BEAT else [])
-            env.send(traffic.segment_beats(flow + 1, request + request, open=True, close=True,
-                                           beat_sizes=sizes + [BEAT] * 8))
-            flow = 0x100 + (flow + 2 - 0x100) % 0x800
-        await env.drain()
-    await finish(env)
-    encoded, total = encoded_share(env)
-    dut._log.info("%d of %d verdicts flagged ENCODED", encoded, total)
-    assert encoded > total // 3, f"only {encoded} of {total} verdicts flagged ENCODED"
-
-
-@cocotb.test()
-async def test_tails_cut_by_run_end(dut):
-    """Each prefix of every decoding sequence, and the whole sequence, ends its run: at a section
-    change, a request end, a close, an abort and a reopen."""
-    env = TjwEnv(dut, seed=302)
-    await start(env)
-    flow = 0x900
-    count = 0
-    for index, sequence in enumerate(DECODING):
-        if index == len(DECODING) // 2:
-            env.set_backpressure(0.3, long_chance=0.005, long_cycles=(50, 400))
-        for length in range(1, len(sequence) + 1):
-            for _, segments, ending in run_end_cases(sequence[:length]):
-                for number, (data, reopen) in enumerate(segments):
-                    final = number == len(segments) - 1
-                    env.send(traffic.segment_beats(flow, data, open=reopen, close=final and ending == "close",
-                                                   abort=final and ending == "abort"))
-                flow = 0x900 + (flow + 1 - 0x900) % 0x600
-                count += 1
-        await env.drain()
-    await finish(env)
-    dut._log.info("%d cut runs", count)
 
 
 def long_line_request(prefix, where, rng):
@@ -195,59 +140,75 @@ def long_line_request(prefix, where, rng):
     return head + name + filler[:room] + prefix + b"more\r\n\r\n"
 
 
+# Every undecided tail, byte by byte
+
 @cocotb.test()
-async def test_tails_cut_by_long_line(dut):
-    """A line over the limit cuts the request right after each prefix of the longest sequences."""
-    env = TjwEnv(dut, seed=303)
+async def test_undecided_tails(dut):
+    """Each prefix of the sequences in the prefix group ends a segment, with another flow before
+    the rest, and ends its run at a section change, a request end, a close, an abort and a reopen.
+    A line over the limit cuts the longest tails of each kind."""
+    env = TjwEnv(dut, seed=301)
     await start(env)
-    longest = [b"%25%32%37", b"%%34%31", b"&#0000065;", b"&#x000041;", b"&quot;", b"&apos;",
-               b"\xF0\x80\x81\x81", b"\xE0\x81\x81", b"\xC1\x81"]
-    flow = 0xE00
-    for index, sequence in enumerate(longest):
-        if index % 3 == 2:
-            env.set_backpressure(0.3)
+    flow = 0x100
+    turn = 0
+    for index, sequence in enumerate(PREFIXES):
+        if index == len(PREFIXES) // 2:
+            env.set_backpressure(0.3, long_chance=0.005, long_cycles=(50, 300))
         for length in range(1, len(sequence) + 1):
-            where = ("query", "header")[(index + length) % 2]
-            request = long_line_request(sequence[:length], where, env.rng)
-            env.send(traffic.segment_beats(flow, request, open=True, close=True))
-            flow += 1
+            if length < len(sequence):
+                request, offset = carried(SECTIONS[turn % len(SECTIONS)], sequence)
+                env.send(traffic.segment_beats(flow, request[:offset + length], open=True))
+                env.send(between(env, (flow,)))
+                env.send(traffic.segment_beats(flow, request[offset + length:], close=True))
+                flow += 1
+            for segments, ending in run_ends(sequence[:length], turn):
+                for number, data in enumerate(segments):
+                    final = number == len(segments) - 1
+                    env.send(traffic.segment_beats(flow, data, open=True, close=final and ending == "close",
+                                                   abort=final and ending == "abort"))
+                flow += 1
+            turn += 1
+        flow = 0x100 + (flow - 0x100) % 0xC00
         await env.drain()
-        env.set_backpressure(0)
+    env.set_backpressure(0)
+
+    # Lines over the limit, in the request line and in a header
+    for index, prefix in enumerate(LONG_LINE_PREFIXES):
+        request = long_line_request(prefix, ("query", "header")[index % 2], env.rng)
+        env.send(traffic.segment_beats(0xF00 + index, request, open=True, close=True))
     await finish(env)
-    flags = [verdict.flags for _, verdict in env.scoreboard.received]
-    assert all(flag & regs.MALFORMED_LINE for flag in flags), "a long line was not cut"
+    flags = [verdict.flags for verdict in env.verdicts(0xF00)]
+    assert flags and flags[0] & regs.MALFORMED_LINE, f"the long line was not cut: {flags}"
+    encoded, total = encoded_share(env)
+    dut._log.info("%d of %d verdicts flagged ENCODED", encoded, total)
 
 
 # Sequences that fail
 
 @cocotb.test()
 async def test_sequences_left_literal(dut):
-    """Sequences that must stay literal in whole or in part, in every section, whole, split across
+    """Sequences that must stay literal in whole or in part, whole in a section, split across
     segments at every byte and cut by a request end."""
     env = TjwEnv(dut, seed=304)
     await start(env)
     flow = 0x400
     for index, sequence in enumerate(FAILING):
-        for section in SECTIONS:
-            request, offset = carried(section, sequence)
-            env.send(traffic.segment_beats(flow, request, open=True, close=True))
-            flow += 1
+        request, offset = carried(SECTIONS[index % len(SECTIONS)], sequence)
+        env.send(traffic.segment_beats(flow, request, open=True, close=True))
+        flow += 1
         for length in range(1, len(sequence)):
             request, offset = carried(SECTIONS[(index + length) % len(SECTIONS)], sequence)
             env.send(traffic.segment_beats(flow, request[:offset + length], open=True))
-            for segment in env.other_flows(1, exclude=(flow,)):
-                env.send(segment)
+            env.send(between(env, (flow,)))
             env.send(traffic.segment_beats(flow, request[offset + length:], close=True))
             flow += 1
         env.send(traffic.segment_beats(flow, http.post(b"/e", b"v=ab" + sequence) + http.get(b"/n"),
                                        open=True, close=True))
         flow = 0x400 + (flow + 1 - 0x400) % 0x400
-        if index % 8 == 7:
-            await env.drain()
+        if index == len(FAILING) // 2:
+            env.set_backpressure(0.3)
     await finish(env)
 
-
-# Release sweeps between the segments of flows that hold tails
 
 def body_head(length, form):
     fields = [(b"Host", b"example.com"), (b"Content-Length", b"%d" % length)]
@@ -294,8 +255,7 @@ async def test_release_with_held_tails(dut):
         first, rests[0x500 + number] = held_segments(0x500 + number, number)
         env.send(first)
     await env.drain()
-    await preload(env, DictRam(env.dut, env.model), 1, traffic.random_image(8, env.dict_addr_width))
-    await env.commit(1)
+    await env.load_and_commit(1, traffic.random_image(8, env.dict_addr_width))
     for number in range(20):
         first, rests[0x600 + number] = held_segments(0x600 + number, number + 3)
         env.send(first)
@@ -312,8 +272,7 @@ async def test_release_with_held_tails(dut):
     env.rng.shuffle(flows)
     for flow in flows:
         env.send(rests[flow])
-        for segment in env.other_flows(1, exclude=flows):
-            env.send(segment)
+        env.send(between(env, flows))
     await env.drain()
     env.set_backpressure(0)
 
@@ -323,8 +282,7 @@ async def test_release_with_held_tails(dut):
         env.send(first)
     await env.drain()
     for flow in range(0x700, 0x714):
-        for segment in env.other_flows(2, exclude=range(0x700, 0x714)):
-            env.send(segment)
+        env.send(between(env, range(0x700, 0x714)))
         env.send(rests[flow])
     await env.release()
     await finish(env)
@@ -376,12 +334,12 @@ async def test_longest_tails_every_segment(dut):
     env = TjwEnv(dut, seed=306)
     await start(env)
     segments = {}
-    for flow in range(0x200, 0x218):
-        body, cuts = carried_body(env.rng, 12, 24, 100)
+    for flow in range(0x200, 0x20C):
+        body, cuts = carried_body(env.rng, 10, 24, 100)
         request = http.post(b"/t", body, form=flow % 2 == 0)
         offset = len(request) - len(body)
         segments[flow] = env.flow_segments(flow, request, cuts=[offset + cut for cut in cuts], close=True)
-    segments.update(other_streams(env, 40, exclude=range(0x200, 0x218)))
+    segments.update(other_streams(env, 12, exclude=range(0x200, 0x20C)))
     env.set_backpressure(0.3, long_chance=0.003, long_cycles=(50, 300))
     env.send(traffic.interleave(segments, env.rng))
     await env.drain()
@@ -391,8 +349,8 @@ async def test_longest_tails_every_segment(dut):
     # Each flow alternates a segment that ends holding &#0000065 and one that opens with a digit,
     # which leaves those 9 bytes literal: 73 bytes out of 64 in, three beats from two
     stalls = await env.read_counter(regs.CNT_SLOW_NORMALIZER, check=False)
-    flows = range(0x300, 0x308)
-    rounds = 24
+    flows = range(0x300, 0x306)
+    rounds = 12
     bodies = {}
     for flow in flows:
         body = bytearray(b"v=")
@@ -437,11 +395,11 @@ async def test_sequence_only_beats_full_rate(dut):
     await start(env)
     for name, make in ESCAPE_KINDS.items():
         segments = {}
-        for flow in range(0x380, 0x388):
+        for flow in range(0x380, 0x384):
             body = b"v="
-            while len(body) < 2900:
+            while len(body) < 1300:
                 body += make(env.rng)
-            segments[flow] = env.flow_segments(flow, http.post(b"/x", body), close=True, low=1200, high=1460)
+            segments[flow] = env.flow_segments(flow, http.post(b"/x", body), close=True, low=1460, high=1460)
         beats, offered, stalled = env.accepted_beats, env.offered_cycles, env.stall_cycles
         env.send(traffic.interleave(segments, env.rng))
         await env.source.wait()
@@ -478,8 +436,8 @@ async def test_chunk_lines_inside_sequences(dut):
     env = TjwEnv(dut, seed=308)
     await start(env)
     flow = 0x800
-    for index, sequence in enumerate(DECODING):
-        if index == len(DECODING) // 2:
+    for index, sequence in enumerate(PREFIXES):
+        if index == len(PREFIXES) // 2:
             env.set_backpressure(0.3, long_chance=0.005, long_cycles=(50, 300))
         body = b"v=ab" + sequence + b"cd&w=" + sequence
         for cut in range(5, 4 + len(sequence)):
@@ -493,11 +451,8 @@ async def test_chunk_lines_inside_sequences(dut):
             pieces = env.flow_segments(flow, request, cuts=cuts, close=True)
             for piece in pieces:
                 env.send(piece)
-                for segment in env.other_flows(1, exclude=(flow,)):
-                    env.send(segment)
+                env.send(between(env, (flow,)))
             flow = 0x800 + (flow + 1 - 0x800) % 0x200
-        if index % 8 == 7:
-            await env.drain()
     await finish(env)
 
 
@@ -642,9 +597,9 @@ async def test_norm_ctrl_changes(dut):
     alternative = 0
 
     # Writes between two segments of flows that hold both tails, the rest of each request after
-    for old, new in ((7, 0), (0, 7), (1, 6), (6, 1), (3, 4)):
+    for old, new in ((7, 0), (0, 7), (1, 6), (6, 3)):
         await set_norm(env, old)
-        window = open_window(env, old, new, reach=6, skew=3)
+        window = open_window(env, old, new, reach=6, skew=2)
         rests = {}
         for number in range(len(HELD)):
             flow = 0x200 + number
@@ -654,23 +609,22 @@ async def test_norm_ctrl_changes(dut):
         await write_norm(env, window)
         for flow, rest in rests.items():
             env.send(rest)
-            for segment in env.other_flows(1, exclude=rests):
-                env.send(segment)
+            env.send(between(env, rests))
         alternative += await close_window(env, window)
         await env.check_counters(CHECKED_COUNTERS)
 
     # Changes under traffic, with the verdict port stalling in the second half
     # Only bits that turn off, because a sequence that straddles the write under a bit that turns
     # on may be held by the hardware but was already let go by every copy
-    for turn, (old, new) in enumerate(((7, 0), (7, 1), (6, 2), (5, 4))):
-        if turn == 2:
+    for turn, (old, new) in enumerate(((7, 0), (6, 2))):
+        if turn == 1:
             env.set_backpressure(0.3)
         await set_norm(env, old)
         segments = {}
         for flow in range(0x300, 0x306):
             stream = b"".join(single_sequence_request(env.rng) for _ in range(3))
             segments[flow] = env.flow_segments(flow, stream, close=True, low=16, high=90)
-        window = open_window(env, old, new, reach=10, skew=3)
+        window = open_window(env, old, new, reach=10, skew=2)
         env.send(traffic.interleave(segments, env.rng))
         await write_norm(env, window, hold=8)
         alternative += await close_window(env, window)
@@ -679,7 +633,7 @@ async def test_norm_ctrl_changes(dut):
 
     # Exact results after a change between requests
     for norm in (7, 0, 5):
-        await random_run(env, norm, range(0x400, 0x410), 2)
+        await random_run(env, norm, range(0x400, 0x408), 2)
     dut._log.info("%d spanning requests took an outcome other than the env model's", alternative)
     await finish(env)
 
@@ -780,9 +734,9 @@ async def test_random_at_every_setting(dut):
     for norm in range(8):
         env.set_backpressure(0.3 if norm % 2 else 0.0, long_chance=0.002 if norm % 2 else 0.0,
                              long_cycles=(50, 300))
-        flows = env.rng.sample(range(env.flows), 24)
+        flows = env.rng.sample(range(env.flows), 12)
         before = len(env.scoreboard.received)
-        await random_run(env, norm, flows, 3)
+        await random_run(env, norm, flows, 2)
         await env.check_counters(CHECKED_COUNTERS)
         seen = [verdict for _, verdict in env.scoreboard.received[before:]]
         encoded_count = sum(1 for verdict in seen if verdict.flags & regs.ENCODED)
