@@ -374,8 +374,9 @@ async def test_longest_tails_every_segment(dut):
     rate = (env.accepted_beats - beats) / cycles
     await finish(env)
     stalls = await env.read_counter(regs.CNT_SLOW_NORMALIZER, check=False)
+    others = [await env.read_counter(index, check=False) for index in range(regs.CNT_SLOW_FRAMER, regs.CNT_SLICE_WAITS + 1)]
     dut._log.info("literal longest tails: beats accepted on %.3f of %d cycles, SLOW_NORMALIZER %d "
-                  "(%d before this part)", rate, cycles, stalls, stalled)
+                  "(%d before this part), counters 26 to 30 %s", rate, cycles, stalls, stalled, others)
     assert stalls > stalled, "SLOW_NORMALIZER did not count the repacker's stalls"
 
 
@@ -395,7 +396,7 @@ async def test_sequence_only_beats_full_rate(dut):
     await start(env)
     for name, make in ESCAPE_KINDS.items():
         segments = {}
-        for flow in range(0x380, 0x384):
+        for flow in range(0x380, 0x388):
             body = b"v="
             while len(body) < 1300:
                 body += make(env.rng)
@@ -565,6 +566,22 @@ class NormWindow:
                 model.counters[regs.CNT_TOKENS] += entry.taken.tokens - entry.verdict.tokens
                 taken += 1
         return taken
+
+
+# Sequences of one decoding step of each kind at most, for traffic that spans a change
+SINGLE = [b"%2541", b"%25%34%31", b"%%341", b"%253C", b"%252541", b"&#65;", b"&#x41;", b"&lt;", b"&#0000065",
+          b"&#256;", b"\xC1\x81", b"%C1%81", b"\xE0\x81\x81", b"&#000006%2535;", b"%26%2366;"]
+
+
+def single_sequence_request(rng):
+    """A request in which every run holds at most one of SINGLE. The model decodes a run under one
+    setting, so a run with two sequences could not follow a change that falls between them."""
+    pick = lambda: rng.choice(SINGLE)
+    fields = [(b"X-S%d" % number, b"ab" + pick() + b"cd") for number in range(rng.randint(2, 6))]
+    target = b"/" + http.random_word(rng, 2, 6) + pick() + b"?v=" + pick() + b"x"
+    if rng.random() < 0.5:
+        return http.request_head(b"GET", target, fields)
+    return http.post(target, b"v=" + pick() + b"&w=1", form=rng.random() < 0.5, headers=fields)
 
 
 def open_window(env, old, new, reach, skew):
