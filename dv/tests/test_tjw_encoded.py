@@ -16,7 +16,6 @@ BEAT = traffic.BEAT_BYTES
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "cases", "encoded_sequences.txt")
 CHECKED_COUNTERS = regs.MODEL_COUNTERS + [regs.CNT_FLAG_ENCODED]
 LINE_LIMIT = 8192
-SCRUB_DEFAULT = regs.scrub_ctrl(True, 4096)
 SECTIONS = ("uri", "query", "header", "form", "body")
 
 
@@ -157,10 +156,15 @@ async def test_undecided_tails(dut):
         for length in range(1, len(sequence) + 1):
             if length < len(sequence):
                 request, offset = carried(SECTIONS[turn % len(SECTIONS)], sequence)
-                env.send(traffic.segment_beats(flow, request[:offset + length], open=True))
+                cut = offset + length
+                env.send(traffic.segment_beats(flow, request[:cut], open=True))
                 env.send(between(env, (flow,)))
-                env.send(traffic.segment_beats(flow, request[offset + length:], close=True))
-                flow += 1
+                env.send(traffic.segment_beats(flow, request[cut:], close=True))
+
+                # The same cut by a beat end inside one segment
+                sizes = [BEAT] * (cut // BEAT) + [cut % BEAT or BEAT]
+                env.send(traffic.segment_beats(flow + 1, request, open=True, close=True, beat_sizes=sizes))
+                flow += 2
             for segments, ending in run_ends(sequence[:length], turn):
                 for number, data in enumerate(segments):
                     final = number == len(segments) - 1
@@ -177,8 +181,9 @@ async def test_undecided_tails(dut):
         request = long_line_request(prefix, ("query", "header")[index % 2], env.rng)
         env.send(traffic.segment_beats(0xF00 + index, request, open=True, close=True))
     await finish(env)
-    flags = [verdict.flags for verdict in env.verdicts(0xF00)]
-    assert flags and flags[0] & regs.MALFORMED_LINE, f"the long line was not cut: {flags}"
+    for index in range(len(LONG_LINE_PREFIXES)):
+        flags = [verdict.flags for verdict in env.verdicts(0xF00 + index)]
+        assert flags and flags[0] & regs.MALFORMED_LINE, f"long line {index} was not cut: {flags}"
     encoded, total = encoded_share(env)
     dut._log.info("%d of %d verdicts flagged ENCODED", encoded, total)
 
@@ -236,10 +241,10 @@ HELD = [
 def held_segments(flow, index):
     """The head of a request that ends holding tails, and the segment that finishes it. The run
     that held the tails ends in that segment's first beat."""
-    head, finish, rest = HELD[index % len(HELD)]
+    head, closing, rest = HELD[index % len(HELD)]
     rest += http.get(b"/later?q=%2541&r=&#66;")
     first = traffic.segment_beats(flow, head, open=True)
-    return first, traffic.segment_beats(flow, finish + rest, close=True, beat_sizes=[len(finish)])
+    return first, traffic.segment_beats(flow, closing + rest, close=True, beat_sizes=[len(closing)])
 
 
 @cocotb.test()
@@ -348,7 +353,6 @@ async def test_longest_tails_every_segment(dut):
 
     # Each flow alternates a segment that ends holding &#0000065 and one that opens with a digit,
     # which leaves those 9 bytes literal: 73 bytes out of 64 in, three beats from two
-    stalls = await env.read_counter(regs.CNT_SLOW_NORMALIZER, check=False)
     flows = range(0x300, 0x306)
     rounds = 12
     bodies = {}
@@ -374,7 +378,8 @@ async def test_longest_tails_every_segment(dut):
     rate = (env.accepted_beats - beats) / cycles
     await finish(env)
     stalls = await env.read_counter(regs.CNT_SLOW_NORMALIZER, check=False)
-    others = [await env.read_counter(index, check=False) for index in range(regs.CNT_SLOW_FRAMER, regs.CNT_SLICE_WAITS + 1)]
+    others = [await env.read_counter(index, check=False)
+              for index in range(regs.CNT_SLOW_FRAMER, regs.CNT_SLICE_WAITS + 1)]
     dut._log.info("literal longest tails: beats accepted on %.3f of %d cycles, SLOW_NORMALIZER %d "
                   "(%d before this part), counters 26 to 30 %s", rate, cycles, stalls, stalled, others)
     assert stalls > stalled, "SLOW_NORMALIZER did not count the repacker's stalls"
@@ -401,7 +406,7 @@ async def test_sequence_only_beats_full_rate(dut):
             while len(body) < 1300:
                 body += make(env.rng)
             segments[flow] = env.flow_segments(flow, http.post(b"/x", body), close=True, low=1460, high=1460)
-        beats, offered, stalled = env.accepted_beats, env.offered_cycles, env.stall_cycles
+        beats, offered = env.accepted_beats, env.offered_cycles
         env.send(traffic.interleave(segments, env.rng))
         await env.source.wait()
         offered = env.offered_cycles - offered
