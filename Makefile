@@ -13,7 +13,7 @@ LAYOUT_F := rtl/tjw_waf_layout.f
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 # The longest modules start first, so the pool ends sooner
-LONG_TESTS := test_tjw_targets test_tjw_flows test_tjw_scrub test_tjw_load test_tjw_smoke
+LONG_TESTS := test_tjw_targets test_tjw_encoded test_tjw_flows test_tjw_scrub test_tjw_load test_tjw_smoke
 ALL_TOP_TESTS := $(sort $(basename $(notdir $(wildcard dv/tests/test_*.py))))
 TOP_TESTS := $(filter $(LONG_TESTS),$(ALL_TOP_TESTS)) $(filter-out $(LONG_TESTS),$(ALL_TOP_TESTS))
 
