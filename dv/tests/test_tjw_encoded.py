@@ -690,7 +690,8 @@ def encode_byte(rng, value):
         return b"&#" + b"0" * rng.randint(0, 7 - len(digits)) + digits + rng.choice([b";", b";", b""])
     if roll < 0.84:
         digits = (b"%x" if rng.random() < 0.5 else b"%X") % value
-        return b"&#" + rng.choice(b"xX").to_bytes(1, "big") + b"0" * rng.randint(0, 6 - len(digits)) + digits + b";"
+        marker = rng.choice((b"x", b"X"))
+        return b"&#" + marker + b"0" * rng.randint(0, 6 - len(digits)) + digits + b";"
     if roll < 0.9 and value < 0x80:
         raw = overlong(value, rng.choice((2, 3, 4)))
         if rng.random() < 0.3:
@@ -741,8 +742,8 @@ async def random_run(env, norm, flows, requests):
     await set_norm(env, norm)
     segments = {}
     for flow in flows:
-        stream = b"".join(encoded_request(env.rng) if env.rng.random() < 0.8 else http.nasty_request(env.rng, True)
-                          for _ in range(requests))
+        stream = b"".join(encoded_request(env.rng) if env.rng.random() < 0.8
+                          else http.nasty_request(env.rng, encoded=True) for _ in range(requests))
         segments[flow] = env.flow_segments(flow, stream, close=True, low=8, high=300, holes=0.2)
     env.send(traffic.interleave(segments, env.rng, repeat=0.2))
     await env.drain(limit=200000)
