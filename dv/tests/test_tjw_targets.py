@@ -223,8 +223,9 @@ async def accuracy(dut, configure=None):
         if reference != label:
             misses.append((number, truth, reference, label))
     agreement = 1 - len(misses) / len(heldout)
-    dut._log.info("label agreement with the cosine classifier %.4f on %d requests (target %.2f)",
-                  agreement, len(heldout), ACCURACY_TARGET)
+    encoded = sum(1 for _, verdict in env.scoreboard.received if verdict.flags & regs.ENCODED)
+    dut._log.info("label agreement with the cosine classifier %.4f on %d requests (target %.2f), %d of them "
+                  "ENCODED", agreement, len(heldout), ACCURACY_TARGET, encoded)
     for number, truth, reference, label in misses:
         dut._log.info("miss: request %d labelled %s, cosine %s, block %s", number, CLASS_NAMES[truth],
                       CLASS_NAMES[reference], CLASS_NAMES[label])
