@@ -35,7 +35,7 @@ SEQUENCES = load_sequences()
 DECODING = SEQUENCES["nested"] + SEQUENCES["entity"] + SEQUENCES["overlong"]
 FAILING = SEQUENCES["failing"]
 PREFIXES = SEQUENCES["prefixes"]
-LONG_LINE_PREFIXES = SEQUENCES["longline"]
+LONG_LINE_SEQUENCES = SEQUENCES["longline"]
 
 # The longest undecided tails: front (second-level escape) and back (reference), with the byte
 # that completes each and one that leaves it literal
@@ -145,7 +145,7 @@ def long_line_request(prefix, where, rng):
 async def test_undecided_tails(dut):
     """Each prefix of the sequences in the prefix group ends a segment, with another flow before
     the rest, and ends its run at a section change, a request end, a close, an abort and a reopen.
-    A line over the limit cuts the longest tails of each kind."""
+    A line over the limit cuts every prefix of the long-line group."""
     env = TjwEnv(dut, seed=301)
     await start(env)
     flow = 0x100
@@ -177,13 +177,17 @@ async def test_undecided_tails(dut):
     env.set_backpressure(0)
 
     # Lines over the limit, in the request line and in a header
-    for index, prefix in enumerate(LONG_LINE_PREFIXES):
-        request = long_line_request(prefix, ("query", "header")[index % 2], env.rng)
-        env.send(traffic.segment_beats(0xF00 + index, request, open=True, close=True))
+    flows = range(0xE00, 0xE00 + sum(len(sequence) - 1 for sequence in LONG_LINE_SEQUENCES))
+    flow = flows[0]
+    for sequence in LONG_LINE_SEQUENCES:
+        for length in range(1, len(sequence)):
+            request = long_line_request(sequence[:length], ("query", "header")[flow % 2], env.rng)
+            env.send(traffic.segment_beats(flow, request, open=True, close=True))
+            flow += 1
     await finish(env)
-    for index in range(len(LONG_LINE_PREFIXES)):
-        flags = [verdict.flags for verdict in env.verdicts(0xF00 + index)]
-        assert flags and flags[0] & regs.MALFORMED_LINE, f"long line {index} was not cut: {flags}"
+    for flow in flows:
+        flags = [verdict.flags for verdict in env.verdicts(flow)]
+        assert flags and flags[0] & regs.MALFORMED_LINE, f"the long line of flow {flow:#x} was not cut: {flags}"
     encoded, total = encoded_share(env)
     dut._log.info("%d of %d verdicts flagged ENCODED", encoded, total)
 
