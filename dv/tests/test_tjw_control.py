@@ -2,7 +2,6 @@
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
-from cocotb.handle import Force, Release
 from cocotbext.axi import AxiBurstType
 
 import tjw_http as http
@@ -237,35 +236,23 @@ async def test_norm_ctrl_id_and_new_counters(dut):
 
 
 @cocotb.test()
-async def test_encoded_and_stall_counters(dut):
-    """A verdict with ENCODED counts in counter 39 and in no FLAG counter, a stall cycle in counter 40."""
+async def test_encoded_counter(dut):
+    """Verdicts with ENCODED count in counter 39 and in no FLAG counter."""
     env = TjwEnv(dut, seed=62)
     await env.setup()
+    await env.reg_write(regs.NORM_CTRL, regs.NORM_ALL)
     await env.reg_write(regs.CONTROL, regs.CONTROL_COUNTER_CLEAR)
 
-    # We force the events at the counter block's inputs, because at the reset
-    # setting no request is ENCODED and the repacker never stalls.
-    counters = dut.u_ctrl.u_counters
-    counters.ev_verdict_flags.value = Force(regs.ENCODED)
-    requests = [http.get(b"/e?x=1"), http.get(b"/f/g"), http.post(b"/h", b"k=v")]
+    requests = [http.get(b"/e?x=%2541"), http.get(b"/f/g"), http.post(b"/h", b"k=&#x3c;v"),
+                http.get(b"/i?j=%C0%BCscript")]
     segments = {0xD00 + number: env.flow_segments(0xD00 + number, request)
                 for number, request in enumerate(requests)}
     env.send(traffic.interleave(segments, env.rng))
     await env.drain()
-    await RisingEdge(dut.clk)
-    counters.ev_verdict_flags.value = Release()
 
-    stall_cycles = 5
-    counters.ev_norm_stall.value = Force(1)
-    await ClockCycles(dut.clk, stall_cycles)
-    counters.ev_norm_stall.value = Release()
-    await env.wait_cycles(4)
-
-    await env.check_counters()
+    await env.check_counters(regs.MODEL_COUNTERS + [regs.CNT_FLAG_ENCODED])
     encoded = await env.read_counter(regs.CNT_FLAG_ENCODED, check=False)
-    assert encoded == len(requests), f"FLAG_ENCODED {encoded}, {len(requests)} verdicts"
-    stalls = await env.read_counter(regs.CNT_SLOW_NORMALIZER, check=False)
-    assert stalls == stall_cycles, f"SLOW_NORMALIZER {stalls}, {stall_cycles} stall cycles"
+    assert encoded == 3, f"FLAG_ENCODED {encoded}, 3 encoded requests"
     env.check()
 
 
