@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and who worked concrete cases through it. A
 second reading of the plan added five cases, and one more was found while the
 control unit was designed. The dictionary's error-correcting code and
-scrubber were planned later and reviewed the same way, which added the last
-five rows. Each row below is a case that
+scrubber were planned later and reviewed the same way, which added five
+rows, and so was the nested percent, overlong UTF-8 and character-reference
+decoding, which added the last five. Each row below is a case that
 broke the plan as it stood, with the change that was made and the run that
 now covers it. Test names are cocotb tests under ``dv/tests`` (run by
 ``make test``) unless a proof is named.
@@ -186,3 +187,63 @@ now covers it. Test names are cocotb tests under ``dv/tests`` (run by
        a partition is three 39-bit macros with 37 bits unused.
      - ``test_accept_rate_and_latency_default_interval`` and
        ``test_accept_rate_and_latency_short_interval``
+   * - A QUERY run ends in ``%25%34`` and the flow closes. One rule of the
+       plan emitted a held escape literally (``%25%34``), another decoded it
+       as far as the rules allow (``%4``), and likewise ``&#65`` at a run
+       end (``&#65`` or ``a``). The model and the RTL could disagree, and
+       the token hashes with them.
+     - moderate
+     - One rule: the steps apply to each run as it ends, whatever ends it
+       (a section change, a request end, a close, an abort, a reopen, a
+       release or a malformed line), and a cut sequence is decoded as far as
+       the rules allow.
+     - ``test_tjw_encoded.test_undecided_tails`` (every prefix cut by a
+       section change, a request end, a close, an abort, a reopen and a
+       beat end), ``test_tjw_encoded.test_sequences_left_literal``,
+       unit/normalizer ``test_run_cuts``, unit/normalizer_back
+       ``test_tail_flush``
+   * - Flow A's QUERY segment ends in ``%2``, held in the slice. A release
+       sweep sends A an expire beat, but A's request holds the active image,
+       so no request ends. Flushing the tail on the expire beat sends
+       ``%2`` literally, and the next segment's ``7`` makes ``%27`` where
+       ``'`` was due. The same happens to ``&#6`` then ``5;``.
+     - moderate
+     - Only a section change or a request-end marker ends a run and flushes
+       its tails. An expire beat that ends no request leaves both slices as
+       they are.
+     - ``test_tjw_encoded.test_release_with_held_tails``, unit/normalizer
+       ``test_expire_between_segments``
+   * - QUERY in 64-byte segments interleaved with other flows. Segment 1
+       ends in ``&#0000065`` (held), segment 2 starts with ``5``, so the
+       reference stays literal and the output is 9 + 64 bytes, three beats
+       from two. At a segment end the residual and the chunk make three
+       beats in one cycle, one more than the repacker can send. The plan's
+       "one beat per cycle on any input" was false.
+     - moderate
+     - A segment may leave with one output beat more than it brought. The
+       repacker holds its input while it holds more than it can send, and
+       these cycles are a full-rate exception (``SLOW_NORMALIZER``).
+     - ``test_tjw_encoded.test_longest_tails_every_segment``, the
+       ``test_stall_count`` tests of unit/normalizer and
+       unit/normalizer_back, the back half's checker assertions on the
+       stall
+   * - Latency: 44 + 3 - 2 = 45 cycles, and 48 at the shortest scrub
+       interval, with no margin. Two of the four candidates for cycles back
+       were inside the normalizer and were already needed to hold its growth
+       to 3.
+     - moderate
+     - The normalizer's growth of at most 3 cycles is counted after its own
+       savings, and the cycles back come from the decision and scoring
+       units, which had room in full-size synthesis.
+     - ``test_tjw_targets.test_accept_rate_and_latency`` and
+       ``test_tjw_scrub_targets`` at both intervals, all with ``NORM_CTRL``
+       set to 7, and ``make synth``
+   * - With ``NORM_CTRL`` reset to all enables on, ``/a%2541`` gives ``aa``
+       after reset instead of release 1.1's ``a%41``, and an image built by
+       the release 1.1 dictionary builder no longer matches the tokens.
+     - moderate
+     - ``NORM_CTRL`` resets to 0, the release 1.1 behaviour. The dictionary
+       builder takes the same three settings as options, default off, and
+       software sets both together.
+     - Every release 1.1 test at the reset setting (``make test``), the
+       model's ``urllib.parse`` checks, ``test_tjw_encoded.test_random_at_every_setting``
