@@ -92,6 +92,22 @@ in, with a full beat among them, samples the ``over_four`` or
      - A change of section cuts an escape, which stays literal
    * - ``tjw_normalizer_cover.c_plus_in_query``, ``c_plus_in_form_body``
      - A ``+`` marked for plus-to-space enters in QUERY or in BODY
+   * - ``tjw_normalizer_cover.c_level_two_in_beat``, ``c_level_two_from_tail``
+     - A second-level escape decodes inside one beat, or completes a held tail
+   * - ``tjw_normalizer_cover.c_encoded_marker``
+     - A request end leaves the front half with ENCODED set
+   * - ``tjw_normalizer_cover.cg_tail_flush.x_length_end``
+     - A front tail of each length 1 to 8 is flushed by a section change, a request end, and a close or abort (24 bins)
+   * - ``tjw_normalizer_cover.c_nested_set_with_tail``, ``c_nested_cleared_with_tail``
+     - PCT_NESTED is set, or cleared, while a flow holds a front tail
+   * - ``tjw_normalizer_back_cover.g_kind[k].c_decoded``, ``g_kind[k].c_decoded_from_tail``
+     - Each of the ten sequence kinds (the five named references, decimal, hex, and the two-, three- and four-byte overlong forms) decodes inside a chunk, and completes a held back tail
+   * - ``tjw_normalizer_back_cover.g_length[n].g_cause[c].c_tail_flushed``
+     - A back tail of each length 1 to 9 is flushed by a request end, a close or abort, and a section change (27 points)
+   * - ``tjw_normalizer_back_cover.c_stall``
+     - The repacker holds its input (``ev_norm_stall``)
+   * - ``tjw_normalizer_back_cover.c_overlong_toggled_with_tail``, ``c_entity_toggled_with_tail``
+     - UTF8_OVERLONG or HTML_ENTITY changes while a flow holds a back tail
    * - ``tjw_tokenizer_cover.cg_token_ends.cp_ends.ends[0]`` to ``ends[16]``
      - A token beat leaves with 0 to 16 token ends
    * - ``tjw_tokenizer_cover.cg_token_ends.cp_ends.over_sixteen``
@@ -306,6 +322,30 @@ Features
    * - An escape cut by a run end stays literal
      - ``test_tjw_flows.test_random_mix``
      - ``tjw_normalizer_cover.c_escape_cut_by_section``, ``c_escape_cut_by_request_end``
+   * - Second-level percent-decoding (``NORM_CTRL.PCT_NESTED``)
+     - ``test_tjw_encoded.test_undecided_tails``, ``test_tjw_encoded.test_random_at_every_setting``, unit/normalizer ``test_split_level2_escapes``
+     - ``tjw_normalizer_cover.c_level_two_in_beat``, ``c_level_two_from_tail``
+   * - Overlong UTF-8 and character references (``UTF8_OVERLONG``, ``HTML_ENTITY``)
+     - ``test_tjw_encoded.test_undecided_tails``, ``test_tjw_encoded.test_sequence_only_beats_full_rate``, unit/normalizer_back ``test_split_prefixes``
+     - ``tjw_normalizer_back_cover.g_kind[k].c_decoded``, ``g_kind[k].c_decoded_from_tail``
+   * - Sequences that stay literal (long digit runs, values of 256 and more, ``&#;``, upper-case names, bad continuation bytes, triple encoding)
+     - ``test_tjw_encoded.test_sequences_left_literal``
+     - (none, a negative case)
+   * - Cut sequences decoded at every kind of run end
+     - ``test_tjw_encoded.test_undecided_tails``, unit/normalizer ``test_run_cuts``, unit/normalizer_back ``test_tail_flush``
+     - ``tjw_normalizer_cover.cg_tail_flush``, ``tjw_normalizer_back_cover.g_length[n].g_cause[c].c_tail_flushed``
+   * - ENCODED flag and ``FLAG_ENCODED``
+     - ``test_tjw_control.test_encoded_counter``, every test of ``test_tjw_encoded``
+     - ``tjw_normalizer_cover.c_encoded_marker``
+   * - Repacker stall and ``SLOW_NORMALIZER``
+     - ``test_tjw_encoded.test_longest_tails_every_segment``, unit/normalizer and unit/normalizer_back ``test_stall_count``
+     - ``tjw_normalizer_back_cover.c_stall``
+   * - ``NORM_CTRL`` reset value, write and read back
+     - ``test_tjw_control.test_norm_ctrl_id_and_new_counters``
+     - (register test)
+   * - ``NORM_CTRL`` changed with sequences held or in flight
+     - ``test_tjw_encoded.test_norm_ctrl_changes``, unit/normalizer ``test_ctrl_change_with_tails``, ``test_ctrl_change_in_traffic``
+     - ``tjw_normalizer_cover.c_nested_set_with_tail``, ``c_nested_cleared_with_tail``, ``tjw_normalizer_back_cover.c_overlong_toggled_with_tail``, ``c_entity_toggled_with_tail``
    * - Case folding, also of decoded bytes
      - ``test_tjw_smoke.test_get``, ``test_tjw_dense.test_dense_escapes``
      - ``tjw_normalizer_cover.c_escape_gives_upper_case``
@@ -668,6 +708,45 @@ the normalizer unit testbench, with up to 9 bytes of slack at a segment end.
    * - ``test_stall_count``
      - The stall count of the normalizer's test, at the back half's own ports
 
+Decoding at the top level
+-------------------------
+
+``test_tjw_encoded`` drives the optional decoding steps through the whole
+block, every test from a random start state and checked verdict by verdict
+against the model, with the model's counters (``FLAG_ENCODED`` included).
+Its sequences are typed in ``dv/tests/cases/encoded_sequences.txt``, in
+groups. The verdict port stalls at random in some tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_undecided_tails``
+     - Each prefix of every sequence kind (second-level escapes in every mix of encoded and plain ``%`` and digits, a 7-digit decimal and a 6-digit hex reference, each named reference and each overlong form) ends a segment, with another flow's segment before the rest, and its run is ended by a section change, a request end, a close, an abort and a reopen. A line over 8,192 bytes cuts every prefix of another group (MALFORMED_LINE)
+   * - ``test_sequences_left_literal``
+     - 8-digit runs, values of 256 and more, ``&#;``, ``&#x;``, upper-case names, continuation bytes out of range, overlong forms of code points of 0x80 and more, triple percent encoding: whole, split at every byte across segments, and cut by a request end
+   * - ``test_release_with_held_tails``
+     - A release sweep between the segments of flows that hold tails of both halves. Requests on the inactive image expire with their tails decoded ahead of the verdict, requests on the active image keep their tails for the next segment
+   * - ``test_longest_tails_every_segment``
+     - Segments that each carry the longest front and back tails into the flow's next segment with other flows between, then 64-byte segments whose literal tails make a segment leave with three beats from two, at full rate: nothing lost, order kept, ``SLOW_NORMALIZER`` counts
+   * - ``test_sequence_only_beats_full_rate``
+     - Bodies made wholly of escapes or wholly of references in long segments at full rate, with beats accepted measured
+   * - ``test_chunk_lines_inside_sequences``
+     - Chunk-size lines at every byte inside second-level escapes, references and overlong forms, with segments cut inside those lines
+   * - ``test_norm_ctrl_changes``
+     - ``NORM_CTRL`` written while flows hold tails and while traffic runs, each request checked against the model under the old and under the new setting, for requests made of one sequence, so either outcome is whole. Then writes between requests, checked exactly
+   * - ``test_random_at_every_setting``
+     - Random encoded traffic at each of the eight settings in turn, changed between requests
+
+The four targets (``test_tjw_targets`` and ``test_tjw_scrub_targets``) are
+measured with ``NORM_CTRL`` at 7, the corpus with encoded variants of its
+attack strings (second-level escapes, decimal, hex and named references,
+overlong forms) and an image built under the same setting. The other
+release 1.1 tests run at the reset setting, unchanged, and so check that
+the reset setting keeps the earlier behaviour.
+
 Scrubber
 --------
 
@@ -866,7 +945,9 @@ Bound checkers
    * - ``tjw_framer_checker``
      - Held output, one first and one last per segment, markers dense, sorted and within the beat, sections of kept bytes, the state step against the byte walk
    * - ``tjw_normalizer_checker``
-     - Held output, thermometer keep, markers dense and placed, segment framing, no invented segment, marker order, the repacker's residual under 32 bytes
+     - Held output, thermometer keep, markers dense and placed, segment framing, no invented segment, marker order, the front tail at most 8 bytes, the chunk's format and that it is held while not taken
+   * - ``tjw_normalizer_back_checker``
+     - The back tail at most 9 bytes and starting a sequence, bytes conserved per chunk and per segment, the repacker's residual under 32 bytes, a stall only for a third beat or a full FIFO with surplus beats
    * - ``tjw_tokenizer_checker``
      - Held output, token beat format, ends and markers in order, one flow per segment, markers passed unchanged
    * - ``tjw_hash_checker``
@@ -880,7 +961,7 @@ Bound checkers
    * - ``tjw_score_checker``
      - Segment start spacing, group shape, score records dense, delayed and known
    * - ``tjw_decision_checker``
-     - FIFO room, one credit per pop, held verdicts, reserved bits zero, events, verdict order against the records
+     - FIFO room, one credit per record taken (popped or fallen through), the exact credit count, a fall-through only into an empty FIFO, held verdicts, reserved bits zero, events, verdict order against the records
    * - ``tjw_ctrl_checker``
      - AXI rules on both slaves, reference counts, no write to a referenced or active image
    * - ``tjw_waf_checker``
@@ -905,11 +986,17 @@ Formal proofs
      - Nothing created or lost, credits never negative, segment starts two cycles apart, waiting items leave, a group without a start keeps its flow; items leave in order with their payload
      - abc pdr, unbounded (counts); induction at depth 2, unbounded (order); four flows, two lanes
    * - ``formal/decision``
-     - Verdicts leave in record order through the FIFO and the output path
+     - Verdicts leave in record order through the FIFO, its fall-through and the output path, and the credits upstream, in the FIFO and on their way back always add up to the FIFO depth. The cover task reaches a fall-through beside a written second record
      - abc pdr, unbounded, four flows, four-record FIFO
    * - ``formal/normalizer_repack``
-     - The repacker's residual always holds fewer than 32 bytes, with every input free. Its cover task reaches a 34-byte chunk taken onto a residual of 31 bytes, and a request end past two cut beats
+     - The repacker's residual always holds fewer than 32 bytes, with every input free, for 49-lane chunks with survivor flags and distances. Its cover task reaches a stall
      - abc pdr, unbounded, four flows
+   * - ``formal/normalizer_front``
+     - The front half's held tail never exceeds eight bytes, going into the decoder or coming out of it, with every data input and the back half free. Segments are framed, and a flow's first segment after reset has ``init``. PDR did not finish in 25 minutes
+     - smtbmc, bounded at depth 16 (a tail through the slice's write buffer and memory and back), four flows
+   * - ``formal/normalizer_back``
+     - The back half's held tail never exceeds nine bytes (task ``tail``), assuming that a tail read back from the slice keeps the bound that every stored tail keeps, and each chunk's and each segment's bytes out, held and removed add up to its bytes in (task ``conserve``)
+     - ``tail``: abc pdr, unbounded, 40-lane chunks. ``conserve``: abc bmc3, bounded at 6 cycles from reset, 8-lane chunks. Four flows
    * - ``formal/dict_scrub``
      - No memory gets a scrub access together with a lookup read or a loader write, no memory is read and written in one cycle, no write-back reaches an image after a loader write to it within the same visit, and ``dict_wr_wait`` is never high two cycles running. The cover task reaches a write-back, a held loader write and a dropped visit
      - abc pdr, unbounded, two lanes, four words per partition, memory contents free
