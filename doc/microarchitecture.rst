@@ -29,7 +29,7 @@ Units
                        opens, release sweep
 2  ``tjw_framer``      HTTP framing, sections, request ends, request numbers, image 189 bits 12
                        sampling
-3  ``tjw_normalizer``  DROP removal, plus-to-space, percent-decoding, case folding, 15 bits  6
+3  ``tjw_normalizer``  DROP removal, plus-to-space, percent-decoding, references,   156 bits 9
                        repacking into dense beats
 4  ``tjw_tokenizer``   Delimiters, token starts and ends, lengths, minimum length,  22 bits  4
                        section mask
@@ -41,10 +41,11 @@ Units
 10 ``tjw_ctrl``        Registers, loader, commit, reference counts, counters, irq   none     --
 == =================== ============================================================ ======== =======
 
-The latencies add up to 41 cycles against the 48-cycle target. The plan gave
-the framer 6 cycles, but a framer that meets 384 MHz needs 12 (see below),
-and the normalizer and tokenizer each take one cycle more than planned to
-register their context data. The dictionary lookup and the decision unit
+The latencies add up to 44 cycles against the 48-cycle target, as in
+release 1.1: the normalizer's optional decoding took three cycles more, and
+the decision unit gave three back. The plan gave the framer 6 cycles, but a
+framer that meets 384 MHz needs 12 (see below), and the tokenizer takes one
+cycle more than planned to register its context data. The dictionary lookup and the decision unit
 give cycles back. The lookup decodes and ANDs the words and encodes the
 levels in the cycle after the read (the macros' read data arrives about
 0.2 ns after the clock). The decision unit applies the thresholds, compares
@@ -87,21 +88,59 @@ is high, the second cycle cuts nothing, so no group is issued in the next
 cycle. The credits, the segment spacing and the items stay as they were,
 and the items go out one cycle later.
 
-The normalizer finds the surviving bytes of a beat and the number of dead
+The normalizer is two halves with a flow slice each. The front half removes
+DROP bytes and decodes percent escapes, and the back half decodes overlong
+UTF-8 forms and character references, folds case and repacks. Between them
+runs a chunk of up to 40 bytes per input beat (``tjw_normalizer_back``'s
+``s_chunk_*`` ports), dense from lane 0, not yet case-folded, with its
+markers counted in chunk bytes. Two more chunk signals, ``s_chunk_hold`` and
+``s_chunk_hold_section``, say that the front half still holds bytes of the
+flow and of which section, so the back half knows when a run has ended
+behind a chunk it has already seen. The whole normalizer takes 9 cycles,
+3 more than in release 1.1 (front half 1, back half 2).
+
+The front half finds the surviving bytes of a beat and the number of dead
 lanes before each of them ahead of its input skid buffer, and packs the
 survivors to the front in five shift steps, three before stage A and two
 after it. The moves of the first two steps depend only on the survivor flags
-and the low distance bits, so they are also found ahead of the skid buffer,
-and only the third step waits for moves made in the same cycle. Stage H
-holds the beat together with the escape that the flow left unfinished, stage
-B decodes escapes and folds case behind those held bytes, and stage P packs
-the decoded bytes to the front again. The repacker then
-appends each chunk to a residual of fewer than 32 bytes and cuts up to two
-dense beats a cycle into a four-entry FIFO. It keeps the room that the
+and the low distance bits, so they are also found ahead of the skid buffer.
+Stage X finishes the compaction and marks the level-1 and level-2 escapes
+that lie wholly inside the beat, and samples ``PCT_NESTED``, which then
+travels with the beat. Every level-1 output byte comes from one raw byte or
+one 3-byte escape, and ``%`` is never a hex digit, so a level-2 escape at
+lane i needs only the next two level-1 bytes, which lie at one of four raw
+offsets. Stage H holds each lane's decoded byte and dead flag together with
+the raw tail of up to 8 bytes that the flow left unfinished (``%25%3X%3`` is
+the longest), right-aligned in eight lanes in front of the beat, so joining
+them needs no shift. Stage B decodes across the join, finds the new tail
+among the last eight lanes, and packs the beat among itself. Stage P builds
+the chunk. The tail is flushed at a section change, ahead of a request-end
+marker and at a close, and an empty beat without a marker passes it
+untouched. The front slice holds 74 bits per flow: the raw tail, its length,
+section, image and no-dictionary bits, and the request's ENCODED bit, which
+is ORed into the flags of the request's end marker.
+
+The back half judges each of the chunk's lanes on its own 10-byte window as
+the chunk arrives, because a window only looks forward and sequences never
+overlap, and registers the decoded bytes in stage K. Stage M puts the flow's
+held tail (up to 9 bytes, ``&#`` and seven digits being the longest) in
+front of the chunk, judges the tail's lanes, counts the dead lanes ahead of
+each survivor, places the markers, ORs its own ENCODED into them, and keeps
+the new unfinished sequence. The back slice holds 82 bits per flow. Its
+result is used in stage K's next cycle without a register of its own, which
+would cost a cycle, and a store of the same flow in that cycle is forwarded.
+Case folding is the last step.
+
+The repacker drops the dead lanes on the way in, in six steps ahead of its
+append shift, appends the chunk to a residual of fewer than 32 bytes and
+cuts up to two dense beats a cycle into a FIFO. It keeps the room that the
 residual leaves in each of the two beats in registers, so a marker's beat is
-found by a compare rather than an add and a compare. With room in the FIFO it
-writes both entries at the write pointer every cycle, and only the pointer
-waits for the cut decision, which settles late.
+found by a compare rather than an add and a compare. A tail carried into a
+segment can make it leave with one beat more than it brought, and then, at
+the segment end, the pool holds a third beat. The repacker holds its input
+for that cycle, and also while its FIFO is full and still holds beats that
+segments made beyond their chunks. ``ev_norm_stall`` marks these cycles
+(``SLOW_NORMALIZER``).
 
 The tokenizer classifies every byte against ``DELIM_CLASS`` and finds the
 token ends inside the beat in stage D, where the end of the beat is found
@@ -213,11 +252,13 @@ Per-flow context
 Each stateful stage keeps its slice of a flow's state in ``tjw_ctx_slice``.
 The stage holds the state of the segment it is working on in its working
 registers, reads the next segment's state one cycle ahead, and writes its
-working state back after the segment's last beat. The framer, normalizer,
-tokenizer and hash engine register ``ctx_data`` before they use it, and take
-their own working registers instead when the segment just before was of the
-same flow, so the slice's forwarding path never feeds their logic directly.
-The normalizer and tokenizer share this handling in ``tjw_ctx_stage``, which
+working state back after the segment's last beat. The framer, the
+normalizer's front half, the tokenizer and the hash engine register
+``ctx_data`` before they use it, and take their own working registers
+instead when the segment just before was of the same flow, so the slice's
+forwarding path never feeds their logic directly. The normalizer's back half
+is the exception (see above). The front half and the tokenizer share this
+handling in ``tjw_ctx_stage``, which
 holds the slice, the working state and its write-back, and picks a segment's
 starting state (zero on ``init``, the stage's own working state after a
 segment of the same flow, else ``ctx_data``) as its first beat enters the
@@ -294,7 +335,10 @@ Signal                           From, to     Meaning
 ``dict_wr_*``                    ctrl, lookup See Dictionary ECC and scrubbing
 ``cb_wr_*``                      ctrl, score  One codebook vector (eight levels, level l in
                                               bits 8l+7:8l) of ``image``
-``ev_*``                         units, ctrl  Counter events, one cycle each
+``norm_ctrl``                    ctrl, norm   ``NORM_CTRL``, sampled once per beat by each
+                                              half of the normalizer
+``ev_*``                         units, ctrl  Counter events, one cycle each (``ev_norm_stall``
+                                              from the normalizer for ``SLOW_NORMALIZER``)
 ================================ ============ ==================================================
 
 The loader writes an image only when it is not valid, or when it is neither
@@ -411,8 +455,10 @@ RAM                  Words x bits (full size) Instances Macros at full size
 Dictionary partition 2,048 x 80               48        3 x fakeram7_2048x39 each
 Framer slice         2 banks of 2,048 x 189   1         2 x 5
 Score slice          2 banks of 2,048 x 274   1         2 x 8
-Hash, tokenizer,     2 banks of 2,048 x 64,   1 each    2 x 2, 2 x 1 and 2 x 1
-normalizer slices    22 and 15
+Hash and tokenizer   2 banks of 2,048 x 64    1 each    2 x 2 and 2 x 1
+slices               and 22
+Normalizer front and 2 banks of 2,048 x 74    1 each    2 x 2 and 2 x 3
+back slices          and 82
 ==================== ======================== ========= =========================
 
 With ``COPY_PINS`` set, each macro gets its own copy of the gates ahead of
@@ -422,7 +468,7 @@ the dictionary partitions, with three macros each (144 in all), do not.
 Counters
 --------
 
-The 39 event counters are 64 bits wide, held as a low and a high 32-bit
+The 41 event counters are 64 bits wide, held as a low and a high 32-bit
 register. Each counter adds in four 16-bit pieces. A piece's carry reaches
 the next piece one cycle later through a carry register, so no carry chain
 is longer than 16 bits. The value of a counter is therefore its two words
