@@ -127,3 +127,34 @@ async def test_held_escape_fills_two_beats(dut):
     await env.drain()
     await env.check_counters()
     env.check()
+
+
+@cocotb.test()
+async def test_front_tail_flushes(dut):
+    """Every length of the front half's held escape, 1 to 8, ended by a section change in the
+    next beat or the flow's next segment, and by a request end right behind it."""
+    env = TjwEnv(dut, seed=74)
+    await env.setup()
+    await env.reg_write(regs.NORM_CTRL, regs.NORM_PCT_NESTED)
+    beat = traffic.BEAT_BYTES
+    other = 0x7F0
+    flow = 0x140
+    for sequence in (b"%25%34%31", b"%%34%31", b"%254%31"):
+        for length in range(1, len(sequence)):
+            prefix = sequence[:length]
+
+            # A URI run that ends in the prefix at a beat end, SEP opening the next beat
+            head = b"GET /"
+            first = head + b"a" * ((-len(head) - len(prefix)) % beat) + prefix
+            rest = b" HTTP/1.1\r\n\r\n"
+            env.send(traffic.segment_beats(flow, first + rest, open=True, close=True))
+            env.send(traffic.segment_beats(flow + 1, first, open=True))
+            env.send(traffic.segment_beats(other, http.get(b"/between"), open=True, close=True))
+            env.send(traffic.segment_beats(flow + 1, rest, close=True))
+
+            # A form body that ends in the prefix, with no close on its beat
+            env.send(traffic.segment_beats(flow + 2, http.post(b"/e", b"v=" + prefix), open=True))
+            flow += 3
+    await env.drain()
+    await env.check_counters(regs.MODEL_COUNTERS + [regs.CNT_FLAG_ENCODED])
+    env.check()
