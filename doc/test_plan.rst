@@ -644,7 +644,7 @@ cannot change), and the test logs how often it did.
    * - ``test_marker_beyond_two_beats``
      - A residual of 31 bytes, then a 34-byte chunk (two held escape bytes that stay literal and 32 letters) with a request end after its last byte, which lands two beats and one byte into the repacker's pool (planted fault m08)
    * - ``test_eleven_escapes``
-     - A held escape completed by a beat of ten more escapes and one byte, which then has eleven escapes ahead of it (m09), within a segment and across segments of other flows
+     - A held escape completed by a beat of ten more escapes and one byte, which then has eleven escapes ahead of it, within a segment and across segments of other flows
    * - ``test_output_stalls``
      - Output stalled for 40 cycles at a time behind beats of mostly removed bytes and many request ends
    * - ``test_reset_mid_traffic``
@@ -1004,12 +1004,22 @@ Formal proofs
 Planted faults
 --------------
 
-``dv/mutants/mutants.tsv`` holds 36 planted faults, each a change of one
-RTL line, with the test that should catch it. The first 30 were drawn over
-the whole design. m31 to m36 were drawn with the same script over the lines
-that the dictionary code and scrubber added (``mutate.py draw --units
-dict_lookup ctrl --since`` the specification's commit), three of them in
-control logic, and the table was committed before any of them ran.
+``dv/mutants/mutants.tsv`` holds 41 planted faults, deliberate test bugs,
+each a change of one RTL line, with the test that should catch it. The first
+30 were drawn over the whole design. m31 to m36 were drawn with the same
+script over the lines that the dictionary code and scrubber added
+(``mutate.py draw --units dict_lookup ctrl --since`` the specification's
+commit), three of them in control logic, and the table was committed before
+any of them ran. m37 to m42 were drawn in the same way over the lines that
+the nested decoding added (``mutate.py draw --count 6 --seed 12 --units
+normalizer decision ctrl --since`` the specification's commit), three of
+them in control logic. Before the table was committed and before any run,
+the four normalizer rows were given unit/normalizer in place of the units'
+default ``test_tjw_flows``, which runs only at the reset setting. m09 left
+the table because its line, the escape count loop of the release 1.1
+decoder, is gone. m24 names ``test_tjw_review``, because a score record now
+passes the empty verdict FIFO unless the verdict port stalls or two records
+arrive together, which ``test_tjw_control`` never makes.
 ``make mutants`` applies each one to a copy of ``rtl/`` and runs that test.
 ``dv/mutants/proved.txt`` lists the faults proved equal to the design by
 the scripts in ``dv/mutants/proofs``, which ``make mutants`` runs in place
@@ -1050,8 +1060,8 @@ first scrub read after reset on an idle lookup.
      - m04 to m06, m29, m30
      - unit/framer
    * - normalizer
-     - m07 to m09
-     - ``test_tjw_flows`` (m07), unit/normalizer (m08, m09)
+     - m07, m08, m37, m38, m41, m42
+     - ``test_tjw_flows`` (m07), unit/normalizer (the others)
    * - tokenizer
      - m10 to m12
      - unit/tokenizer (m10, m11), ``test_tjw_targets`` (m12)
@@ -1068,8 +1078,8 @@ first scrub read after reset on an idle lookup.
      - m20 to m22
      - ``test_tjw_control``, ``test_tjw_smoke``
    * - decision
-     - m23 to m25
-     - ``test_tjw_control``
+     - m23 to m25, m39
+     - ``test_tjw_control`` (m23, m25, m39), ``test_tjw_review`` (m24)
    * - control
-     - m26 to m28, m34 to m36
-     - ``test_tjw_control`` (m26), proofs (m27, m28, m34 to m36)
+     - m26 to m28, m34 to m36, m40
+     - ``test_tjw_control`` (m26), proofs (m27, m28, m34 to m36, m40)
