@@ -549,6 +549,21 @@ cover point.
    * - A commit between image sampling and its reference
      - ``test_tjw_load.test_commit_under_load``, ``tjw_ctrl_checker`` assertions ``a_acquire_of_recent_active``, ``a_word_write_free_image``
      - ``tjw_ctrl_cover.c_commit_switches_image``
+   * - A sequence cut by a run end of every kind (one rule: decoded as far as the rules allow)
+     - ``test_tjw_encoded.test_undecided_tails``, unit/normalizer ``test_run_cuts``, unit/normalizer_back ``test_tail_flush``
+     - ``tjw_normalizer_cover.cg_tail_flush``, ``tjw_normalizer_back_cover.g_length[n].g_cause[c].c_tail_flushed``
+   * - A release sweep between segments of flows that hold tails, ending some requests and not others
+     - ``test_tjw_encoded.test_release_with_held_tails``, unit/normalizer ``test_expire_between_segments``
+     - ``tjw_waf_cover.c_flag_expired``
+   * - Longest tails carried into every segment, three beats from two
+     - ``test_tjw_encoded.test_longest_tails_every_segment``
+     - ``tjw_normalizer_back_cover.c_stall``
+   * - Latency with the normalizer three cycles longer, at both scrub intervals
+     - ``test_tjw_targets.test_accept_rate_and_latency``, ``test_tjw_scrub_targets``
+     - ``tjw_decision_checker.c_fall_through``
+   * - ``NORM_CTRL`` resets to the release 1.1 behaviour
+     - every release 1.1 test, unchanged, ``test_tjw_control.test_norm_ctrl_id_and_new_counters``
+     - (register test)
 
 Load, reset and boundary tests
 ------------------------------
