@@ -1050,7 +1050,10 @@ once by another beat, and only a change of section at nearly every lane
 gives that many ends. The framer makes no such beat. The m10 proof cuts the
 delimiter lookup, so that both copies take the same arbitrary token flag for
 every lane, and starts the registers that reset leaves alone at zero in
-both copies. The m34 proof assumes that ``dict_wr_wait`` is never high in
+both copies. It passed at release 1.1, but since the request-end markers
+grew to 33 bits it no longer finishes within the runner's 900 s budget, so
+m10 is listed in ``survivors.txt`` and simulated against unit/tokenizer,
+which it survives. The m34 proof assumes that ``dict_wr_wait`` is never high in
 two cycles in a row, which a second script in its folder proves of the
 lookup at the design's sizes, and starts both copies of the loader in the
 same arbitrary state. That script runs the ``formal/dict_scrub`` harness
@@ -1079,7 +1082,7 @@ first scrub read after reset on an idle lookup.
      - ``test_tjw_flows`` (m07), unit/normalizer (the others)
    * - tokenizer
      - m10 to m12
-     - unit/tokenizer (m10, m11), ``test_tjw_targets`` (m12)
+     - unit/tokenizer (m11), ``test_tjw_targets`` (m12), m10 a listed survivor
    * - hash engine
      - m13 to m15
      - unit/hash
