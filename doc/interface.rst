@@ -6,7 +6,9 @@ Payload arrives on ``s_axis_seg`` as segments of up to 4,096 interleaved
 flows, 32 bytes per cycle. The block frames each flow into requests, decodes
 and tokenizes every request, hashes each token, looks the token up in a
 Bloom-filter dictionary and adds its weight to eight class scores. When a
-request ends, one 384-bit verdict leaves on ``m_axis_verdict``. Software
+request ends, one 384-bit verdict leaves on ``m_axis_verdict``. Software can
+also ask for an early verdict on a long request, sent at a segment end as
+soon as the request scores as an enabled attack class. Software
 loads dictionaries through ``s_axi_dict`` and drives registers and counters
 through ``s_axil``.
 
@@ -234,6 +236,8 @@ Each image has a valid bit, cleared by reset and set by a commit. At most one
 image is active. At a request's first byte, the active image is sampled and
 the request holds it, and its reference count is incremented. The count is
 decremented when the request's verdict leaves on ``m_axis_verdict``. A
+request that had an early verdict keeps its reference until its end has
+passed through the block (see Early verdict). A
 request that starts while no image is active holds none. It does no lookups,
 scores zero and is flagged NO_DICT. Every token of a request is looked up in
 the image the request holds, so a request never mixes images.
@@ -591,11 +595,130 @@ classes are 0 valid, 1 XSS, 2 SQL injection, 3 LDAP injection, 4 XPath
 injection, 5 path traversal, 6 command execution and 7 SSI, as in the
 reference paper, section 2.2.
 
+Early verdict
+-------------
+
+A long request (a large form body, a long header block, a slow client) can
+be judged before its last byte arrives. At the end of a segment that leaves
+a request open, the block judges the request on the tokens counted so far,
+by the rule of Scoring and decision. When the winning class is enabled in
+``EARLY_CTRL``, the request's verdict leaves at once, flagged EARLY, and the
+request's end later sends none. The host acts on a flow between its
+segments, so one check per segment gives it the verdict as early as it can
+use it, and the outcome does not depend on timing.
+
+``EARLY_CTRL`` has one enable bit for each attack class, bit c for class c
+(1 to 7). Bit 0 is read-only 0, because class 0 (valid) is never final
+before a request ends, so a write of 0x01 leaves the register at 0. It
+resets to 0, and while it is 0 no check is made and the block behaves as in
+release 1.2.
+
+Checks. While ``EARLY_CTRL`` is nonzero, a check is made at the end of
+every segment after which a request of the flow is open. The end of a
+segment is its beat with ``last``, or the empty beat with which a framing
+repair closes it. An expire beat of the release sweep that ends no request
+is a segment of its own, so it has a check too. There is no check when no
+request is open after the segment: between requests, after a close or an
+abort (the request ends with TRUNCATED instead), in a muted request (the
+rest of a request cut as MALFORMED_LINE or ended by the sweep) and in a
+discarded flow. A check on a request that already had its early verdict
+sends nothing.
+
+What a check counts. The request's scores, token count and flags at a check
+are those of its tokens that ended before the segment end, which are
+exactly the tokens whose end the normalized bytes sent so far already show.
+A token is still open, and is counted later, when
+
+- its last byte is the last normalized byte of the segment, so the byte
+  that ends it (a delimiter, a section change or the request's end) is yet
+  to come, or
+- the byte that ends it is held back by the normalizer at the segment end,
+  because the flow's next bytes could still change it. A byte is held
+  exactly while later bytes of its run could still decode it differently:
+  an incomplete percent escape (``%`` or ``%4``), with ``PCT_NESTED`` an
+  escape whose second level is still open (``%25`` or ``%25%3``), with
+  ``UTF8_OVERLONG`` an incomplete overlong form (``\xC0``, ``\xE0\x80``),
+  and with ``HTML_ENTITY`` an incomplete reference (``&``, ``&l``, ``&#``,
+  ``&#6``, ``&#x2``, up to seven decimal or six hex digits). A byte leaves
+  as soon as nothing later in its run can change it. Held bytes join the
+  flow's next segment, so a request's final scores are the same with or
+  without checks.
+
+The scores, ``DICT_ERROR`` and ``SATURATED`` at a check cover exactly these
+tokens, the token count counts them, and ``ENCODED`` is set when a sequence
+was decoded among the bytes sent so far. ``NO_DICT`` is as for the request,
+and a NO_DICT request scores zero, so it never gets an early verdict.
+
+Early verdict record. When a check's winning class c has its bit set in
+``EARLY_CTRL``, the request gets its verdict now: the usual record with the
+flow, request number, class c, ATTACK, the image, the token count and
+scores of the check, its flags as above, and flag 10, EARLY. Flags that
+only an end can set (TRUNCATED to MALFORMED_LENGTH) are never set in an
+early verdict. A check whose winner is class 0 or a class whose bit is
+clear sends nothing, and a later check of the same request may still fire.
+
+After an early verdict. The request goes on as before: its later tokens are
+looked up and counted toward its scores, and it keeps its image reference,
+because its lookups go on in that image. Its end, whatever ends it (its
+last byte, a close, an abort, a reopen, the release sweep or a line cut as
+MALFORMED_LINE), sends no verdict, releases the image reference and counts
+in ``EARLY_ENDED``. The end's flags (TRUNCATED or MALFORMED_LINE, for
+example) appear in no verdict, so they count in no flag counter and raise
+no interrupt. Every request still gets exactly one verdict, and the
+verdicts of a flow still leave in request order, because a check only ever
+judges the flow's open request, whose earlier requests have all ended.
+
+Examples, with ``EARLY_CTRL`` = 0x04 (SQL injection) and default
+delimiters:
+
+- Request 7 of flow 0x2A1 is a form POST with a 1,500-byte body sent as
+  segment S1 (1,460 bytes, with ``q=1%27+union+select+password`` near its
+  start) and segment S2 (the last 40 bytes). At the end of S1 the request
+  scores class 2, so its verdict leaves then: request 7, class 2, ATTACK,
+  EARLY, with the tokens of S1. At the end of S2 nothing leaves and
+  ``EARLY_ENDED`` counts 1. Request 8 of the flow gets its own verdict as
+  usual.
+- S1 ends with ``...&user=admin``. The token ``admin`` is still open at the
+  check, because its delimiter may be in S2. If S2 starts with ``&``, the
+  token ends at S2's first byte and is counted at S2's check or end.
+- S1 ends with ``id=x%2`` and S2 starts with ``7or+1=1``. The escape is held,
+  so ``x`` is still open at S1's check. In S2, ``%27`` decodes to ``'``,
+  which ends ``x``.
+- With ``HTML_ENTITY`` set, S1 ends with ``name=joe&``. The ``&`` could start
+  a reference, so it is held and ``joe`` is still open at the check. With
+  ``HTML_ENTITY`` clear, ``&`` is sent and, being a delimiter, ends ``joe``,
+  which is counted at the check.
+- S1 scores class 0, or class 5 with bit 5 clear: S1's check sends nothing.
+  S2 ends the request, which gets its verdict at the end as usual, even when
+  its final winner is class 2.
+- S1's check fires, then the flow is closed with an empty beat before S2's
+  bytes arrive. The close ends the request with TRUNCATED, which sends no
+  verdict, and counts in ``EARLY_ENDED``.
+
+Changing the setting. ``EARLY_CTRL`` and ``THRESH`` writes take effect
+between two beats, like every configuration write, and their order against
+the checks and ends in flight is free. A segment that ends around an
+``EARLY_CTRL`` write may be checked or not, and each check or end is judged
+wholly under the old or wholly under the new setting. Whatever the timing,
+no verdict is lost or sent twice, and every request still gets exactly one.
+Software changes these registers between requests when it needs an exact
+result.
+
+Latency and throughput. With ``m_axis_verdict_tready`` held high and the
+input within the first throughput target's load, an early verdict leaves
+within 48 cycles of the cycle in which its segment's last beat was accepted
+(checks at injected repair and expire beats are not timed). A check adds at
+most one step per segment. In a beat that would hold more than four
+request ends and checks the framer takes its usual extra cycle
+(``SLOW_FRAMER``), and the lane scheduler takes one where more than two
+would meet in one lane group (``SLOW_LANES``).
+
 Verdict record
 --------------
 
-Every request gets exactly one verdict (muted requests at their cut),
-and the verdicts of one flow leave in request order. Verdicts of different
+Every request gets exactly one verdict (muted requests at their cut, and
+a request with an early verdict at the segment end that sent it), and the
+verdicts of one flow leave in request order. Verdicts of different
 flows leave in the order in which their requests ended on ``s_axis_seg``.
 With ``m_axis_verdict_tready`` held high and the input within the first
 throughput target's load, a verdict leaves within 48 cycles of the cycle in
@@ -611,8 +734,8 @@ Bits    Field       Meaning
 36      ``image``   Image the request held (0 when NO_DICT)
 47:37   reserved    Zero
 63:48   ``tokens``  Kept tokens, saturating
-73:64   ``flags``   See below
-127:74  reserved    Zero
+74:64   ``flags``   See below
+127:75  reserved    Zero
 383:128 ``scores``  Score of class c in bits 128 + 32c + 31 : 128 + 32c
 ======= =========== ===================================================
 
@@ -630,6 +753,8 @@ Flag Name             Set when
 8    NO_DICT          No image was active at its first byte
 9    ENCODED          A second-level escape, an overlong sequence or
                       a character reference was decoded in it
+10   EARLY            Sent at a segment end, before the request
+                      ended (see Early verdict)
 ==== ================ ============================================
 
 Registers
@@ -642,13 +767,13 @@ SLVERR on read or write, is counted in ``REG_ERRORS`` and raises
 ``IRQ_REG_ERROR``. Reads of write-only registers return 0. A configuration
 write takes effect between two beats of the payload stream, and its order
 against beats already accepted is free. Software changes ``DELIM_CLASS``,
-``SECTION_MASK``, ``MIN_TOKEN_LEN``, ``NORM_CTRL`` and ``THRESH`` between
-requests when it needs an exact result.
+``SECTION_MASK``, ``MIN_TOKEN_LEN``, ``NORM_CTRL``, ``EARLY_CTRL`` and
+``THRESH`` between requests when it needs an exact result.
 
 ======== ================== ====== ========== ==========================================
 Address  Name               Access Reset      Fields
 ======== ================== ====== ========== ==========================================
-0x000    ``ID``             RO     0x544A5703 Block identifier and version
+0x000    ``ID``             RO     0x544A5704 Block identifier and version
 0x004    ``CONTROL``        RW     0          Bit 1 COUNTER_CLEAR (write 1 to clear all
                                               counters, reads 0); bit 0 reserved
 0x008    ``STATUS``         RO     0          Bit 0 COMMIT_PENDING, bit 1 RELEASE_BUSY,
@@ -666,6 +791,8 @@ Address  Name               Access Reset      Fields
 0x044    ``MIN_TOKEN_LEN``  RW     1          Bits 15:0
 0x048    ``NORM_CTRL``      RW     0          Bit 0 PCT_NESTED, bit 1 UTF8_OVERLONG,
                                               bit 2 HTML_ENTITY (see Normalization)
+0x04C    ``EARLY_CTRL``     RW     0          Bits 7:1 enable class c's early verdict,
+                                              bit 0 reads 0 (see Early verdict)
 0x050    ``SCRUB_CTRL``     RW     0x10000001 Bit 0 ENABLE, bits 31:16 INTERVAL (cycles)
 0x054    ``SCRUB_STATUS``   RO     0          Bits 10:0 ADDRESS, bit 16 IMAGE, bit 17
                                               VISIT (a visit waits for its next slot)
@@ -700,13 +827,14 @@ Bit Cause                Event
 === ==================== ===========================================
 
 Counters are 64 bits and never wrap in practice. Verdict counters count as
-a verdict leaves on ``m_axis_verdict``.
+a verdict leaves on ``m_axis_verdict``, early verdicts included.
 
 ==== =================== =====================================================
 k    Counter             Counts
 ==== =================== =====================================================
 0-7  ``VERDICTS[c]``     Verdicts whose winning class is c
-8-16 ``FLAG[f]``         Verdicts with flag f (f = 0 to 8; flag 9 is counter 39)
+8-16 ``FLAG[f]``         Verdicts with flag f (f = 0 to 8; flags 9 and 10 are
+                         counters 39 and 41)
 17   ``IMPLICIT_OPENS``  Segments that opened a flow without ``open``
 18   ``FRAMING_REPAIRS`` Repaired segment framing errors
 19   ``DISCARDED_BYTES`` Muted and discarded bytes
@@ -733,6 +861,9 @@ k    Counter             Counts
 39   ``FLAG_ENCODED``    Verdicts with flag 9, ENCODED
 40   ``SLOW_NORMALIZER`` Cycles in which the normalizer held its input because
                          carried sequences left it more than two beats to send
+41   ``FLAG_EARLY``      Verdicts with flag 10, EARLY
+42   ``EARLY_ENDED``     Ends of requests that had an early verdict (no verdict
+                         sent)
 ==== =================== =====================================================
 
 Where operations meet
@@ -790,4 +921,23 @@ sequence                                         allow, ahead of the TRUNCATED a
 ``NORM_CTRL`` write while sequences are held     Each sequence decoded wholly under the old or
 or in flight                                     the new setting, which one is free; no byte
                                                  lost or duplicated
+A check that fires and the request's end in the  The end sends no verdict and counts in
+flow's next segment, back to back at full rate   ``EARLY_ENDED``; a check that does not fire
+                                                 leaves the end its verdict. One verdict either
+                                                 way, in request order
+An expire, close, abort, reopen or repair beat   As any end after an early verdict: no verdict,
+right after a segment whose check fires          the reference released, ``EARLY_ENDED``
+                                                 counted. An expire that ends no request makes
+                                                 a check that sends nothing
+Two checks of one request in a row (a segment    The first that fires sends the verdict; later
+and an expire beat, or short segments)           checks send nothing
+``EARLY_CTRL`` or ``THRESH`` written with checks Each check and end judged wholly under the old
+and ends in flight                               or the new setting, which one is free; never
+                                                 a verdict lost or sent twice; exact between
+                                                 requests
+Commit, then a release sweep, with early-        The sweep ends them with no verdict and counts
+verdicted requests holding the inactive image    them in ``EARLY_ENDED``; the image's reference
+                                                 count drains to zero and it can be reloaded
+A check with normalizer tails held and a token   The check counts neither; both join the next
+open across the segment end                      segment and count there
 ================================================ ================================================
