@@ -27,8 +27,10 @@
 `define TJW_MASK_BODY 4
 `define TJW_DELIM_TABLE_W 1280
 
-// Verdict flags. The framer sets the first nine, the normalizer ENCODED.
-`define TJW_FLAG_W 10
+// Verdict flags. The framer sets the first nine, the normalizer ENCODED and
+// the scoring unit EARLY. Markers carry the first ten.
+`define TJW_FLAG_W 11
+`define TJW_MK_FLAG_W 10
 `define TJW_FRAMER_FLAG_W 9
 `define TJW_FLAG_TRUNCATED 0
 `define TJW_FLAG_ABORTED 1
@@ -40,6 +42,10 @@
 `define TJW_FLAG_SATURATED 7
 `define TJW_FLAG_NO_DICT 8
 `define TJW_FLAG_ENCODED 9
+`define TJW_FLAG_EARLY 10
+
+// EARLY_CTRL, one enable per class, bit 0 always clear
+`define TJW_EARLY_W 8
 
 // NORM_CTRL enables
 `define TJW_NORM_W 3
@@ -53,13 +59,16 @@
 `define TJW_TOKEN_LEN_W 16
 `define TJW_TOKEN_COUNT_W 16
 
-// Request-end marker, all streams up to the token records
+// Request-end and check markers, all streams up to the token records. A
+// check marker judges the open request at a segment end and ends nothing.
 `define TJW_MARKERS 4
-`define TJW_MK_W 33
+`define TJW_MK_W 34
 `define TJW_MK_POS 5:0
 `define TJW_MK_REQNUM 21:6
 `define TJW_MK_IMAGE 22
 `define TJW_MK_FLAGS 32:23
+`define TJW_MK_FLAGS_LSB 23
+`define TJW_MK_CHECK 33
 // In a lane group, bit 5 of the position says the marker follows the switch
 `define TJW_MK_AFTER_SWITCH 5
 `define TJW_GROUP_MARKERS 2
@@ -126,16 +135,20 @@
 `define TJW_LOG_ADDR 19:9
 `define TJW_LOG_SYNDROME 27:20
 
-// Scores and the score record
+// Scores and the judged score record. SKIP marks a record that sends no
+// verdict, END one whose marker ended its request.
 `define TJW_SCORE_W 32
 `define TJW_SCORES_W 256
-`define TJW_SR_W(fw) ((fw) + 16 + 256 + 16 + 1 + 10)
+`define TJW_SR_W(fw) ((fw) + 16 + 256 + 16 + 1 + 11 + 3 + 1 + 1)
 `define TJW_SR_FLOW(fw) (fw) - 1:0
 `define TJW_SR_REQNUM(fw) (fw) + 15:(fw)
 `define TJW_SR_SCORES(fw) (fw) + 271:(fw) + 16
 `define TJW_SR_TOKENS(fw) (fw) + 287:(fw) + 272
 `define TJW_SR_IMAGE(fw) (fw) + 288
-`define TJW_SR_FLAGS(fw) (fw) + 298:(fw) + 289
+`define TJW_SR_FLAGS(fw) (fw) + 299:(fw) + 289
+`define TJW_SR_CLASS(fw) (fw) + 302:(fw) + 300
+`define TJW_SR_SKIP(fw) (fw) + 303
+`define TJW_SR_END(fw) (fw) + 304
 
 // Verdict record on m_axis_verdict
 `define TJW_VERDICT_W 384
@@ -145,15 +158,20 @@
 `define TJW_VD_ATTACK 35
 `define TJW_VD_IMAGE 36
 `define TJW_VD_TOKENS 63:48
-`define TJW_VD_FLAGS 73:64
+`define TJW_VD_FLAGS 74:64
 `define TJW_VD_SCORES 383:128
 
-// Credits between the lane scheduler and the decision unit, in score records
+// Credits between the lane scheduler and the decision unit, in score records,
+// and up to three returned a cycle
 `define TJW_CREDITS 64
 `define TJW_CREDIT_W 7
+`define TJW_CREDIT_RETURN_W 2
+
+// Image references released a cycle: two skipped ends and one verdict
+`define TJW_RELEASES 3
 
 // Performance and event counters, index into the counter block
-`define TJW_COUNTERS 41
+`define TJW_COUNTERS 43
 `define TJW_CNT_CLASS0 0
 `define TJW_CNT_FLAG0 8
 `define TJW_CNT_IMPLICIT_OPEN 17
@@ -180,6 +198,8 @@
 `define TJW_CNT_SCRUB_HOLDS 38
 `define TJW_CNT_FLAG_ENCODED 39
 `define TJW_CNT_SLOW_NORMALIZER 40
+`define TJW_CNT_FLAG_EARLY 41
+`define TJW_CNT_EARLY_ENDED 42
 
 // Interrupt causes
 `define TJW_IRQ_W 9
