@@ -85,11 +85,16 @@ mutant-test:
 	  -p $(if $(filter unit/%,$(MUTANT_TEST)),dv/unit/$(notdir $(MUTANT_TEST)):dv/tb:dv/model,$(PY_PATH)) \
 	  -b $(MUTANT_BUILD) -s $(SEED) -R $(SEED) -f $(MUTANT_RTL)/tjw_waf.f -f $(CHECKERS_F)
 
+# Proofs side by side, each into its own log, printed in order
 formal:
-	@set -e; mkdir -p $(BUILD)/formal; for d in formal/*/; do \
-	  name=$$(basename $$d); \
-	  (cd $$d && sby -f --prefix $(abspath $(BUILD))/formal/$$name $$name.sby); \
-	done
+	@mkdir -p $(BUILD)/formal
+	@ls -d formal/*/ | xargs -P $(JOBS) -I{} sh -c 'name=$$(basename {}); \
+	  (cd {} && sby -f --prefix $(abspath $(BUILD))/formal/$$name $$name.sby) \
+	  > $(BUILD)/formal/$$name.out 2>&1; echo $$? > $(BUILD)/formal/$$name.rc'
+	@status=0; for d in formal/*/; do name=$$(basename $$d); \
+	  tail -5 $(BUILD)/formal/$$name.out; \
+	  [ "$$(cat $(BUILD)/formal/$$name.rc 2>/dev/null)" = 0 ] || { echo "formal: $$name failed"; status=1; }; \
+	done; exit $$status
 
 synth:
 	$(SYNTH) $(BUILD)/synth
