@@ -416,7 +416,8 @@ def test_ecc_registers():
     model.reg_write(IRQ_ENABLE, 0xFFFFFFFF)
     assert model.reg_read(IRQ_ENABLE) == (0x1FF, OKAY)
     assert model.reg_read(COUNTER + 8 * 40) == (0, OKAY)
-    assert model.reg_read(COUNTER + 8 * 41) == (0, SLVERR)
+    assert model.reg_read(COUNTER + 8 * 42) == (0, OKAY)
+    assert model.reg_read(COUNTER + 8 * 43) == (0, SLVERR)
     model.reg_write(SCRUB_CTRL, 0)
     model.reg_write(DICT_COMMIT, 0)
     assert model.reg_read(SCRUB_STATUS) == (0, OKAY)
@@ -471,15 +472,15 @@ def test_segment_repairs_and_opens():
 
 def test_registers():
     model = Model()
-    assert model.reg_read(0) == (0x544A5703, OKAY)
+    assert model.reg_read(0) == (0x544A5704, OKAY)
     assert model.reg_read(DICT_ACTIVE) == (NO_IMAGE, OKAY)
     assert model.reg_read(SECTION_MASK) == (0x1F, OKAY)
     assert model.reg_read(MIN_TOKEN_LEN) == (1, OKAY)
     assert model.reg_read(DELIM_CLASS + 4 * ord("&")) == (0x1F, OKAY)
     assert model.reg_read(DELIM_CLASS + 4 * ord("!")) == (0, OKAY)
     assert model.reg_write(0x00C, 1) == SLVERR
-    assert model.reg_read(0x948) == (0, SLVERR)
-    assert model.reg_write(0, 5) == OKAY and model.reg_read(0)[0] == 0x544A5703
+    assert model.reg_read(0x958) == (0, SLVERR)
+    assert model.reg_write(0, 5) == OKAY and model.reg_read(0)[0] == 0x544A5704
     assert model.reg_read(COUNTER + 8 * CNT_REG_ERRORS) == (2, OKAY)
     assert model.reg_read(IRQ_STATUS) == (4, OKAY)
     model.reg_write(IRQ_STATUS, 4)

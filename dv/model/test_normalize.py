@@ -485,18 +485,18 @@ def test_norm_ctrl_register():
     assert model.reg_read(NORM_CTRL) == (5, OKAY)
     model.reset()
     assert model.reg_read(NORM_CTRL) == (0, OKAY)
-    assert model.reg_read(0) == (0x544A5703, OKAY)
+    assert model.reg_read(0) == (0x544A5704, OKAY)
     assert CNT_FLAG_ENCODED == 39 and 40 in TIMING_COUNTERS
 
 
 def test_encoded_flag_in_the_record():
     verdict = Verdict(flow=3, request=1, cls=0, attack=False, image=0, tokens=2, flags=ENCODED | NO_DICT)
     packed = verdict.pack()
-    assert packed >> 64 & 0x3FF == 0x300
+    assert packed >> 64 & 0x7FF == 0x300
     assert Verdict.unpack(packed) == verdict
     assert Verdict.reserved(packed) == 0
-    assert Verdict.reserved(packed | 1 << 74) and Verdict.reserved(packed | 1 << 127)
-    assert not Verdict.reserved(packed | 1 << 73)
+    assert Verdict.reserved(packed | 1 << 75) and Verdict.reserved(packed | 1 << 127)
+    assert not Verdict.reserved(packed | 1 << 73) and not Verdict.reserved(packed | 1 << 74)
 
 
 def query_request(query, norm_ctrl):

@@ -22,6 +22,7 @@ DICT_ERROR = 1 << 6
 SATURATED = 1 << 7
 NO_DICT = 1 << 8
 ENCODED = 1 << 9
+EARLY = 1 << 10
 
 MAX_LINE = 8192
 MAX_SIZE = (1 << 32) - 1

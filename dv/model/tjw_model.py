@@ -8,8 +8,8 @@ import crc32c
 
 import tjw_ecc
 from tjw_framing import (
-    DICT_ERROR, DROP, ENCODED, MALFORMED_CHUNK, MALFORMED_LENGTH, MALFORMED_LINE, NO_DICT, SATURATED,
-    SEP, FByte, FlowFramer)
+    DICT_ERROR, DROP, EARLY, ENCODED, MALFORMED_CHUNK, MALFORMED_LENGTH, MALFORMED_LINE, NO_DICT,
+    SATURATED, SEP, FByte, FlowFramer)
 from tjw_normalize import NORM_ALL, RunDecoder
 
 # Register map
@@ -27,6 +27,7 @@ IRQ_ENABLE = 0x034
 SECTION_MASK = 0x040
 MIN_TOKEN_LEN = 0x044
 NORM_CTRL = 0x048
+EARLY_CTRL = 0x04C
 SCRUB_CTRL = 0x050
 SCRUB_STATUS = 0x054
 ECC_INJECT = 0x058
@@ -35,7 +36,7 @@ THRESH = 0x080
 DELIM_CLASS = 0x400
 COUNTER = 0x800
 
-ID_VALUE = 0x544A5703
+ID_VALUE = 0x544A5704
 NO_IMAGE = 0x80000000
 OKAY = 0
 SLVERR = 2
@@ -44,6 +45,7 @@ CONTROL_COUNTER_CLEAR = 1 << 1
 STATUS_COMMIT_PENDING = 1 << 0
 STATUS_RELEASE_BUSY = 1 << 1
 
+EARLY_CTRL_MASK = 0xFE
 SCRUB_CTRL_RESET = 0x10000001
 SCRUB_CTRL_MASK = 0xFFFF0001
 SCRUB_ENABLE = 1 << 0
@@ -95,7 +97,9 @@ CNT_SCRUB_PASSES = 37
 CNT_SCRUB_HOLDS = 38
 CNT_FLAG_ENCODED = 39
 CNT_SLOW_NORMALIZER = 40
-COUNTERS = 41
+CNT_FLAG_EARLY = 41
+CNT_EARLY_ENDED = 42
+COUNTERS = 43
 
 # Cycle counters read 0 in the model, so testbenches skip them
 TIMING_COUNTERS = frozenset(range(25, 31)) | {CNT_SLOW_NORMALIZER}
@@ -104,7 +108,7 @@ TIMING_COUNTERS = frozenset(range(25, 31)) | {CNT_SLOW_NORMALIZER}
 SCRUB_COUNTERS = frozenset(range(34, 39))
 
 SCORE_MAX = (1 << 32) - 1
-FLAGS_MASK = 0x3FF
+FLAGS_MASK = 0x7FF
 COUNT_MAX = 0xFFFF
 MALFORMED = MALFORMED_LINE | MALFORMED_CHUNK | MALFORMED_LENGTH
 
@@ -133,6 +137,12 @@ def token_indices(token, dict_addr_width):
     h1, h2 = token_hashes(token)
     mask = (1 << dict_addr_width) - 1
     return [((h1 + part * h2) & 0xFFFFFFFF) & mask for part in range(PARTITIONS)]
+
+
+def winner(scores, thresh):
+    """Lowest class with the largest effective score (0 when none reaches its threshold)."""
+    effective = [score if score >= thresh[cls] else 0 for cls, score in enumerate(scores)]
+    return effective.index(max(effective))
 
 
 def word_levels(word):
@@ -207,7 +217,14 @@ class Verdict:
     @staticmethod
     def reserved(value):
         """Reserved bits of a packed record (must be zero)."""
-        return ((value >> 37) & 0x7FF) | (((value >> 74) & ((1 << 54) - 1)) << 11)
+        return ((value >> 37) & 0x7FF) | (((value >> 75) & ((1 << 53) - 1)) << 11)
+
+
+@dataclass
+class EarlyOutcome:
+    """A request that had an early verdict, with the verdict its end would have sent."""
+    early: Verdict
+    final: Verdict
 
 
 class Image:
@@ -226,6 +243,7 @@ class RequestScore:
         self.scores = [0] * CLASSES
         self.tokens = 0
         self.flags = 0
+        self.early = None
 
 
 class FlowState:
@@ -270,6 +288,7 @@ class Model:
         self.section_mask = 0x1F
         self.min_token_len = 1
         self.norm_ctrl = 0
+        self.early_ctrl = 0
         self.thresh = [0] * CLASSES
         self.delim_class = list(DEFAULT_DELIM_CLASS)
         self.counters = [0] * COUNTERS
@@ -282,6 +301,7 @@ class Model:
         self.open_flows = set()
         self.segment_flow = None
         self.deferred_expire = None
+        self.early_outcomes = []
 
     @property
     def irq(self):
@@ -301,7 +321,7 @@ class Model:
     def _listed(self, addr):
         if addr in (ID, CONTROL, STATUS, DICT_COMMIT, DICT_ACTIVE, DICT_RELEASE, DICT_VALID,
                     DICT_REFCOUNT0, DICT_REFCOUNT1, IRQ_STATUS, IRQ_ENABLE, SECTION_MASK,
-                    MIN_TOKEN_LEN, NORM_CTRL, SCRUB_CTRL, SCRUB_STATUS, ECC_INJECT, ECC_LOG):
+                    MIN_TOKEN_LEN, NORM_CTRL, EARLY_CTRL, SCRUB_CTRL, SCRUB_STATUS, ECC_INJECT, ECC_LOG):
             return True
         return THRESH <= addr < THRESH + 4 * CLASSES or DELIM_CLASS <= addr < COUNTER \
             or COUNTER <= addr < COUNTER + 8 * COUNTERS
@@ -343,6 +363,8 @@ class Model:
             self.min_token_len = value & 0xFFFF
         elif addr == NORM_CTRL:
             self.norm_ctrl = value & NORM_ALL
+        elif addr == EARLY_CTRL:
+            self.early_ctrl = value & EARLY_CTRL_MASK
         elif THRESH <= addr < THRESH + 4 * CLASSES:
             self.thresh[(addr - THRESH) // 4] = value
         elif DELIM_CLASS <= addr < COUNTER:
@@ -375,6 +397,8 @@ class Model:
             return self.min_token_len, OKAY
         if addr == NORM_CTRL:
             return self.norm_ctrl, OKAY
+        if addr == EARLY_CTRL:
+            return self.early_ctrl, OKAY
         if addr == SCRUB_CTRL:
             return self.scrub_ctrl, OKAY
         if addr == SCRUB_STATUS:
@@ -523,18 +547,26 @@ class Model:
         self.irq_status |= IRQ_RELEASE_DONE
         return verdicts
 
+    # An expire step that ends no request is a segment of its own, with its own check
     def _expire(self, flow):
         state = self.flows[flow]
-        return [self._end(flow, state, item) for item in state.framer.expire(self.active)]
+        items = state.framer.expire(self.active)
+        if not items:
+            return self._check(flow)
+        return [verdict for verdict in (self._end(flow, state, item) for item in items)
+                if verdict is not None]
 
     def _segment_end(self):
         flow = self.segment_flow
         self.segment_flow = None
-        if flow is not None and flow == self.deferred_expire:
+        if flow is None:
+            return []
+        verdicts = self._check(flow)
+        if flow == self.deferred_expire:
             self.deferred_expire = None
             if flow in self.open_flows:
-                return self._expire(flow)
-        return []
+                verdicts += self._expire(flow)
+        return verdicts
 
     # Payload
 
@@ -593,8 +625,10 @@ class Model:
         for item in items:
             if isinstance(item, FByte):
                 self._byte(state, item)
-            else:
-                verdicts.append(self._end(flow, state, item))
+                continue
+            verdict = self._end(flow, state, item)
+            if verdict is not None:
+                verdicts.append(verdict)
         return verdicts
 
     # Normalization
@@ -700,22 +734,62 @@ class Model:
                 request.flags |= SATURATED
             request.scores[cls] = score
 
+    # Early verdict check
+
+    def _check(self, flow):
+        """The check at a segment end: the open request judged on the tokens ended so far."""
+        if not self.early_ctrl or flow not in self.open_flows:
+            return []
+        state = self.flows[flow]
+        request = state.request
+        if not state.framer.open_request or request is None or request.early is not None:
+            return []
+        cls = winner(request.scores, self.thresh)
+        if not self.early_ctrl >> cls & 1:
+            return []
+        flags = request.flags | EARLY
+        if state.decoder is not None and state.decoder.encoded:
+            flags |= ENCODED
+        if request.no_dict:
+            flags |= NO_DICT
+        request.early = Verdict(flow=flow, request=state.framer.reqnum, cls=cls, attack=True,
+                                image=request.image, tokens=min(request.tokens, COUNT_MAX),
+                                flags=flags, scores=list(request.scores))
+        return [request.early]
+
+    def early_sent(self, flow):
+        """True while the flow's open request has had its early verdict."""
+        state = self.flows.get(flow)
+        return bool(state and state.request and state.request.early and state.framer.open_request)
+
+    def early_open(self):
+        """(flow, request) of every open request that had its early verdict."""
+        return {(flow, state.request.early.request) for flow, state in self.flows.items()
+                if self.early_sent(flow)}
+
     # Request end
 
     def _end(self, flow, state, end):
+        """The request's verdict, or None after an early verdict (its reference released here)."""
         self._flush_run(state)
         self._token_end(state)
         request = state.request or RequestScore(end.image, bool(end.flags & NO_DICT))
         state.fresh()
-        effective = [score if score >= self.thresh[cls] else 0
-                     for cls, score in enumerate(request.scores)]
-        winner = effective.index(max(effective))
-        return Verdict(flow=flow, request=end.reqnum, cls=winner, attack=winner != 0,
-                       image=end.image, tokens=min(request.tokens, COUNT_MAX),
-                       flags=end.flags | request.flags, scores=list(request.scores))
-
-    def verdict_delivered(self, verdict):
+        cls = winner(request.scores, self.thresh)
+        verdict = Verdict(flow=flow, request=end.reqnum, cls=cls, attack=cls != 0,
+                          image=end.image, tokens=min(request.tokens, COUNT_MAX),
+                          flags=end.flags | request.flags, scores=list(request.scores))
+        if request.early is None:
+            return verdict
         if not verdict.flags & NO_DICT:
+            self.refcount[verdict.image] -= 1
+        self._count(CNT_EARLY_ENDED)
+        self.early_outcomes.append(EarlyOutcome(request.early, verdict))
+        return None
+
+    # An early verdict keeps its reference, which the request's end releases
+    def verdict_delivered(self, verdict):
+        if not verdict.flags & (NO_DICT | EARLY):
             self.refcount[verdict.image] -= 1
         self._count(CNT_CLASS0 + verdict.cls)
         for flag in range(9):
@@ -723,6 +797,8 @@ class Model:
                 self._count(CNT_FLAG0 + flag)
         if verdict.flags & ENCODED:
             self._count(CNT_FLAG_ENCODED)
+        if verdict.flags & EARLY:
+            self._count(CNT_FLAG_EARLY)
         self._count(CNT_REQUESTS)
         if verdict.attack:
             self._count(CNT_ATTACKS)
