@@ -515,3 +515,70 @@ def test_checks_keep_final_outcomes(stream_inputs):
     assert model.counters[CNT_EARLY_ENDED] == len(early) == model.counters[CNT_FLAG_EARLY]
     assert model.counters[CNT_REQUESTS] == plain.counters[CNT_REQUESTS]
     assert model.refcount == plain.refcount == [0, 0]
+
+
+# Multi-segment corpus and the early listing
+
+from tjw_corpus import KINDS, PLACES, SEGMENT_BYTES, generate_multi_segment  # noqa: E402
+from tjw_cosine import early_differences, early_verdicts  # noqa: E402
+from tjw_framing import FEnd, FlowFramer  # noqa: E402
+
+# sha256 of the default sets as generated before the multi-segment requests were added
+DEFAULT_CORPUS_DIGESTS = {
+    ("train", 300): "eeddbd126d1f920653708d51ded7576f7389c6655ca1a99ce750da046a43c0f1",
+    ("heldout", 100): "5aa795b03d8834ef92cd6097886dc8040129883360cda3cd2ab02b46e20c62bc",
+}
+
+
+@pytest.fixture(scope="module")
+def long_requests():
+    return generate_multi_segment(1)
+
+
+def test_default_corpus_unchanged():
+    for (split, count), expected in DEFAULT_CORPUS_DIGESTS.items():
+        digest = hashlib.sha256()
+        for cls, data in generate(split, count):
+            digest.update(bytes([cls]) + len(data).to_bytes(4, "little") + data)
+        assert digest.hexdigest() == expected
+
+
+def test_long_requests_are_whole_and_placed(long_requests):
+    assert generate_multi_segment(1) == long_requests
+    assert len(long_requests) == len(KINDS) * len(PLACES) * 7
+    for request in long_requests:
+        framer = FlowFramer()
+        ends = [item for item in framer.feed(request.data, 0) if isinstance(item, FEnd)]
+        assert ends == [FEnd(0, 0, 0)] and not framer.open_request
+        assert len(request.data) > 2 * SEGMENT_BYTES
+        if request.place == "absent":
+            assert request.label == 0 and request.span is None
+            continue
+        assert request.label in range(1, 8)
+        start, end = request.span
+        if request.place == "early":
+            assert end < SEGMENT_BYTES
+        else:
+            assert start >= (len(request.data) - 1) // SEGMENT_BYTES * SEGMENT_BYTES
+        if request.kind == "form":
+            assert b"&" not in request.data[start:end]
+    assert {request.label for request in long_requests if request.place == "late"} == set(range(1, 8))
+    assert any(b"Transfer-Encoding: chunked" in request.data for request in long_requests)
+
+
+def test_early_listing(long_requests):
+    train = generate("train", 30)
+    image, _, _ = build(train)
+    requests = [(request.label, request.data) for request in long_requests[::4]]
+    results = early_verdicts(image, requests)
+    rows, differing = early_differences(train, image, requests)
+    assert rows and len(rows) == sum(early is not None for early, _ in results)
+    for number, label, _, whole, early in rows:
+        assert early.flags & EARLY and early.request == 0
+        assert results[number][1].cls == whole and label == requests[number][0]
+    assert all(early.cls != label or early.cls != whole for _, label, _, whole, early in differing)
+
+    # At the reset setting nothing is early and every whole-request verdict is the same
+    plain = early_verdicts(image, requests, early_ctrl=0)
+    assert all(early is None for early, _ in plain)
+    assert [whole for _, whole in plain] == [whole for _, whole in results]

@@ -7,6 +7,7 @@ import os
 import random
 import sys
 import urllib.parse
+from typing import NamedTuple, Optional, Tuple
 
 logging.getLogger("scapy.runtime").setLevel(logging.ERROR)
 
@@ -383,12 +384,237 @@ def generate(split, per_class, seed=None, encoded=False):
             for _ in range(per_class) for cls in range(len(PAYLOADS))]
 
 
+# Multi-segment requests
+
+MULTI_SEED = 3
+SEGMENT_BYTES = 1460
+KINDS = ("form", "plain", "headers")
+PLACES = ("early", "late", "absent")
+LONG_SIZES = (3000, 12000)
+NEAR_START = 300
+NEAR_END = 200
+
+
+class LongRequest(NamedTuple):
+    """A request over several segments. span holds the wire offsets of the attack string (None
+    when there is none): early means it ends before the first segment does, with the byte that
+    ends its last token, and late means it starts in the last segment."""
+    label: int
+    kind: str
+    place: str
+    data: bytes
+    span: Optional[Tuple[int, int]]
+
+
+def chunk_framing(body, sizes):
+    """A chunked body and the wire offset of each body offset."""
+    out = bytearray()
+    starts = []
+    position = 0
+    index = 0
+    while position < len(body):
+        size = min(sizes[index % len(sizes)], len(body) - position)
+        index += 1
+        out += b"%x\r\n" % size
+        starts.append((position, len(out)))
+        out += body[position:position + size] + b"\r\n"
+        position += size
+    out += b"0\r\n\r\n"
+
+    def wire(offset):
+        base, start = max(item for item in starts if item[0] <= offset)
+        return start + offset - base
+    return bytes(out), wire
+
+
+def sentence(generator, size):
+    words = []
+    while sum(len(item) + 1 for item in words) < size:
+        words.append(word(generator))
+    return " ".join(words)
+
+
+def form_field(generator, templates):
+    name = pick(generator, templates.params)
+    if generator.random() < 0.5:
+        name += str(generator.randrange(20))
+    if generator.random() < 0.1:
+        return f"{name}={encode(generator, sentence(generator, generator.randint(100, 600)), True)}"
+    return f"{name}={encode(generator, valid_value(generator), True)}"
+
+
+def header_field(generator, templates, number):
+    shape = generator.randrange(5)
+    if shape == 0:
+        pairs = "; ".join(f"{pick(generator, templates.params)}{index}={generator.getrandbits(64):016x}"
+                          for index in range(generator.randint(4, 30)))
+        return f"X-Session-{number}", pairs
+    if shape == 1:
+        return f"X-Trace-{number}", "-".join(f"{generator.getrandbits(32):08x}"
+                                             for _ in range(generator.randint(1, 8)))
+    if shape == 2:
+        return f"X-Forwarded-{number}", ", ".join(
+            ".".join(str(generator.randrange(1, 255)) for _ in range(4))
+            for _ in range(generator.randint(1, 10)))
+    if shape == 3:
+        return f"X-Note-{number}", sentence(generator, generator.randint(20, 400))
+    return f"X-Locale-{number}", pick(generator, LANGUAGES)
+
+
+def fill(generator, templates, kind, size, number=0):
+    """Padding pieces of at least size bytes: form fields, text lines or header lines."""
+    pieces = []
+    total = 0
+    while total < size:
+        if kind == "form":
+            piece = form_field(generator, templates)
+            total += len(piece) + 1
+        elif kind == "plain":
+            piece = sentence(generator, generator.randint(30, 160)) + "."
+            total += len(piece) + 1
+        else:
+            piece = header_field(generator, templates, number + len(pieces))
+            total += len(piece[0]) + len(piece[1]) + 4
+        pieces.append(piece)
+    return pieces
+
+
+PAD_TEXT = " ".join(WORDS * 40)
+
+
+def filler(kind, size):
+    """One padding piece that adds exactly size bytes (at least 16) to the request."""
+    if kind == "form":
+        return "pad=" + PAD_TEXT[:size - 5].replace(" ", "+")
+    if kind == "plain":
+        return PAD_TEXT[:size - 1]
+    return "X-Pad", PAD_TEXT[:size - 9]
+
+
+def attack_piece(generator, templates, kind, value):
+    """The piece that carries an attack string, ending with the string as it stands on the wire."""
+    if kind == "form":
+        text = encode(generator, value, True)
+        return f"{pick(generator, templates.params)}={text}", text
+    if kind == "plain":
+        return str(value), str(value)
+    shape = generator.randrange(3)
+    if shape == 0:
+        text = encode(generator, value, False)
+        return ("Cookie", f"{pick(generator, templates.params)}={text}"), text
+    if shape == 1:
+        text = encode(generator, value, False)
+        return ("Referer", f"http://{pick(generator, templates.hosts)}{pick(generator, templates.paths)}"
+                           f"?{pick(generator, templates.params)}={text}"), text
+    return ("X-Comment", str(value)), str(value)
+
+
+def assemble(head, kind, pieces, chunk_sizes):
+    """Wire bytes of a long request, and the wire offset where each piece's value starts."""
+    host, agent, path = head
+    headers = {"Host": host.encode(), "User_Agent": agent.encode(), "Accept": b"*/*"}
+    if kind == "headers":
+        unknown = {name.encode(): value.encode() for name, value in pieces}
+        data = bytes(HTTPRequest(Method=b"GET", Path=path.encode(), Http_Version=b"HTTP/1.1",
+                                 Unknown_Headers=unknown, **headers))
+        offsets = [data.index(b"\r\n%s: %s\r\n" % (name.encode(), value.encode())) + len(name) + 4
+                   for name, value in pieces]
+        return data, offsets
+
+    joiner = b"&" if kind == "form" else b"\n"
+    body = joiner.join(piece.encode() for piece in pieces)
+    body_offsets = []
+    position = 0
+    for piece in pieces:
+        body_offsets.append(position)
+        position += len(piece) + len(joiner)
+    headers["Content_Type"] = (b"application/x-www-form-urlencoded" if kind == "form"
+                               else b"text/plain; charset=utf-8")
+    unknown = None
+    wire = None
+    if chunk_sizes:
+        unknown = {b"Transfer-Encoding": b"chunked"}
+        body, wire = chunk_framing(body, chunk_sizes)
+    else:
+        headers["Content_Length"] = str(len(body)).encode()
+    data = bytes(HTTPRequest(Method=b"POST", Path=path.encode(), Http_Version=b"HTTP/1.1",
+                             Unknown_Headers=unknown, **headers) / Raw(load=body))
+    start = len(data) - len(body)
+    return data, [start + (wire(offset) if wire else offset) for offset in body_offsets]
+
+
+def long_request(generator, templates, kind, place, cls, encoder=None, segment=SEGMENT_BYTES):
+    size = generator.randint(*LONG_SIZES)
+    head = (pick(generator, templates.hosts), pick(generator, templates.agents),
+            pick(generator, templates.paths))
+    chunk_sizes = None
+    if kind != "headers" and generator.random() < 0.4:
+        chunk_sizes = [generator.randint(256, 2048) for _ in range(16)]
+    if place == "absent":
+        data, _ = assemble(head, kind, fill(generator, templates, kind, size), chunk_sizes)
+        return LongRequest(0, kind, place, data, None)
+
+    value = PAYLOADS[cls](generator)
+    piece, text = attack_piece(generator, templates, kind, encoder.maybe(value) if encoder else value)
+    value_length = len(piece[1]) if kind == "headers" else len(piece)
+    if place == "early":
+        before = fill(generator, templates, kind, generator.randint(0, NEAR_START))
+        after = fill(generator, templates, kind, size, len(before))
+    else:
+        before = fill(generator, templates, kind, size)
+        after = fill(generator, templates, kind, generator.randint(0, NEAR_END), len(before))
+    slack = generator.randint(0, NEAR_END)
+
+    # A late string is pushed past the last segment boundary by padding of an exact size
+    extra = 0
+    for _ in range(8):
+        padding = [filler(kind, extra)] if extra else []
+        data, offsets = assemble(head, kind, before + padding + [piece] + after, chunk_sizes)
+        start = offsets[len(before) + len(padding)] + value_length - len(text)
+        span = (start, start + len(text))
+        if place == "early":
+            if span[1] >= segment:
+                raise RuntimeError("an early attack string that does not fit in the first segment")
+            return LongRequest(cls, kind, place, data, span)
+        tail = len(data) - start
+        last = (len(data) - 1) % segment + 1
+        if tail <= last:
+            return LongRequest(cls, kind, place, data, span)
+        step = (min(segment, tail + slack) - last) % segment
+        extra += step if extra + step >= 16 else step + segment
+    raise RuntimeError("no padding puts the attack string in the last segment")
+
+
+def generate_multi_segment(rounds, seed=MULTI_SEED, encoded=False, segment=SEGMENT_BYTES):
+    """LongRequest records: per round, every kind with every attack class early and late and
+    seven requests with none. They use the held-out templates."""
+    generator = random.Random(seed)
+    encoder = Encoder(seed + ENCODER_SEED_OFFSET) if encoded else None
+    templates = Templates("heldout")
+    requests = []
+    for _ in range(rounds):
+        for kind in KINDS:
+            for place in PLACES:
+                for cls in range(1, len(PAYLOADS)):
+                    requests.append(long_request(generator, templates, kind, place, cls, encoder, segment))
+    return requests
+
+
 def write(root, split, requests):
     for number, (cls, data) in enumerate(requests):
         folder = os.path.join(root, split, f"{cls}-{CLASS_NAMES[cls]}")
         os.makedirs(folder, exist_ok=True)
         with open(os.path.join(folder, f"{number:05d}.http"), "wb") as handle:
             handle.write(data)
+
+
+def write_multi_segment(root, requests):
+    for number, request in enumerate(requests):
+        folder = os.path.join(root, "multi", f"{request.label}-{CLASS_NAMES[request.label]}")
+        os.makedirs(folder, exist_ok=True)
+        name = f"{number:05d}-{request.kind}-{request.place}.http"
+        with open(os.path.join(folder, name), "wb") as handle:
+            handle.write(request.data)
 
 
 def main(argv=None):
@@ -398,11 +624,20 @@ def main(argv=None):
     parser.add_argument("--heldout", type=int, default=100, help="held-out requests per class")
     parser.add_argument("--encoded", action="store_true",
                         help="rewrite half the attack strings with nested escapes, entities or overlong UTF-8")
+    parser.add_argument("--multi-segment", type=int, nargs="?", const=4, default=0, metavar="ROUNDS",
+                        help="also write multi/, long requests of 3 to 12 kB in rounds of 63")
+    parser.add_argument("--segment-bytes", type=int, default=SEGMENT_BYTES,
+                        help="segment size that places the attack strings of multi/ early or late")
     args = parser.parse_args(argv)
     for split, count in (("train", args.train), ("heldout", args.heldout)):
         write(args.out, split, generate(split, count, encoded=args.encoded))
     print(f"wrote {8 * args.train} training and {8 * args.heldout} held-out requests "
           f"under {args.out}")
+    if args.multi_segment:
+        requests = generate_multi_segment(args.multi_segment, encoded=args.encoded,
+                                          segment=args.segment_bytes)
+        write_multi_segment(args.out, requests)
+        print(f"wrote {len(requests)} multi-segment requests under {os.path.join(args.out, 'multi')}")
 
 
 if __name__ == "__main__":

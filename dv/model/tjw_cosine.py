@@ -11,7 +11,10 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from tjw_dict import (  # noqa: E402
     CLASS_NAMES, Statistics, add_norm_options, build, norm_setting, read_corpus)
-from tjw_model import DICT_COMMIT, NORM_CTRL, Model  # noqa: E402
+from tjw_framing import EARLY  # noqa: E402
+from tjw_model import DICT_COMMIT, EARLY_CTRL, NORM_CTRL, Model  # noqa: E402
+
+SEGMENT_BYTES = 1460
 
 TARGET = 0.95
 
@@ -78,12 +81,60 @@ def agreement(train, heldout, image=None, dict_addr_width=11, norm_ctrl=0):
     return matches / len(results), misses, results
 
 
+def early_verdicts(image, requests, early_ctrl=0xFE, segment=SEGMENT_BYTES, dict_addr_width=11,
+                   beat_bytes=32, norm_ctrl=0):
+    """Each request on a flow of its own in segments of segment bytes, with EARLY_CTRL set.
+    Per request, its early verdict or None, and the verdict of the whole request."""
+    model = Model(dict_addr_width=dict_addr_width)
+    model.reg_write(NORM_CTRL, norm_ctrl)
+    model.reg_write(EARLY_CTRL, early_ctrl)
+    model.load_image(1, image)
+    model.reg_write(DICT_COMMIT, 1)
+    results = []
+    for number, (_, data) in enumerate(requests):
+        flow = number % 4096
+        segments = [data[start:start + segment] for start in range(0, len(data), segment)] or [b""]
+        found = []
+        for position, piece in enumerate(segments):
+            beats = [piece[start:start + beat_bytes] for start in range(0, len(piece), beat_bytes)] or [b""]
+            for index, chunk in enumerate(beats):
+                last = index == len(beats) - 1
+                found += model.beat(flow, chunk, index == 0, last, open=position == 0 and index == 0,
+                                    close=last and position == len(segments) - 1)
+        assert len(found) == 1, f"request {number}: {len(found)} verdicts"
+        verdict = found[0]
+        model.verdict_delivered(verdict)
+        if verdict.flags & EARLY:
+            results.append((verdict, model.early_outcomes[-1].final))
+        else:
+            results.append((None, verdict))
+    return results
+
+
+def early_differences(train, image, requests, early_ctrl=0xFE, segment=SEGMENT_BYTES,
+                      dict_addr_width=11, norm_ctrl=0):
+    """Every early verdict as (number, label, cosine class, whole-request class, early verdict),
+    and those whose class differs from the label or from the whole request's class."""
+    cosine = CosineClassifier(Statistics(train, norm_ctrl))
+    rows = []
+    for number, ((label, data), (early, whole)) in enumerate(zip(
+            requests, early_verdicts(image, requests, early_ctrl, segment, dict_addr_width,
+                                     norm_ctrl=norm_ctrl))):
+        if early is not None:
+            rows.append((number, label, cosine.classify(data), whole.cls, early))
+    differing = [row for row in rows if row[4].cls != row[1] or row[4].cls != row[3]]
+    return rows, differing
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Label agreement of the model and the cosine classifier.")
     parser.add_argument("--train", required=True)
     parser.add_argument("--heldout", required=True)
     parser.add_argument("--dict", help="image file; built from --train when left out")
     parser.add_argument("--dict-addr-width", type=int, default=11)
+    parser.add_argument("--multi", help="multi-segment requests to list early verdicts for")
+    parser.add_argument("--early-ctrl", type=lambda text: int(text, 0), default=0xFE)
+    parser.add_argument("--segment-bytes", type=int, default=SEGMENT_BYTES)
     add_norm_options(parser)
     args = parser.parse_args(argv)
 
@@ -104,6 +155,22 @@ def main(argv=None):
     for number, label, reference, hardware, verdict in misses:
         print(f"miss {number:5d} label {CLASS_NAMES[label]:9s} cosine {CLASS_NAMES[reference]:9s} "
               f"model {CLASS_NAMES[hardware]:9s} scores {verdict.scores}")
+
+    # Label agreement is measured above, at the reset setting, and the early verdicts only listed
+    if args.multi:
+        if image is None:
+            image, _, _ = build(train, dict_addr_width=args.dict_addr_width, norm_ctrl=norm_setting(args))
+        multi = read_corpus(args.multi)
+        rows, differing = early_differences(train, image, multi, args.early_ctrl, args.segment_bytes,
+                                            args.dict_addr_width, norm_setting(args))
+        print(f"multi-segment       {len(multi)} requests, {len(rows)} early verdicts, "
+              f"EARLY_CTRL {args.early_ctrl:#04x}")
+        print(f"early vs labels     {sum(early.cls != label for _, label, _, _, early in rows)} differ")
+        print(f"early vs whole      {sum(early.cls != whole for _, _, _, whole, early in rows)} differ")
+        for number, label, reference, whole, early in differing:
+            print(f"early {number:5d} label {CLASS_NAMES[label]:9s} cosine {CLASS_NAMES[reference]:9s} "
+                  f"whole {CLASS_NAMES[whole]:9s} early {CLASS_NAMES[early.cls]:9s} "
+                  f"tokens {early.tokens} scores {early.scores}")
     return 0 if rate >= TARGET else 1
 
 
