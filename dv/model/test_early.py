@@ -266,6 +266,15 @@ def test_check_at_repair_closing_beat():
     assert model.beat(1, b"\r\n", True, True) == []
     assert counter(model, CNT_EARLY_ENDED) == 1
 
+    # first inside an open segment, then open on a beat without first
+    model = early_model()
+    assert model.beat(1, b"GET /union/", True, False) == []
+    early, = model.beat(1, b"x", True, False)
+    assert (early.request, early.tokens) == (0, 2)
+    verdict, = model.beat(1, GET, False, True, open=True)
+    assert (verdict.request, verdict.flags) == (0, 0)
+    assert model.early_outcomes[0].final.flags == TRUNCATED
+
 
 def test_no_check_between_requests_or_in_muted_requests():
     model = early_model(early_ctrl=0xFE)
