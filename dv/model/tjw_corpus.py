@@ -461,6 +461,10 @@ def header_field(generator, templates, number):
     return f"X-Locale-{number}", pick(generator, LANGUAGES)
 
 
+def piece_size(kind, piece):
+    return len(piece[0]) + len(piece[1]) + 4 if kind == "headers" else len(piece) + 1
+
+
 def fill(generator, templates, kind, size, number=0):
     """Padding pieces of at least size bytes: form fields, text lines or header lines."""
     pieces = []
@@ -468,14 +472,12 @@ def fill(generator, templates, kind, size, number=0):
     while total < size:
         if kind == "form":
             piece = form_field(generator, templates)
-            total += len(piece) + 1
         elif kind == "plain":
             piece = sentence(generator, generator.randint(30, 160)) + "."
-            total += len(piece) + 1
         else:
             piece = header_field(generator, templates, number + len(pieces))
-            total += len(piece[0]) + len(piece[1]) + 4
         pieces.append(piece)
+        total += piece_size(kind, piece)
     return pieces
 
 
@@ -563,6 +565,8 @@ def long_request(generator, templates, kind, place, cls, encoder=None, segment=S
     else:
         before = fill(generator, templates, kind, size)
         after = fill(generator, templates, kind, generator.randint(0, NEAR_END), len(before))
+        while after and sum(piece_size(kind, piece) for piece in after) > segment // 2:
+            after.pop()
     slack = generator.randint(0, NEAR_END)
 
     # A late string is pushed past the last segment boundary by padding of an exact size

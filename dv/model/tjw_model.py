@@ -321,7 +321,8 @@ class Model:
     def _listed(self, addr):
         if addr in (ID, CONTROL, STATUS, DICT_COMMIT, DICT_ACTIVE, DICT_RELEASE, DICT_VALID,
                     DICT_REFCOUNT0, DICT_REFCOUNT1, IRQ_STATUS, IRQ_ENABLE, SECTION_MASK,
-                    MIN_TOKEN_LEN, NORM_CTRL, EARLY_CTRL, SCRUB_CTRL, SCRUB_STATUS, ECC_INJECT, ECC_LOG):
+                    MIN_TOKEN_LEN, NORM_CTRL, EARLY_CTRL, SCRUB_CTRL, SCRUB_STATUS, ECC_INJECT,
+                    ECC_LOG):
             return True
         return THRESH <= addr < THRESH + 4 * CLASSES or DELIM_CLASS <= addr < COUNTER \
             or COUNTER <= addr < COUNTER + 8 * COUNTERS
