@@ -646,7 +646,9 @@ A token is still open, and is counted later, when
 
 The scores, ``DICT_ERROR`` and ``SATURATED`` at a check cover exactly these
 tokens, the token count counts them, and ``ENCODED`` is set when a sequence
-was decoded among the bytes sent so far. ``NO_DICT`` is as for the request,
+of the request has been decoded by the segment end, even when the byte it
+gave is still held (``%2526`` with ``PCT_NESTED`` and ``HTML_ENTITY`` gives a
+held ``&``, and the check has ``ENCODED``). ``NO_DICT`` is as for the request,
 and a NO_DICT request scores zero, so it never gets an early verdict.
 
 Early verdict record. When a check's winning class c has its bit set in
