@@ -44,6 +44,9 @@ module tjw_framer #(
     output wire                                  m_byte_init,
     output wire                                  m_byte_close,
 
+    // Early verdict enables
+    input wire [`TJW_EARLY_W-1:0] cfg_early,
+
     // Dictionary images
     input  wire       dict_active_valid,
     input  wire       dict_active_image,
@@ -245,15 +248,18 @@ module tjw_framer #(
   wire [`TJW_FR_HEAD_W-1:0] walk_head;
   wire expire_mark;
   wire close_mark;
+  wire check_mark;
   wire [5:0] request_starts;
 
   wire work_last = `TJW_FR_B_LAST(work_beat_reg);
   wire work_end = work_last && (`TJW_FR_B_CLOSE(work_beat_reg) || `TJW_FR_B_ABORT(work_beat_reg));
+  wire work_check = work_last && |cfg_early;
 
   tjw_framer_step u_step (
       .state_in      (state_reg),
       .table_in      (work_table),
       .close         (work_end),
+      .check         (work_check),
       .expire        (`TJW_FR_B_EXPIRE(work_beat_reg)),
       .active_valid  (dict_active_valid),
       .active_image  (dict_active_image),
@@ -262,6 +268,7 @@ module tjw_framer #(
       .walk_head     (walk_head),
       .expire_mark   (expire_mark),
       .close_mark    (close_mark),
+      .check_mark    (check_mark),
       .request_starts(request_starts)
   );
 
@@ -316,7 +323,8 @@ module tjw_framer #(
 
   // Walk, a quarter of the ranks per stage
   localparam RANK_W = BYTES * (`TJW_SEC_W + 9) + BYTES * `TJW_FRAMER_FLAG_W;
-  localparam SIDE_W = `TJW_FR_RANKS_W + `TJW_FR_HEAD_W + 5 + 16;
+  localparam SIDE_W = `TJW_FR_RANKS_W + `TJW_FR_HEAD_W + 6 + 16;
+  localparam SIDE_CHECK = SIDE_W - 1;
 
   wire [IN_W-1:0] walk_beat[0:4];
   wire [`TJW_FR_WALK_W-1:0] walk_state[0:4];
@@ -327,6 +335,7 @@ module tjw_framer #(
   assign walk_state[0] = walk_start;
   assign walk_ranks[0] = {RANK_W{1'b0}};
   assign walk_side[0] = {
+    check_mark,
     work_ranks,
     walk_head,
     close_mark,
@@ -381,7 +390,7 @@ module tjw_framer #(
       ) u_walk (
           .state_in    (walk_state_reg),
           .state_out   (walk_state[stage+1]),
-          .ranks       (side_reg[SIDE_W-1-:`TJW_FR_RANKS_W]),
+          .ranks       (side_reg[SIDE_CHECK-1-:`TJW_FR_RANKS_W]),
           .head        (side_reg[21+:`TJW_FR_HEAD_W]),
           .active_valid(side_reg[19]),
           .active_image(side_reg[18]),
@@ -444,6 +453,7 @@ module tjw_framer #(
   `TJW_FR_B_ABORT(final_beat)
   );
   wire final_close_mark = final_side[20];
+  wire final_check_mark = final_side[SIDE_CHECK];
   reg [`TJW_FRAMER_FLAG_W-1:0] final_close_flags;
 
   always @* begin
@@ -463,7 +473,7 @@ module tjw_framer #(
   integer rank_index;
 
   always @* begin
-    final_marks = {5'd0, final_side[17]} + {5'd0, final_close_mark};
+    final_marks = {5'd0, final_side[17]} + {5'd0, final_close_mark} + {5'd0, final_check_mark};
     for (rank_index = 0; rank_index < BYTES - 8; rank_index = rank_index + 1) begin
       final_marks = final_marks + {5'd0, earlier_ends[rank_index]};
     end
@@ -515,6 +525,7 @@ module tjw_framer #(
       .s_close_mark  (final_close_mark),
       .s_close_flags (final_close_flags),
       .s_close_image (final_state[2]),
+      .s_check_mark  (final_check_mark),
       .s_reqnum      (final_side[15:0]),
       .s_flow        (`TJW_FR_B_FLOW(final_beat)),
       .s_first       (`TJW_FR_B_FIRST(final_beat)),

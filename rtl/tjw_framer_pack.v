@@ -1,8 +1,9 @@
 // Marker packing of walked beats. The walk's results come in by rank of the
 // kept bytes; here they go back to byte lanes, and a beat with more than four
-// request ends leaves as several pieces of at most four markers each, cut
-// before the byte that carries the fifth marker. Markers are numbered from
-// the request number at the beat's start and the ends before them.
+// markers leaves as several pieces of at most four markers each, cut before
+// the byte that carries the fifth marker. Markers are numbered from the
+// request number at the beat's start and the ends before them, and the check
+// marker of a segment end goes behind every end of its beat.
 
 `include "tjw_defs.vh"
 
@@ -33,6 +34,7 @@ module tjw_framer_pack #(
     input  wire                                          s_close_mark,
     input  wire [                `TJW_FRAMER_FLAG_W-1:0] s_close_flags,
     input  wire                                          s_close_image,
+    input  wire                                          s_check_mark,
     input  wire [                                  15:0] s_reqnum,
     input  wire [                     FLOW_ID_WIDTH-1:0] s_flow,
     input  wire                                          s_first,
@@ -83,6 +85,7 @@ module tjw_framer_pack #(
   reg                                 close_mark_reg;
   reg  [      `TJW_FRAMER_FLAG_W-1:0] close_flags_reg;
   reg                                 close_image_reg;
+  reg                                 check_mark_reg;
   reg  [                        15:0] reqnum_reg;
   reg  [           FLOW_ID_WIDTH-1:0] flow_reg;
   reg                                 first_reg;
@@ -133,6 +136,7 @@ module tjw_framer_pack #(
       close_mark_reg   <= s_close_mark;
       close_flags_reg  <= s_close_flags;
       close_image_reg  <= s_close_image;
+      check_mark_reg   <= s_check_mark;
       reqnum_reg       <= s_reqnum;
       flow_reg         <= s_flow;
       first_reg        <= s_first;
@@ -172,10 +176,13 @@ module tjw_framer_pack #(
   end
 
   // Marker words and positions by slot: slot 0 is the expire marker,
-  // slot k + 1 the end at rank k, the last slot the close. A word holds the
-  // image and the framer's flags, which sit next to each other in a marker.
+  // slot k + 1 the end at rank k, the last slot the close or the check. A
+  // word holds the image and the framer's flags, which sit next to each
+  // other in a marker. A check behind the ends needs no slot of its own,
+  // because a beat with a close never has one.
   reg [            WORD_W-1:0] slot_word    [0:SLOTS-1];
   reg [`TJW_FRAMER_FLAG_W-1:0] expire_flags;
+  reg [`TJW_FRAMER_FLAG_W-1:0] check_flags;
   reg [                   5:0] slot_ends    [0:SLOTS-1];
   reg [        `TJW_POS_W-1:0] slot_position[0:SLOTS-1];
   reg [                   5:0] slot_rank    [0:SLOTS-1];
@@ -185,6 +192,8 @@ module tjw_framer_pack #(
     expire_flags[`TJW_FLAG_TRUNCATED] = 1'b1;
     expire_flags[`TJW_FLAG_EXPIRED] = 1'b1;
     slot_word[0] = {expire_flags, expire_image_reg};
+    check_flags = {`TJW_FRAMER_FLAG_W{1'b0}};
+    check_flags[`TJW_FLAG_NO_DICT] = close_flags_reg[`TJW_FLAG_NO_DICT];
     slot_ends[0] = 6'd0;
     slot_position[0] = 6'd0;
     slot_rank[0] = 6'd0;
@@ -194,7 +203,7 @@ module tjw_framer_pack #(
       slot_position[k+1] = end_before_reg[k] ? lane_of[k] : lane_of[k] + 6'd1;
       slot_rank[k+1] = k[5:0];
     end
-    slot_word[SLOTS-1] = {close_flags_reg, close_image_reg};
+    slot_word[SLOTS-1] = {check_mark_reg ? check_flags : close_flags_reg, close_image_reg};
     slot_ends[SLOTS-1] = ends_below[6*BYTES+:6];
     slot_position[SLOTS-1] = 6'd32;
     slot_rank[SLOTS-1] = 6'd32;
@@ -229,7 +238,7 @@ module tjw_framer_pack #(
       open_mark[k+1]   = rank_open[k];
       open_before[k+1] = {5'd0, open_mark[0]} + open_below[6*k+:6];
     end
-    open_mark[SLOTS-1] = close_mark_reg;
+    open_mark[SLOTS-1] = close_mark_reg || check_mark_reg;
     open_before[SLOTS-1] = {5'd0, open_mark[0]} + open_below[6*BYTES+:6];
 
     next_slot = 6'd0;
@@ -249,6 +258,7 @@ module tjw_framer_pack #(
         end
       end
       m_mark[`TJW_MK_W*lane+`TJW_POS_W+:`TJW_REQNUM_W] = reqnum_reg + {10'd0, mark_ends};
+      m_mark[`TJW_MK_W*lane+`TJW_MK_CHECK] = check_mark_reg && open_before[SLOTS-1] == lane[5:0];
     end
     for (k = 0; k < SLOTS; k = k + 1) begin
       if (open_mark[k] && open_before[k] == 6'd4) begin

@@ -3,6 +3,7 @@
 import os
 import random
 import sys
+from typing import NamedTuple
 
 _DV = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..")
 sys.path[:0] = [os.path.join(_DV, "model"), os.path.join(_DV, "tb")]
@@ -12,11 +13,27 @@ from cocotb.clock import Clock  # noqa: E402
 from cocotb.triggers import ReadOnly, RisingEdge  # noqa: E402
 
 import framer_traffic as traffic  # noqa: E402
-from tjw_framing import (BODY, DROP, HDR, LINE, QUERY, SEP, URI, FByte, FEnd,  # noqa: E402
-                         FlowFramer)
+from tjw_framing import (BODY, DROP, HDR, LINE, NO_DICT, QUERY, SEP, URI, FByte,  # noqa: E402
+                         FEnd, FlowFramer)
 
 SECTION_BITS = 3
-MARK_BITS = 33
+MARK_BITS = 34
+CHECK_BIT = 33
+EARLY_ALL = 0xFE
+
+
+class FCheck(NamedTuple):
+    """Check marker at a segment end: the open request's number, image and NO_DICT."""
+    reqnum: int
+    image: int
+    flags: int
+
+
+def segment_check(framer, early):
+    """The check marker that a segment end adds, as a list of none or one."""
+    if not early or not framer.open_request:
+        return []
+    return [FCheck(framer.reqnum, framer.image, NO_DICT if framer.no_dict else 0)]
 
 
 class Segment:
@@ -53,6 +70,7 @@ class Harness:
         self.stalls = 0
         self.waits = 0
         self.active = None
+        self.early = 0
         self.sent_segments = 0
         self.done_segments = 0
         self.errors = []
@@ -64,6 +82,7 @@ class Harness:
         dut.m_byte_ready.value = 0
         dut.dict_active_valid.value = 0
         dut.dict_active_image.value = 0
+        dut.cfg_early.value = self.early
         for _ in range(4):
             await RisingEdge(dut.clk)
             await ReadOnly()
@@ -75,6 +94,11 @@ class Harness:
         self.active = image
         self.dut.dict_active_valid.value = 0 if image is None else 1
         self.dut.dict_active_image.value = 0 if image is None else image
+
+    def set_early(self, value):
+        """EARLY_CTRL as the framer sees it; change it only between runs."""
+        self.early = value
+        self.dut.cfg_early.value = value
 
     def add(self, segment):
         """Queue a segment and run the model on it."""
@@ -92,8 +116,10 @@ class Harness:
             final = index == len(segment.beats) - 1
             produced = framer.feed(kept, self.active, close=final and segment.close and
                                    not segment.abort, abort=final and segment.abort)
-            ends = sum(isinstance(item, FEnd) for item in produced)
-            self.expected_slow += max(0, (ends + 3) // 4 - 1)
+            if final:
+                produced += segment_check(framer, self.early)
+            marks = sum(isinstance(item, (FEnd, FCheck)) for item in produced)
+            self.expected_slow += max(0, (marks + 3) // 4 - 1)
             items += produced
         if self.active is not None:
             self.expected_acquired += framer.starts - before
@@ -216,7 +242,13 @@ class Harness:
             if position > 32 or position < previous:
                 self.error(f"flow {flow:#x}: marker position {position} out of order")
             previous = position
-            marks.append((position, FEnd((word >> 6) & 0xFFFF, (word >> 22) & 1, word >> 23)))
+            fields = ((word >> 6) & 0xFFFF, (word >> 22) & 1, (word >> 23) & 0x3FF)
+            if (word >> CHECK_BIT) & 1:
+                if position != 32 or not beat["last"]:
+                    self.error(f"flow {flow:#x}: check marker at {position}, last {beat['last']}")
+                marks.append((position, FCheck(*fields)))
+            else:
+                marks.append((position, FEnd(*fields)))
         items = self.seen.setdefault(flow, [])
         for lane in range(33):
             while marks and marks[0][0] == lane:
@@ -228,12 +260,14 @@ class Harness:
                                    bool((beat["no_dict"] >> lane) & 1)))
 
     def check(self):
-        ends = [item for items in self.expected.values() for item in items if isinstance(item, FEnd)]
+        items = [item for items in self.expected.values() for item in items]
+        ends = [item for item in items if isinstance(item, FEnd)]
+        checks = sum(isinstance(item, FCheck) for item in items)
         flags = {}
         for end in ends:
             flags[end.flags] = flags.get(end.flags, 0) + 1
-        self.dut._log.info(f"{sum(len(items) for items in self.expected.values()) - len(ends)} bytes,"
-                           f" {len(ends)} ends, flags {sorted(flags.items())},"
+        self.dut._log.info(f"{len(items) - len(ends) - checks} bytes, {len(ends)} ends,"
+                           f" {checks} checks, flags {sorted(flags.items())},"
                            f" {self.slow} slow cycles")
         for flow in sorted(set(self.expected) | set(self.seen)):
             expected = self.expected.get(flow, [])
@@ -261,11 +295,12 @@ class Harness:
         assert not self.errors, f"{len(self.errors)} mismatches, first: {self.errors[0]}"
 
 
-async def start(dut, seed, **kwargs):
+async def start(dut, seed, early=0, **kwargs):
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     harness = Harness(dut, seed, **kwargs)
     await harness.reset()
     harness.set_active(0)
+    harness.set_early(early)
     return harness
 
 
@@ -342,7 +377,7 @@ async def test_corner_cases(dut):
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_ordinary(dut):
     """Valid requests of every form over interleaved flows, cut anywhere, with stalls."""
-    harness = await start(dut, 21)
+    harness = await start(dut, 21, early=0x04)
     rng = random.Random(21)
     streams = {flow: traffic.stream(rng, 40) for flow in (0x001, 0x002, 0x7FE, 0x803, 0xFFF)}
     queue_flows(harness, streams, rng)
@@ -354,7 +389,7 @@ async def test_ordinary(dut):
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_full_rate(dut):
     """With the output always ready, a beat is taken every cycle but for the counted exceptions."""
-    harness = await start(dut, 25, ready_chance=1.0, valid_chance=1.0)
+    harness = await start(dut, 25, early=EARLY_ALL, ready_chance=1.0, valid_chance=1.0)
     rng = random.Random(25)
     streams = {flow: traffic.stream(rng, 30) for flow in range(0x100, 0x110)}
     queue_flows(harness, streams, rng, low=64, high=1460, holes=0.0)
@@ -368,7 +403,7 @@ async def test_full_rate(dut):
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_pipelined_small(dut):
     """Many tiny requests in a beat, so beats with more than four ends are split."""
-    harness = await start(dut, 31)
+    harness = await start(dut, 31, early=EARLY_ALL)
     rng = random.Random(31)
     streams = {}
     for flow in (3, 4):
@@ -383,7 +418,7 @@ async def test_pipelined_small(dut):
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_errors(dut):
     """Framing errors, odd header spellings and damaged bytes, checked byte for byte."""
-    harness = await start(dut, 41)
+    harness = await start(dut, 41, early=EARLY_ALL)
     rng = random.Random(41)
     for round_index in range(20):
         streams = {flow: traffic.stream(rng, 5, errors=0.4, noise=0.3)
@@ -396,7 +431,7 @@ async def test_errors(dut):
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_close_abort(dut):
     """Flows closed or aborted at random points, then opened again."""
-    harness = await start(dut, 51)
+    harness = await start(dut, 51, early=EARLY_ALL)
     rng = random.Random(51)
     for round_index in range(12):
         streams = {}
@@ -411,7 +446,8 @@ async def test_close_abort(dut):
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_long_lines(dut):
     """Lines at and just past the 8,192-byte limit in every kind of line."""
-    harness = await start(dut, 61, ready_chance=0.95, valid_chance=0.95)
+    harness = await start(dut, 61, early=EARLY_ALL, ready_chance=0.95,
+                            valid_chance=0.95)
     rng = random.Random(61)
     streams = {}
     for flow in (0x030, 0x031):
@@ -424,7 +460,7 @@ async def test_long_lines(dut):
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_no_dict(dut):
     """Requests that start while no image is active take no reference."""
-    harness = await start(dut, 71)
+    harness = await start(dut, 71, early=EARLY_ALL)
     harness.set_active(None)
     rng = random.Random(71)
     streams = {flow: traffic.stream(rng, 6) for flow in (0x040, 0x041)}
@@ -436,7 +472,7 @@ async def test_no_dict(dut):
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_expire(dut):
     """Open requests on the old image are cut by an expire beat after a commit."""
-    harness = await start(dut, 81)
+    harness = await start(dut, 81, early=EARLY_ALL)
     rng = random.Random(81)
     flows = (0x050, 0x051, 0x052, 0x053)
     tails = {}
@@ -476,3 +512,113 @@ async def test_reset_traffic(dut):
     await harness.run()
     harness.check()
     assert harness.first_cycle_accept, "beat not taken in the first cycle after reset"
+
+
+def repair_beats(data, rng):
+    """A segment whose last beat is the empty beat of a framing repair."""
+    return traffic.beats(data, rng, holes=0.0) + [(bytes(32), 0, b"")]
+
+
+def queue_segment_ends(harness, rng):
+    """Segment ends inside and between requests, closed, aborted, repaired, discarded and cut."""
+    def add(flow, data, **kwargs):
+        harness.add(Segment(flow, traffic.beats(data, rng, holes=0.0), **kwargs))
+
+    add(0x101, b"GET /a HTTP/1.1\r\nHost: ex", init=True)
+    add(0x101, b"ample\r\n\r\n")
+    add(0x101, b"GET /b HTTP/1.1\r\n\r\nGET /c")
+    add(0x102, b"POST /f HTTP/1.1\r\nContent-Length: 10\r\n\r\nabc", init=True)
+    add(0x102, b"defg")
+    add(0x102, b"hij")
+    add(0x103, b"GET /x HTTP/1.1\r\nA: b", init=True)
+    add(0x103, b"c", close=True)
+    add(0x104, b"POST /y HTTP/1.1\r\nContent-Length: 5\r\n\r\nab", init=True, abort=True)
+    harness.add(Segment(0x105, repair_beats(b"GET /r HTTP/1.1\r\n", rng), init=True))
+    add(0x106, b"A\n\n" * 4 + b"GET /", init=True)
+    add(0x106, b"x HTTP/1.1\r\n\r\n" + b"A\n\n" * 5 + b"G")
+    add(0x106, b"ET / HTTP/1.1\r\n\r\n")
+    add(0x106, b"A\n\n" * 8 + b"GET /")
+    add(0x107, b"POST /a HTTP/1.1\r\nContent-Length: 12x\r\n\r\nbody", init=True)
+    add(0x107, b"more")
+    add(0x108, b"GET /" + b"u" * 8300, init=True)
+    add(0x108, b"u HTTP/1.1\r\n\r\nGET /n")
+
+
+def seen_checks(harness, flow):
+    return [item for item in harness.seen.get(flow, []) if isinstance(item, FCheck)]
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_early_checks(dut):
+    """Check markers at segment ends, and none where no classified request is left open."""
+    harness = await start(dut, 101, early=0x04, ready_chance=0.9)
+    rng = random.Random(101)
+    queue_segment_ends(harness, rng)
+    harness.add(Segment(0x109, traffic.beats(b"GET /old HTTP/1.1\r\nX: 1", rng), init=True))
+    harness.add(Segment(0x10A, traffic.beats(b"GET / HTTP/1.1\r\n\r\n", rng), init=True))
+    await harness.run()
+    harness.check()
+    want = {
+        0x101: [FCheck(0, 0, 0), FCheck(2, 0, 0)],
+        0x102: [FCheck(0, 0, 0), FCheck(0, 0, 0)],
+        0x103: [FCheck(0, 0, 0)],
+        0x104: [],
+        0x105: [FCheck(0, 0, 0)],
+        0x106: [FCheck(4, 0, 0), FCheck(10, 0, 0), FCheck(19, 0, 0)],
+        0x107: [],
+        0x108: [FCheck(1, 0, 0)],
+        0x109: [FCheck(0, 0, 0)],
+        0x10A: [],
+    }
+    for flow, checks in want.items():
+        assert seen_checks(harness, flow) == checks, (hex(flow), seen_checks(harness, flow))
+
+    # A request started without an image, and one on the new image
+    harness.set_active(None)
+    harness.add(Segment(0x10C, traffic.beats(b"GET /n HTTP/1.1\r\n", rng), init=True))
+    await harness.run()
+    harness.set_active(1)
+    harness.add(Segment(0x10B, traffic.beats(b"GET /z HTTP/1.1\r\n", rng), init=True))
+    await harness.run()
+
+    # Expire beats: the old image's request ends, the others get a check
+    for flow in (0x109, 0x10A, 0x10B, 0x10C):
+        harness.add(Segment(flow, traffic.beats(b"", rng, holes=0.0), expire=True))
+    await harness.run()
+    harness.check()
+    assert seen_checks(harness, 0x109) == [FCheck(0, 0, 0)]
+    assert seen_checks(harness, 0x10A) == []
+    assert seen_checks(harness, 0x10B) == [FCheck(0, 1, 0)] * 2
+    assert seen_checks(harness, 0x10C) == [FCheck(0, 0, NO_DICT)] * 2
+    ends = [item for item in harness.seen[0x109] if isinstance(item, FEnd)]
+    assert ends == [FEnd(0, 0, 0x5)], ends
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_early_fifth_marker(dut):
+    """A check behind four request ends takes the beat's extra cycle, behind eight a second one."""
+    harness = await start(dut, 111, early=EARLY_ALL, ready_chance=1.0, valid_chance=1.0)
+    rng = random.Random(111)
+    for ends, slow in ((3, 0), (4, 1), (7, 1), (8, 2)):
+        before = harness.slow
+        harness.add(Segment(0x120, traffic.beats(b"A\n\n" * ends + b"GET /", rng, holes=0.0),
+                            init=True))
+        await harness.run()
+        assert harness.slow - before == slow, (ends, harness.slow - before)
+        assert seen_checks(harness, 0x120)[-1] == FCheck(ends, 0, 0)
+    harness.check()
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_early_off(dut):
+    """With EARLY_CTRL at zero the same segment ends carry no check marker."""
+    harness = await start(dut, 121, early=0, ready_chance=0.9)
+    rng = random.Random(121)
+    queue_segment_ends(harness, rng)
+    await harness.run()
+    harness.set_active(1)
+    harness.add(Segment(0x108, traffic.beats(b"", rng, holes=0.0), expire=True))
+    harness.add(Segment(0x102, traffic.beats(b"", rng, holes=0.0), expire=True))
+    await harness.run()
+    harness.check()
+    assert not any(seen_checks(harness, flow) for flow in harness.seen)
