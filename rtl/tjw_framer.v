@@ -248,18 +248,15 @@ module tjw_framer #(
   wire [`TJW_FR_HEAD_W-1:0] walk_head;
   wire expire_mark;
   wire close_mark;
-  wire check_mark;
   wire [5:0] request_starts;
 
   wire work_last = `TJW_FR_B_LAST(work_beat_reg);
   wire work_end = work_last && (`TJW_FR_B_CLOSE(work_beat_reg) || `TJW_FR_B_ABORT(work_beat_reg));
-  wire work_check = work_last && |cfg_early;
 
   tjw_framer_step u_step (
       .state_in      (state_reg),
       .table_in      (work_table),
       .close         (work_end),
-      .check         (work_check),
       .expire        (`TJW_FR_B_EXPIRE(work_beat_reg)),
       .active_valid  (dict_active_valid),
       .active_image  (dict_active_image),
@@ -268,9 +265,14 @@ module tjw_framer #(
       .walk_head     (walk_head),
       .expire_mark   (expire_mark),
       .close_mark    (close_mark),
-      .check_mark    (check_mark),
       .request_starts(request_starts)
   );
+
+  // Check marker of a segment end. A close leaves the state idle or
+  // discarding, so it never has one.
+  wire [3:0] next_phase = state_next[`TJW_FR_S_PHASE];
+  wire check_mark = work_last && |cfg_early && next_phase != `TJW_FR_IDLE &&
+      next_phase != `TJW_FR_DISCARD && !state_next[`TJW_FR_S_MUTED];
 
   // A segment that follows its own flow straight away takes the state from
   // this stage, because its write-back reaches the slice one cycle too late.

@@ -13,7 +13,6 @@ module tjw_framer_step (
     input  wire [`TJW_FR_STATE_W-1:0] state_in,
     input  wire [  `TJW_FR_TAB_W-1:0] table_in,
     input  wire                       close,
-    input  wire                       check,
     input  wire                       expire,
     input  wire                       active_valid,
     input  wire                       active_image,
@@ -24,7 +23,6 @@ module tjw_framer_step (
     output wire [`TJW_FR_HEAD_W-1:0] walk_head,
     output wire                      expire_mark,
     output reg                       close_mark,
-    output reg                       check_mark,
     output reg  [               5:0] request_starts
 );
 
@@ -479,8 +477,6 @@ module tjw_framer_step (
         {5'd0, open_in};
 
     close_mark = close && next_phase != `TJW_FR_IDLE && next_phase != `TJW_FR_DISCARD &&
-        !state_out[`TJW_FR_S_MUTED];
-    check_mark = check && !close && next_phase != `TJW_FR_IDLE && next_phase != `TJW_FR_DISCARD &&
         !state_out[`TJW_FR_S_MUTED];
     if (close && next_phase != `TJW_FR_DISCARD) begin
       state_out[`TJW_FR_S_PHASE] = `TJW_FR_IDLE;
