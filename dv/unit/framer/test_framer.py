@@ -304,10 +304,11 @@ async def start(dut, seed, early=0, **kwargs):
     return harness
 
 
-def queue_flows(harness, streams, rng, low=1, high=200, holes=0.3, close=None):
+def queue_flows(harness, streams, rng, low=1, high=200, holes=0.3, close=None, repairs=0.0,
+                fresh=True):
     """Cut each flow's stream into segments and queue them interleaved across flows."""
     pending = {flow: traffic.segments(data, rng, low, high) for flow, data in streams.items()}
-    started = set()
+    started = set() if fresh else set(streams)
     while pending:
         flow = rng.choice(sorted(pending))
         segment = pending[flow].pop(0)
@@ -315,8 +316,11 @@ def queue_flows(harness, streams, rng, low=1, high=200, holes=0.3, close=None):
         if final:
             del pending[flow]
         ending = close(flow) if (close and final) else None
-        harness.add(Segment(flow, traffic.beats(segment, rng, holes), init=flow not in started,
-                            close=ending == "close", abort=ending == "abort"))
+        beats = traffic.beats(segment, rng, holes)
+        if repairs and rng.random() < repairs:
+            beats.append((bytes(32), 0, b""))
+        harness.add(Segment(flow, beats, init=flow not in started, close=ending == "close",
+                            abort=ending == "abort"))
         started.add(flow)
 
 
@@ -622,3 +626,23 @@ async def test_early_off(dut):
     await harness.run()
     harness.check()
     assert not any(seen_checks(harness, flow) for flow in harness.seen)
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_early_mixed(dut):
+    """Checks on interleaved flows with repair beats, and release sweeps after image changes."""
+    harness = await start(dut, 131, early=EARLY_ALL, ready_chance=0.75)
+    rng = random.Random(131)
+    flows = range(0x130, 0x138)
+    for round_index in range(8):
+        streams = {}
+        for flow in flows:
+            data = traffic.stream(rng, 6, errors=0.15)
+            streams[flow] = data[:rng.randint(1, len(data))]
+        queue_flows(harness, streams, rng, low=4, high=160, repairs=0.3, fresh=round_index == 0)
+        await harness.run()
+        harness.set_active(rng.choice([0, 1, 1, None]))
+        for flow in flows:
+            harness.add(Segment(flow, traffic.beats(b"", rng, holes=0.0), expire=True))
+        await harness.run()
+    harness.check()
