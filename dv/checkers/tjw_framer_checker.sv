@@ -144,6 +144,74 @@ module tjw_framer_checker #(
     end
   endgenerate
 
+  // A check marker sits on a segment's last beat, at the beat's end and
+  // behind every request end. It carries the number of the request that the
+  // flow's markers leave open, which is one past the flow's last request end,
+  // or 0 after an open.
+  localparam FLOWS = 1 << FLOW_ID_WIDTH;
+
+  reg number_known_reg[FLOWS];
+  reg [`TJW_REQNUM_W-1:0] open_number_reg[FLOWS];
+  reg beat_known;
+  reg [`TJW_REQNUM_W-1:0] beat_number;
+  reg [`TJW_MARKERS-1:0] check_known;
+  reg [`TJW_MARKERS*`TJW_REQNUM_W-1:0] check_number;
+  integer flow_index;
+  integer mark_index;
+
+  always @* begin
+    beat_known  = m_byte_first && m_byte_init || number_known_reg[m_byte_flow];
+    beat_number = m_byte_first && m_byte_init ? '0 : open_number_reg[m_byte_flow];
+    for (mark_index = 0; mark_index < `TJW_MARKERS; mark_index = mark_index + 1) begin
+      check_known[mark_index] = beat_known;
+      check_number[mark_index*`TJW_REQNUM_W+:`TJW_REQNUM_W] = beat_number;
+      if (m_byte_mark_valid[mark_index] && !m_byte_mark[mark_index*`TJW_MK_W+`TJW_MK_CHECK]) begin
+        beat_known  = 1'b1;
+        beat_number = m_byte_mark[mark_index*`TJW_MK_W+`TJW_POS_W+:`TJW_REQNUM_W] + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (flow_index = 0; flow_index < FLOWS; flow_index = flow_index + 1) begin
+        number_known_reg[flow_index] <= 1'b0;
+      end
+    end else if (out_fire) begin
+      number_known_reg[m_byte_flow] <= beat_known && !(m_byte_last && m_byte_close);
+      open_number_reg[m_byte_flow]  <= beat_number;
+    end
+  end
+
+  wire [`TJW_MARKERS:0] valid_after = {1'b0, m_byte_mark_valid};
+
+  genvar check_slot;
+  generate
+    for (check_slot = 0; check_slot < `TJW_MARKERS; check_slot = check_slot + 1) begin : g_check
+      wire [`TJW_MK_W-1:0] mark = m_byte_mark[check_slot*`TJW_MK_W+:`TJW_MK_W];
+      wire is_check = m_byte_valid && m_byte_mark_valid[check_slot] && mark[`TJW_MK_CHECK];
+      wire followed = valid_after[check_slot+1];
+
+      a_check_on_last :
+      assert property (@(posedge clk) disable iff (!rst_n) is_check |-> m_byte_last)
+      else $error("framer check marker on a beat without last, flow %0h", m_byte_flow);
+
+      a_check_at_end :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          is_check |-> mark[`TJW_MK_POS] == `TJW_BEAT_BYTES && !followed)
+      else $error("framer check marker at %0d is not the last marker of its beat, flow %0h",
+                  mark[`TJW_MK_POS], m_byte_flow);
+
+      a_check_request :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          is_check && check_known[check_slot] |->
+          mark[`TJW_MK_REQNUM] == check_number[check_slot*`TJW_REQNUM_W+:`TJW_REQNUM_W])
+      else $error("framer check marker for request %0d, flow %0h has request %0d open",
+                  mark[`TJW_MK_REQNUM], m_byte_flow,
+                  check_number[check_slot*`TJW_REQNUM_W+:`TJW_REQNUM_W]);
+    end
+  endgenerate
+
   // Kept bytes carry a byte section
   genvar lane;
   generate

@@ -21,7 +21,12 @@ module tjw_framer_cover #(
     input logic                                  m_byte_first,
     input logic                                  m_byte_last,
     input logic                                  m_byte_init,
-    input logic                                  m_byte_close
+    input logic                                  m_byte_close,
+
+    // Walked beats entering the packing stage
+    input logic       walk_done,
+    input logic       walk_check,
+    input logic [5:0] walk_marks
 );
 
   localparam BYTES = `TJW_BEAT_BYTES;
@@ -122,7 +127,7 @@ module tjw_framer_cover #(
   logic [SEC_W-1:0] section;
   logic [7:0] value;
   logic [MK_W-1:0] mark;
-  logic [`TJW_FLAG_W-1:0] flags;
+  logic [`TJW_MK_FLAG_W-1:0] flags;
   logic [`TJW_POS_W-1:0] last_position;
 
   logic chunk_line_split_reg;
@@ -144,7 +149,7 @@ module tjw_framer_cover #(
         for (int slot = 0; slot < MARKERS; slot++) begin
           mark  = m_byte_mark[slot*MK_W+:MK_W];
           flags = mark[`TJW_MK_FLAGS];
-          if (m_byte_mark_valid[slot] && mark[`TJW_MK_POS] == position) begin
+          if (m_byte_mark_valid[slot] && !mark[`TJW_MK_CHECK] && mark[`TJW_MK_POS] == position) begin
             if (flags[`TJW_FLAG_TRUNCATED] && !flags[`TJW_FLAG_EXPIRED] && previous.valid &&
                 token_byte(
                     previous.value, previous.section
@@ -227,6 +232,27 @@ module tjw_framer_cover #(
   c_request_number_wrap :
   cover property (@(posedge clk) disable iff (!rst_n) out_fire && last_number);
 
+  // Check markers
+  logic check_seen;
+
+  always_comb begin
+    check_seen = 1'b0;
+    for (int slot = 0; slot < MARKERS; slot++) begin
+      if (m_byte_mark_valid[slot] && m_byte_mark[slot*MK_W+`TJW_MK_CHECK]) check_seen = 1'b1;
+    end
+  end
+
+  c_check_marker :
+  cover property (@(posedge clk) disable iff (!rst_n) out_fire && check_seen);
+
+  c_check_on_empty_segment :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      out_fire && check_seen && m_byte_first && m_byte_keep == '0);
+
+  c_check_fifth_marker :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      walk_done && walk_check && walk_marks == MARKERS + 1);
+
   c_two_and_a_half_requests :
   cover property (@(posedge clk) disable iff (!rst_n) two_and_a_half_reg);
 
@@ -263,5 +289,8 @@ bind tjw_framer tjw_framer_cover #(
     .m_byte_first     (m_byte_first),
     .m_byte_last      (m_byte_last),
     .m_byte_init      (m_byte_init),
-    .m_byte_close     (m_byte_close)
+    .m_byte_close     (m_byte_close),
+    .walk_done        (walk_valid[4] && walk_free[4]),
+    .walk_check       (final_check_mark),
+    .walk_marks       (final_marks)
 );
