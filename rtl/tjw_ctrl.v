@@ -69,14 +69,15 @@ module tjw_ctrl #(
     output wire [  `TJW_TOKEN_LEN_W-1:0] cfg_min_len,
     output wire [     `TJW_SCORES_W-1:0] cfg_thresh,
     output wire [       `TJW_NORM_W-1:0] norm_ctrl,
+    output wire [      `TJW_EARLY_W-1:0] cfg_early,
 
     // Images
     output wire                       dict_active_valid,
     output wire                       dict_active_image,
     input  wire [                5:0] img_acquire,
     input  wire                       img_acquire_image,
-    input  wire                       img_release,
-    input  wire                       img_release_image,
+    input  wire [  `TJW_RELEASES-1:0] img_release,
+    input  wire [  `TJW_RELEASES-1:0] img_release_image,
     output wire                       release_start,
     input  wire                       release_busy,
     output wire                       dict_wr_valid,
@@ -118,6 +119,7 @@ module tjw_ctrl #(
     input wire [                  2:0] ev_verdict_class,
     input wire                         ev_verdict_attack,
     input wire [      `TJW_FLAG_W-1:0] ev_verdict_flags,
+    input wire [                  1:0] ev_early_ended,
     input wire [          3*LANES-1:0] ev_ecc_corrected,
     input wire [          3*LANES-1:0] ev_ecc_uncorr,
     input wire [          3*LANES-1:0] ev_scrub_corrected,
@@ -146,6 +148,7 @@ module tjw_ctrl #(
   localparam [9:0] REG_SECTION_MASK = 10'h010;
   localparam [9:0] REG_MIN_TOKEN_LEN = 10'h011;
   localparam [9:0] REG_NORM_CTRL = 10'h012;
+  localparam [9:0] REG_EARLY_CTRL = 10'h013;
   localparam [9:0] REG_SCRUB_CTRL = 10'h014;
   localparam [9:0] REG_SCRUB_STATUS = 10'h015;
   localparam [9:0] REG_ECC_INJECT = 10'h016;
@@ -156,7 +159,7 @@ module tjw_ctrl #(
   // Two words per counter, from word 0x200 on
   localparam [6:0] COUNTER_LAST_WORD = 2 * `TJW_COUNTERS - 1;
 
-  localparam [31:0] BLOCK_ID = 32'h544A_5703;
+  localparam [31:0] BLOCK_ID = 32'h544A_5704;
   localparam [31:0] NO_ACTIVE_IMAGE = 32'h8000_0000;
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
@@ -165,6 +168,7 @@ module tjw_ctrl #(
   localparam [15:0] MIN_TOKEN_LEN_RESET = 16'd1;
   localparam [31:0] ECC_INJECT_MASK = 32'h80FF_FF7F;
   localparam REFCOUNT_W = 16;
+  localparam RELEASE_COUNT_W = 2;
 
   // After a switch we keep new bursts out for this many cycles. The framer
   // registers the acquire in the step that samples the active image, so the
@@ -183,8 +187,8 @@ module tjw_ctrl #(
       case (word)
         REG_ID, REG_CONTROL, REG_STATUS, REG_DICT_COMMIT, REG_DICT_ACTIVE, REG_DICT_RELEASE,
         REG_DICT_VALID, REG_DICT_REFCOUNT0, REG_DICT_REFCOUNT1, REG_IRQ_STATUS, REG_IRQ_ENABLE,
-        REG_SECTION_MASK, REG_MIN_TOKEN_LEN, REG_NORM_CTRL, REG_SCRUB_CTRL, REG_SCRUB_STATUS,
-        REG_ECC_INJECT, REG_ECC_LOG:
+        REG_SECTION_MASK, REG_MIN_TOKEN_LEN, REG_NORM_CTRL, REG_EARLY_CTRL, REG_SCRUB_CTRL,
+        REG_SCRUB_STATUS, REG_ECC_INJECT, REG_ECC_LOG:
         is_mapped = 1'b1;
         default:
         is_mapped = word[9:3] == THRESH_PAGE || word[9:8] == DELIM_PAGE ||
@@ -211,6 +215,7 @@ module tjw_ctrl #(
   endfunction
 
   integer        code;
+  integer        slot;
 
   // Write address and data holding
   reg            aw_hold_reg;
@@ -260,6 +265,8 @@ module tjw_ctrl #(
   reg [          `TJW_MASK_W-1:0] section_mask_reg;
   reg [     `TJW_TOKEN_LEN_W-1:0] min_len_reg;
   reg [          `TJW_NORM_W-1:0] norm_ctrl_reg;
+  // Class 0 has no enable, so only bits 7:1 are stored
+  reg [         `TJW_EARLY_W-1:1] early_enable_reg;
   reg [        `TJW_SCORES_W-1:0] thresh_reg;
   reg                             counter_clear_reg;
   reg [           `TJW_IRQ_W-1:0] irq_enable_reg;
@@ -290,6 +297,7 @@ module tjw_ctrl #(
       section_mask_reg   <= SECTION_MASK_RESET;
       min_len_reg        <= MIN_TOKEN_LEN_RESET;
       norm_ctrl_reg      <= {`TJW_NORM_W{1'b0}};
+      early_enable_reg   <= {(`TJW_EARLY_W - 1) {1'b0}};
       counter_clear_reg  <= 1'b0;
       irq_enable_reg     <= {`TJW_IRQ_W{1'b0}};
       scrub_enable_reg   <= 1'b1;
@@ -308,6 +316,7 @@ module tjw_ctrl #(
           REG_SECTION_MASK:  section_mask_reg <= w_data_reg[`TJW_MASK_W-1:0];
           REG_MIN_TOKEN_LEN: min_len_reg <= w_data_reg[`TJW_TOKEN_LEN_W-1:0];
           REG_NORM_CTRL:     norm_ctrl_reg <= w_data_reg[`TJW_NORM_W-1:0];
+          REG_EARLY_CTRL:    early_enable_reg <= w_data_reg[`TJW_EARLY_W-1:1];
           default: begin
           end
         endcase
@@ -377,16 +386,32 @@ module tjw_ctrl #(
   // Reference counts
   wire [REFCOUNT_W-1:0] acquire0 = {10'd0, img_acquire_image ? 6'd0 : img_acquire};
   wire [REFCOUNT_W-1:0] acquire1 = {10'd0, img_acquire_image ? img_acquire : 6'd0};
-  wire [REFCOUNT_W-1:0] release0 = {REFCOUNT_W{img_release && !img_release_image}};
-  wire [REFCOUNT_W-1:0] release1 = {REFCOUNT_W{img_release && img_release_image}};
+
+  // Releases per image, up to three a cycle in any mix
+  reg [RELEASE_COUNT_W-1:0] release0_count;
+  reg [RELEASE_COUNT_W-1:0] release1_count;
+
+  always @(*) begin
+    release0_count = {RELEASE_COUNT_W{1'b0}};
+    release1_count = {RELEASE_COUNT_W{1'b0}};
+    for (slot = 0; slot < `TJW_RELEASES; slot = slot + 1) begin
+      release0_count = release0_count +
+          {{(RELEASE_COUNT_W - 1) {1'b0}}, img_release[slot] && !img_release_image[slot]};
+      release1_count = release1_count +
+          {{(RELEASE_COUNT_W - 1) {1'b0}}, img_release[slot] && img_release_image[slot]};
+    end
+  end
+
+  wire [REFCOUNT_W-1:0] release0 = {{(REFCOUNT_W - RELEASE_COUNT_W) {1'b0}}, release0_count};
+  wire [REFCOUNT_W-1:0] release1 = {{(REFCOUNT_W - RELEASE_COUNT_W) {1'b0}}, release1_count};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       refcount0_reg <= {REFCOUNT_W{1'b0}};
       refcount1_reg <= {REFCOUNT_W{1'b0}};
     end else begin
-      refcount0_reg <= refcount0_reg + acquire0 + release0;
-      refcount1_reg <= refcount1_reg + acquire1 + release1;
+      refcount0_reg <= refcount0_reg + acquire0 - release0;
+      refcount1_reg <= refcount1_reg + acquire1 - release1;
     end
   end
 
@@ -487,6 +512,7 @@ module tjw_ctrl #(
       REG_SECTION_MASK: register_value = {{(32 - `TJW_MASK_W) {1'b0}}, section_mask_reg};
       REG_MIN_TOKEN_LEN: register_value = {{(32 - `TJW_TOKEN_LEN_W) {1'b0}}, min_len_reg};
       REG_NORM_CTRL: register_value = {{(32 - `TJW_NORM_W) {1'b0}}, norm_ctrl_reg};
+      REG_EARLY_CTRL: register_value = {{(32 - `TJW_EARLY_W) {1'b0}}, early_enable_reg, 1'b0};
       REG_SCRUB_CTRL: register_value = {scrub_interval_reg, 15'd0, scrub_enable_reg};
       REG_SCRUB_STATUS:
       register_value = {
@@ -642,6 +668,7 @@ module tjw_ctrl #(
       .ev_verdict_class (ev_verdict_class),
       .ev_verdict_attack(ev_verdict_attack),
       .ev_verdict_flags (ev_verdict_flags),
+      .ev_early_ended   (ev_early_ended),
       .ev_dict_refused  (loader_refused),
       .ev_reg_errors    ({1'b0, write_error} + {1'b0, read_error}),
       .ev_ecc_corrected (ev_ecc_corrected),
@@ -722,6 +749,7 @@ module tjw_ctrl #(
   assign cfg_min_len = min_len_reg;
   assign cfg_thresh = thresh_reg;
   assign norm_ctrl = norm_ctrl_reg;
+  assign cfg_early = {early_enable_reg, 1'b0};
 
   assign dict_active_valid = active_valid_reg;
   assign dict_active_image = active_image_reg;

@@ -24,6 +24,7 @@ module tjw_ctrl_counters #(
     input  wire [                  2:0] ev_verdict_class,
     input  wire                         ev_verdict_attack,
     input  wire [      `TJW_FLAG_W-1:0] ev_verdict_flags,
+    input  wire [                  1:0] ev_early_ended,
     input  wire                         ev_dict_refused,
     input  wire [                  1:0] ev_reg_errors,
     input  wire [          3*LANES-1:0] ev_ecc_corrected,
@@ -41,8 +42,8 @@ module tjw_ctrl_counters #(
 
   localparam STEP_W = `TJW_BYTE_COUNT_W;
 
-  // Flag f counts in FLAG0 + f up to NO_DICT only. ENCODED has counter 39,
-  // because 17 is IMPLICIT_OPENS.
+  // Flag f counts in FLAG0 + f up to NO_DICT only. ENCODED and EARLY have
+  // counters 39 and 41, because 17 is IMPLICIT_OPENS.
   localparam FLAG_COUNTERS = `TJW_CNT_IMPLICIT_OPEN - `TJW_CNT_FLAG0;
 
   integer k;
@@ -130,6 +131,10 @@ module tjw_ctrl_counters #(
         {(STEP_W - 1) {1'b0}}, ev_verdict && ev_verdict_flags[`TJW_FLAG_ENCODED]
       };
       step_reg[`TJW_CNT_SLOW_NORMALIZER] <= {{(STEP_W - 1) {1'b0}}, ev_norm_stall};
+      step_reg[`TJW_CNT_FLAG_EARLY] <= {
+        {(STEP_W - 1) {1'b0}}, ev_verdict && ev_verdict_flags[`TJW_FLAG_EARLY]
+      };
+      step_reg[`TJW_CNT_EARLY_ENDED] <= {{(STEP_W - 2) {1'b0}}, ev_early_ended};
     end
   end
 
