@@ -18,6 +18,7 @@
 #define TJW_REG_SECTION_MASK   0x040u
 #define TJW_REG_MIN_TOKEN_LEN  0x044u
 #define TJW_REG_NORM_CTRL      0x048u
+#define TJW_REG_EARLY_CTRL     0x04Cu
 #define TJW_REG_SCRUB_CTRL     0x050u
 #define TJW_REG_SCRUB_STATUS   0x054u
 #define TJW_REG_ECC_INJECT     0x058u
@@ -29,10 +30,10 @@
 
 #define TJW_CLASSES       8u
 #define TJW_DELIM_ENTRIES 256u
-#define TJW_COUNTERS      41u
+#define TJW_COUNTERS      43u
 
 /* ID */
-#define TJW_ID_VALUE 0x544A5703u
+#define TJW_ID_VALUE 0x544A5704u
 
 /* CONTROL, bit 0 reserved */
 #define TJW_CONTROL_COUNTER_CLEAR 0x2u
@@ -64,6 +65,10 @@
 #define TJW_NORM_PCT_NESTED    0x1u
 #define TJW_NORM_UTF8_OVERLONG 0x2u
 #define TJW_NORM_HTML_ENTITY   0x4u
+
+/* EARLY_CTRL, one enable per attack class; bit 0 (valid) reads 0 */
+#define TJW_EARLY_CLASS(c) (1u << (unsigned)(c))
+#define TJW_EARLY_ALL      0xFEu
 
 /* SCRUB_CTRL */
 #define TJW_SCRUB_CTRL_ENABLE         0x1u
@@ -139,6 +144,8 @@
 #define TJW_CNT_SCRUB_HOLDS        38u
 #define TJW_CNT_FLAG_ENCODED       39u
 #define TJW_CNT_SLOW_NORMALIZER    40u
+#define TJW_CNT_FLAG_EARLY         41u
+#define TJW_CNT_EARLY_ENDED        42u
 
 /* Classes */
 #define TJW_CLASS_VALID     0u
@@ -150,8 +157,8 @@
 #define TJW_CLASS_CMD       6u
 #define TJW_CLASS_SSI       7u
 
-/* Verdict flags; flags 0 to 8 are also the FLAG counter index offsets, and
-   ENCODED is counted in TJW_CNT_FLAG_ENCODED */
+/* Verdict flags; flags 0 to 8 are also the FLAG counter index offsets,
+   ENCODED is counted in TJW_CNT_FLAG_ENCODED and EARLY in TJW_CNT_FLAG_EARLY */
 #define TJW_FLAG_TRUNCATED        (1u << 0)
 #define TJW_FLAG_ABORTED          (1u << 1)
 #define TJW_FLAG_EXPIRED          (1u << 2)
@@ -162,6 +169,7 @@
 #define TJW_FLAG_SATURATED        (1u << 7)
 #define TJW_FLAG_NO_DICT          (1u << 8)
 #define TJW_FLAG_ENCODED          (1u << 9)
+#define TJW_FLAG_EARLY            (1u << 10)
 
 /* Dictionary images on s_axi_dict */
 #define TJW_DICT_IMG0       0x00000u
