@@ -179,7 +179,7 @@ module tjw_waf #(
   wire [                             1:0] sr_valid;
   wire [                        SR_W-1:0] sr0;
   wire [                        SR_W-1:0] sr1;
-  wire                                    credit_return;
+  wire [        `TJW_CREDIT_RETURN_W-1:0] credit_return;
 
   // Control
   wire [          `TJW_DELIM_TABLE_W-1:0] cfg_delim;
@@ -187,12 +187,13 @@ module tjw_waf #(
   wire [            `TJW_TOKEN_LEN_W-1:0] cfg_min_len;
   wire [               `TJW_SCORES_W-1:0] cfg_thresh;
   wire [                 `TJW_NORM_W-1:0] norm_ctrl;
+  wire [                `TJW_EARLY_W-1:0] cfg_early;
   wire                                    dict_active_valid;
   wire                                    dict_active_image;
   wire [                             5:0] img_acquire;
   wire                                    img_acquire_image;
-  wire                                    img_release;
-  wire                                    img_release_image;
+  wire [               `TJW_RELEASES-1:0] img_release;
+  wire [               `TJW_RELEASES-1:0] img_release_image;
   wire                                    release_start;
   wire                                    release_busy;
   wire                                    dict_wr_valid;
@@ -229,6 +230,7 @@ module tjw_waf #(
   wire [                             2:0] ev_verdict_class;
   wire                                    ev_verdict_attack;
   wire [                 `TJW_FLAG_W-1:0] ev_verdict_flags;
+  wire [                             1:0] ev_early_ended;
 
   // Dictionary ECC and scrubbing
   wire                                    scrub_hold;
@@ -314,6 +316,7 @@ module tjw_waf #(
       .dict_active_image(dict_active_image),
       .img_acquire      (img_acquire),
       .img_acquire_image(img_acquire_image),
+      .cfg_early        (cfg_early),
       .ev_discard_bytes (ev_discard_bytes),
       .ev_slow          (ev_slow_framer),
       .ev_slice_wait    (ev_slice_wait[0])
@@ -558,6 +561,8 @@ module tjw_waf #(
       .cb_wr_image      (cb_wr_image),
       .cb_wr_vector     (cb_wr_vector),
       .cb_wr_data       (cb_wr_data),
+      .cfg_thresh       (cfg_thresh),
+      .cfg_early        (cfg_early),
       .m_sr_valid       (sr_valid),
       .m_sr0            (sr0),
       .m_sr1            (sr1)
@@ -572,7 +577,6 @@ module tjw_waf #(
       .s_sr_valid           (sr_valid),
       .s_sr0                (sr0),
       .s_sr1                (sr1),
-      .cfg_thresh           (cfg_thresh),
       .m_axis_verdict_tvalid(m_axis_verdict_tvalid),
       .m_axis_verdict_tready(m_axis_verdict_tready),
       .m_axis_verdict_tdata (m_axis_verdict_tdata),
@@ -582,7 +586,8 @@ module tjw_waf #(
       .ev_verdict           (ev_verdict),
       .ev_verdict_class     (ev_verdict_class),
       .ev_verdict_attack    (ev_verdict_attack),
-      .ev_verdict_flags     (ev_verdict_flags)
+      .ev_verdict_flags     (ev_verdict_flags),
+      .ev_early_ended       (ev_early_ended)
   );
 
   // 10 control and status
@@ -635,6 +640,7 @@ module tjw_waf #(
       .cfg_min_len       (cfg_min_len),
       .cfg_thresh        (cfg_thresh),
       .norm_ctrl         (norm_ctrl),
+      .cfg_early         (cfg_early),
       .dict_active_valid (dict_active_valid),
       .dict_active_image (dict_active_image),
       .img_acquire       (img_acquire),
@@ -678,6 +684,7 @@ module tjw_waf #(
       .ev_verdict_class  (ev_verdict_class),
       .ev_verdict_attack (ev_verdict_attack),
       .ev_verdict_flags  (ev_verdict_flags),
+      .ev_early_ended    (ev_early_ended),
       .ev_ecc_corrected  (ev_ecc_corrected),
       .ev_ecc_uncorr     (ev_ecc_uncorr),
       .ev_scrub_corrected(ev_scrub_corrected),
