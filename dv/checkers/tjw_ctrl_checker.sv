@@ -1,4 +1,4 @@
-// Bound assertions for tjw_ctrl: bus handshakes, reference counts, loader safety and the error log
+// Bound assertions for tjw_ctrl: bus handshakes, reference counts, loader safety, EARLY_CTRL and the error log
 
 `include "tjw_defs.vh"
 
@@ -125,16 +125,25 @@ module tjw_ctrl_checker #(
       s_axi_dict_bvalid |-> dict_aw_open != 0 && dict_last_open != 0)
   else $error("s_axi_dict B without a finished burst");
 
-  // Reference counts
-  wire [15:0] release_count = img_release_image ? refcount1_reg : refcount0_reg;
+  // Reference counts. A request takes its reference some forty cycles before
+  // any release of it, so the releases of a cycle must be covered by the
+  // count alone, without that cycle's acquires.
   wire [15:0] word_image_count = dict_wr_image ? refcount1_reg : refcount0_reg;
   wire [15:0] codebook_image_count = cb_wr_image ? refcount1_reg : refcount0_reg;
+  wire [1:0] release0_count = 2'($countones(img_release & ~img_release_image));
+  wire [1:0] release1_count = 2'($countones(img_release & img_release_image));
 
-  a_refcount_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      img_release |-> release_count != 0 ||
-      (img_acquire != 0 && img_acquire_image == img_release_image))
-  else $error("reference count of image %0d underflows", img_release_image);
+  a_refcount0_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) 16'(release0_count) <= refcount0_reg)
+  else
+    $error("reference count of image 0 underflows: %0d releases, count %0d",
+           $sampled(release0_count), $sampled(refcount0_reg));
+
+  a_refcount1_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) 16'(release1_count) <= refcount1_reg)
+  else
+    $error("reference count of image 1 underflows: %0d releases, count %0d",
+           $sampled(release1_count), $sampled(refcount1_reg));
 
   // The guard after a commit assumes the framer reports an acquire in the
   // cycle after it samples the image.
@@ -163,6 +172,28 @@ module tjw_ctrl_checker #(
   a_no_write_while_wait :
   assert property (@(posedge clk) disable iff (!rst_n) dict_wr_valid |-> !dict_wr_wait)
   else $error("dictionary write presented while the lookup waits");
+
+  // EARLY_CTRL
+  localparam logic [9:0] WORD_EARLY_CTRL = 10'h013;
+  wire early_write = write_go && aw_word_reg == WORD_EARLY_CTRL;
+
+  a_early_class0_clear :
+  assert property (@(posedge clk) !cfg_early[0])
+  else $error("EARLY_CTRL bit 0 set");
+
+  a_early_write_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      early_write |=> cfg_early == {$past(w_data_reg[`TJW_EARLY_W-1:1]), 1'b0})
+  else $error("EARLY_CTRL write not taken");
+
+  a_early_only_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !early_write |=> $stable(cfg_early))
+  else $error("EARLY_CTRL changed without a write");
+
+  a_early_ended_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_early_ended != 2'd3)
+  else $error("more than two early-verdict ends in one cycle");
 
   // Error log
   wire log_held = log_valid_reg && !log_clear;
@@ -242,6 +273,13 @@ module tjw_ctrl_checker #(
   ))
   else $error("word event step differs from the events' population count");
 
+  a_early_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_reg != 2'd0 |->
+      step_flag_early == 6'($past(ev_verdict && ev_verdict_flags[`TJW_FLAG_EARLY])) &&
+      step_early_ended == 6'($past(ev_early_ended)))
+  else $error("FLAG_EARLY or EARLY_ENDED step differs from its event");
+
   // Counter reads: the low word and the latched high word together give
   // the 64-bit value seen at the read, pending carries included
   wire [63:0] counter_value = {read_high_reg, read_low_reg} +
@@ -300,5 +338,7 @@ bind tjw_ctrl tjw_ctrl_checker #(
     .step_scrub_persist(u_counters.step_reg[`TJW_CNT_SCRUB_PERSISTENT]),
     .step_scrub_uncorr (u_counters.step_reg[`TJW_CNT_SCRUB_UNCORRECTABLE]),
     .step_scrub_passes (u_counters.step_reg[`TJW_CNT_SCRUB_PASSES]),
-    .step_scrub_holds  (u_counters.step_reg[`TJW_CNT_SCRUB_HOLDS])
+    .step_scrub_holds  (u_counters.step_reg[`TJW_CNT_SCRUB_HOLDS]),
+    .step_flag_early   (u_counters.step_reg[`TJW_CNT_FLAG_EARLY]),
+    .step_early_ended  (u_counters.step_reg[`TJW_CNT_EARLY_ENDED])
 );

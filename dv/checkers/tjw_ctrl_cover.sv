@@ -1,4 +1,4 @@
-// Cover points on commits, release sweeps, register traffic, the error log and ECC events of the control unit
+// Cover points on commits, release sweeps, register traffic, early verdicts, the error log and ECC events of the control unit
 
 `include "tjw_defs.vh"
 
@@ -91,7 +91,7 @@ module tjw_ctrl_cover #(
       for (int image = 0; image < 2; image++) begin
         references_reg[image] <= references_reg[image] +
             (img_acquire_image == image ? int'(img_acquire) : 0) -
-            (img_release && img_release_image == image ? 1 : 0);
+            $countones(img_release & (image ? img_release_image : ~img_release_image));
       end
     end
   end
@@ -167,6 +167,36 @@ module tjw_ctrl_cover #(
       dict_wr_flip
   ) == 2);
 
+  // Releases and early verdicts
+  localparam logic [9:0] WORD_EARLY_CTRL = 10'h013;
+
+  c_release_three :
+  cover property (@(posedge clk) disable iff (!rst_n) &img_release);
+
+  c_release_both_images :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (img_release & img_release_image) != 0 && (img_release & ~img_release_image) != 0);
+
+  c_release_skipped_end :
+  cover property (@(posedge clk) disable iff (!rst_n) img_release[1:0] != 0);
+
+  c_early_verdict :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_verdict && ev_verdict_flags[`TJW_FLAG_EARLY]);
+
+  c_early_ended_two :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_early_ended == 2'd2);
+
+  c_irq_saturated_early :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      irq_set[`TJW_IRQ_SATURATED] && ev_verdict_flags[`TJW_FLAG_EARLY]);
+
+  c_early_write_class0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      write_go && aw_word_reg == WORD_EARLY_CTRL && w_data_reg[0]);
+
+  c_early_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(cfg_early) != 0 && cfg_early == 0);
+
   // Error log
   wire log_held = log_valid_reg && !log_clear;
   wire held_uncorrectable = log_entry_reg[`TJW_LOG_KIND] == `TJW_ECC_KIND_UNCORRECTABLE;
@@ -235,3 +265,66 @@ module tjw_ctrl_cover #(
       irq_set[`TJW_IRQ_ECC_CORRECTED] && ev_scrub_persist != 0);
 
 endmodule
+
+// EARLY_CTRL changes against check markers in flight, seen on the streams
+// between the units of the top
+module tjw_ctrl_early_cover (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic [                `TJW_EARLY_W-1:0] cfg_early,
+    input logic                                    byte_valid,
+    input logic [                `TJW_MARKERS-1:0] byte_mark_valid,
+    input logic [      `TJW_MARKERS*`TJW_MK_W-1:0] byte_mark,
+    input logic                                    hit_valid,
+    input logic [          `TJW_GROUP_MARKERS-1:0] hit_mark_valid,
+    input logic [`TJW_GROUP_MARKERS*`TJW_MK_W-1:0] hit_mark
+);
+
+  logic framer_check;
+  logic score_check;
+
+  always_comb begin
+    framer_check = 1'b0;
+    for (int marker = 0; marker < `TJW_MARKERS; marker++) begin
+      framer_check |= byte_valid && byte_mark_valid[marker] &&
+          byte_mark[marker*`TJW_MK_W+`TJW_MK_CHECK];
+    end
+    score_check = 1'b0;
+    for (int marker = 0; marker < `TJW_GROUP_MARKERS; marker++) begin
+      score_check |= hit_valid && hit_mark_valid[marker] &&
+          hit_mark[marker*`TJW_MK_W+`TJW_MK_CHECK];
+    end
+  end
+
+  // The new setting is in place from this cycle on
+  logic [`TJW_EARLY_W-1:0] early_last_reg;
+
+  always_ff @(posedge clk) early_last_reg <= cfg_early;
+
+  wire early_changed = cfg_early != early_last_reg;
+
+  c_early_change_check_at_framer :
+  cover property (@(posedge clk) disable iff (!rst_n) early_changed && framer_check);
+
+  c_early_change_check_at_scoring :
+  cover property (@(posedge clk) disable iff (!rst_n) early_changed && score_check);
+
+  c_early_check_at_framer :
+  cover property (@(posedge clk) disable iff (!rst_n) framer_check);
+
+  c_early_check_at_scoring :
+  cover property (@(posedge clk) disable iff (!rst_n) score_check);
+
+endmodule
+
+bind tjw_waf tjw_ctrl_early_cover u_ctrl_early_cover (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cfg_early      (cfg_early),
+    .byte_valid     (byte_valid),
+    .byte_mark_valid(byte_mark_valid),
+    .byte_mark      (byte_mark),
+    .hit_valid      (hit_valid),
+    .hit_mark_valid (hit_mark_valid),
+    .hit_mark       (hit_mark)
+);

@@ -40,22 +40,33 @@
     input logic [              1:0] s_axi_dict_bresp,
 
     // Images, loader and reference counts
-    input logic                   dict_active_valid,
-    input logic                   dict_active_image,
-    input logic [            5:0] img_acquire,
-    input logic                   img_acquire_image,
-    input logic                   img_release,
-    input logic                   img_release_image,
-    input logic                   release_busy,
-    input logic                   dict_wr_valid,
-    input logic                   dict_wr_image,
-    input logic                   dict_wr_wait,
-    input logic [`TJW_CODE_W-1:0] dict_wr_flip,
-    input logic [      LANES-1:0] dict_wr_flip_lanes,
-    input logic                   cb_wr_valid,
-    input logic                   cb_wr_image,
-    input logic [           15:0] refcount0_reg,
-    input logic [           15:0] refcount1_reg,
+    input logic                     dict_active_valid,
+    input logic                     dict_active_image,
+    input logic [              5:0] img_acquire,
+    input logic                     img_acquire_image,
+    input logic [`TJW_RELEASES-1:0] img_release,
+    input logic [`TJW_RELEASES-1:0] img_release_image,
+    input logic                     release_busy,
+    input logic                     dict_wr_valid,
+    input logic                     dict_wr_image,
+    input logic                     dict_wr_wait,
+    input logic [  `TJW_CODE_W-1:0] dict_wr_flip,
+    input logic [        LANES-1:0] dict_wr_flip_lanes,
+    input logic                     cb_wr_valid,
+    input logic                     cb_wr_image,
+    input logic [             15:0] refcount0_reg,
+    input logic [             15:0] refcount1_reg,
+
+    // Register writes
+    input logic        write_go,
+    input logic [ 9:0] aw_word_reg,
+    input logic [31:0] w_data_reg,
+
+    // Early verdict setting and events
+    input logic [`TJW_EARLY_W-1:0] cfg_early,
+    input logic                    ev_verdict,
+    input logic [ `TJW_FLAG_W-1:0] ev_verdict_flags,
+    input logic [             1:0] ev_early_ended,
 
     // Register reads
     input logic        counter_clear_reg,
@@ -91,4 +102,6 @@
     input logic [        5:0] step_scrub_persist,
     input logic [        5:0] step_scrub_uncorr,
     input logic [        5:0] step_scrub_passes,
-    input logic [        5:0] step_scrub_holds
+    input logic [        5:0] step_scrub_holds,
+    input logic [        5:0] step_flag_early,
+    input logic [        5:0] step_early_ended

@@ -9,7 +9,9 @@ module tjw_waf_checker #(
     input wire clk,
     input wire rst_n,
 
+    input wire                      s_axis_seg_tvalid,
     input wire                      s_axis_seg_tready,
+    input wire [ FLOW_ID_WIDTH+4:0] s_axis_seg_tuser,
     input wire                      m_axis_verdict_tvalid,
     input wire                      m_axis_verdict_tready,
     input wire [`TJW_VERDICT_W-1:0] m_axis_verdict_tdata,
@@ -44,6 +46,8 @@ module tjw_waf_checker #(
   localparam RESP_OKAY = 2'b00;
   localparam RESP_SLVERR = 2'b10;
   localparam COUNT_W = 8;
+  localparam FLOWS = 1 << FLOW_ID_WIDTH;
+  localparam REQNUM_W = 16;
 
   // The testbench reads this count, because a failed assertion alone does not fail a test
   integer failure_count = 0;
@@ -125,7 +129,7 @@ module tjw_waf_checker #(
   // Verdict record fields
   verdict_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_verdict_tvalid |-> m_axis_verdict_tdata[47:37] == 0 && m_axis_verdict_tdata[127:74] == 0
+      m_axis_verdict_tvalid |-> m_axis_verdict_tdata[47:37] == 0 && m_axis_verdict_tdata[127:75] == 0
       && m_axis_verdict_tdata[15:0] >> FLOW_ID_WIDTH == 0)
   else fail("verdict_reserved");
   verdict_attack :
@@ -143,6 +147,83 @@ module tjw_waf_checker #(
       m_axis_verdict_tvalid && (m_axis_verdict_tdata[64+`TJW_FLAG_EXPIRED] ||
       m_axis_verdict_tdata[64+`TJW_FLAG_ABORTED]) |-> m_axis_verdict_tdata[64+`TJW_FLAG_TRUNCATED])
   else fail("verdict_expired_truncated");
+
+  // An early verdict is an attack verdict, never of a NO_DICT request, and
+  // carries none of the flags that only a request's end sets
+  wire [`TJW_FLAG_W-1:0] verdict_flags = m_axis_verdict_tdata[`TJW_VD_FLAGS];
+  wire end_flags = verdict_flags[`TJW_FLAG_TRUNCATED] || verdict_flags[`TJW_FLAG_ABORTED] ||
+      verdict_flags[`TJW_FLAG_EXPIRED] || verdict_flags[`TJW_FLAG_MALFORMED_LINE] ||
+      verdict_flags[`TJW_FLAG_MALFORMED_CHUNK] || verdict_flags[`TJW_FLAG_MALFORMED_LENGTH];
+
+  verdict_early_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_verdict_tvalid && verdict_flags[`TJW_FLAG_EARLY] |->
+      m_axis_verdict_tdata[`TJW_VD_ATTACK] && !verdict_flags[`TJW_FLAG_NO_DICT] && !end_flags)
+  else fail("verdict_early_fields");
+
+  // Request numbers per flow. Each open of a flow, explicit or implicit,
+  // starts a life numbered from 0, and a life may end with no request at all.
+  // So a verdict numbered 0 takes one of the flow's pending lives, and any
+  // other verdict must follow the flow's previous one.
+  wire verdict_fire = m_axis_verdict_tvalid && m_axis_verdict_tready;
+  wire [FLOW_ID_WIDTH-1:0] verdict_flow = m_axis_verdict_tdata[FLOW_ID_WIDTH-1:0];
+  wire [REQNUM_W-1:0] verdict_reqnum = m_axis_verdict_tdata[`TJW_VD_REQNUM];
+
+  wire seg_fire = s_axis_seg_tvalid && s_axis_seg_tready;
+  wire [FLOW_ID_WIDTH-1:0] seg_flow = s_axis_seg_tuser[FLOW_ID_WIDTH-1:0];
+  wire seg_last = s_axis_seg_tuser[FLOW_ID_WIDTH+1];
+  wire seg_open = s_axis_seg_tuser[FLOW_ID_WIDTH+2];
+  wire seg_close = s_axis_seg_tuser[FLOW_ID_WIDTH+3];
+  wire seg_abort = s_axis_seg_tuser[FLOW_ID_WIDTH+4];
+
+  reg flow_open_reg[0:FLOWS-1];
+  reg [REQNUM_W-1:0] lives_reg[0:FLOWS-1];
+  reg numbered_reg[0:FLOWS-1];
+  reg [REQNUM_W-1:0] next_reqnum_reg[0:FLOWS-1];
+
+  // An open on any beat starts a life, as does any beat of a closed flow
+  wire life_start = seg_fire && (seg_open || !flow_open_reg[seg_flow]);
+  wire [REQNUM_W-1:0] verdict_lives = lives_reg[verdict_flow] +
+      REQNUM_W'(life_start && seg_flow == verdict_flow);
+  wire takes_life = verdict_reqnum == 0 && verdict_lives != 0;
+  wire follows = numbered_reg[verdict_flow] && verdict_reqnum == next_reqnum_reg[verdict_flow];
+
+  integer flow;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (flow = 0; flow < FLOWS; flow = flow + 1) begin
+        flow_open_reg[flow] <= 1'b0;
+        lives_reg[flow] <= 0;
+        numbered_reg[flow] <= 1'b0;
+        next_reqnum_reg[flow] <= 0;
+      end
+    end else begin
+      if (seg_fire) begin
+        flow_open_reg[seg_flow] <= !(seg_last && (seg_close || seg_abort));
+        if (life_start) lives_reg[seg_flow] <= lives_reg[seg_flow] + 1'b1;
+      end
+      // Written after the beat's update, so that it wins for the same flow
+      if (verdict_fire) begin
+        numbered_reg[verdict_flow] <= 1'b1;
+        next_reqnum_reg[verdict_flow] <= verdict_reqnum + 1'b1;
+        if (takes_life) lives_reg[verdict_flow] <= verdict_lives - 1'b1;
+      end
+    end
+  end
+
+  verdict_request_order :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_fire |-> takes_life || follows)
+  else
+    fail($sformatf(
+         "verdict_request_order (flow %0h request %0d)",
+         $sampled(
+             verdict_flow
+         ),
+         $sampled(
+             verdict_reqnum
+         )
+         ));
 
   // Responses held while stalled
   axil_b_hold :
@@ -236,7 +317,9 @@ bind tjw_waf tjw_waf_checker #(
 ) u_tjw_waf_checker (
     .clk                  (clk),
     .rst_n                (rst_n),
+    .s_axis_seg_tvalid    (s_axis_seg_tvalid),
     .s_axis_seg_tready    (s_axis_seg_tready),
+    .s_axis_seg_tuser     (s_axis_seg_tuser),
     .m_axis_verdict_tvalid(m_axis_verdict_tvalid),
     .m_axis_verdict_tready(m_axis_verdict_tready),
     .m_axis_verdict_tdata (m_axis_verdict_tdata),

@@ -64,6 +64,13 @@ module tjw_waf_cover #(
   c_flag_no_dict :
   cover property (@(posedge clk) disable iff (!rst_n) verdict_fire && flags[`TJW_FLAG_NO_DICT]);
 
+  c_flag_early :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_fire && flags[`TJW_FLAG_EARLY]);
+
+  c_flag_early_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      verdict_fire && flags[`TJW_FLAG_EARLY] && flags[`TJW_FLAG_SATURATED]);
+
   c_verdict_valid_class :
   cover property (@(posedge clk) disable iff (!rst_n) verdict_fire && !attack && class_won == 0);
 
