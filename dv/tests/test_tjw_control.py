@@ -440,3 +440,35 @@ async def test_saturation(dut):
     env.check()
     verdict = env.verdicts(0xB00)[0]
     assert verdict.flags == regs.SATURATED and verdict.tokens == 0xFFFF, f"{verdict}"
+
+
+@cocotb.test()
+async def test_early_ctrl_register(dut):
+    """EARLY_CTRL resets to 0 and keeps bits 7:1, bit 0 reads 0, and counters 41 and 42 read back."""
+    env = TjwEnv(dut, seed=63)
+    await env.start()
+
+    # Expected values straight from the register description, not from the model
+    async def early_ctrl():
+        return await env.reg_read(regs.EARLY_CTRL, check=False)
+
+    assert await early_ctrl() == (0, regs.OKAY), "EARLY_CTRL after reset"
+    for value in (regs.EARLY_ALL, 0x01, 0xFF, regs.early_class(2), 0xFFFFFFFF, 0x55, 0xFFFFFF00,
+                  regs.early_class(1) | regs.early_class(7), 0):
+        assert await env.reg_write(regs.EARLY_CTRL, value, expect_resp=regs.OKAY, model=False) == regs.OKAY
+        read = await early_ctrl()
+        assert read == (value & regs.EARLY_ALL, regs.OKAY), f"EARLY_CTRL wrote {value:#x}, read {read}"
+
+    await env.reg_write(regs.EARLY_CTRL, regs.EARLY_ALL, expect_resp=regs.OKAY, model=False)
+    await env.reset()
+    assert await early_ctrl() == (0, regs.OKAY), "EARLY_CTRL after a second reset"
+
+    # The new counters, both words, after a clear. The first address past them is unmapped.
+    await env.reg_write(regs.CONTROL, regs.CONTROL_COUNTER_CLEAR)
+    for index in (regs.CNT_FLAG_EARLY, regs.CNT_EARLY_ENDED):
+        assert await env.reg_read(regs.counter(index), check=False) == (0, regs.OKAY), f"counter {index} low word"
+        assert await env.reg_read(regs.counter(index) + 4, check=False) == (0, regs.OKAY), \
+            f"counter {index} high word"
+    assert (await env.reg_read(regs.counter(regs.COUNTERS), check=False))[1] == regs.SLVERR
+    assert await env.reg_read(regs.ID, check=False) == (regs.ID_VALUE, regs.OKAY)
+    env.check()
