@@ -156,7 +156,7 @@ module tjw_tokenizer #(
     mark_at = {(BYTES + 1) {1'b0}};
     for (m = 0; m < MARKERS; m = m + 1) begin
       mark_pos = in_mark[m*MK_W+:POS_W];
-      if (in_mark_valid[m] && (mark_pos <= BYTES[POS_W-1:0])) begin
+      if (in_mark_valid[m] && !in_mark[m*MK_W+`TJW_MK_CHECK] && (mark_pos <= BYTES[POS_W-1:0])) begin
         mark_at[mark_pos] = 1'b1;
       end
     end

@@ -5,28 +5,40 @@
 module tjw_tokenizer_checker #(
     parameter FLOW_ID_WIDTH = 12
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 s_norm_valid,
-    input logic                                 s_norm_ready,
-    input logic [             `TJW_MARKERS-1:0] s_norm_mark_valid,
-    input logic [   `TJW_MARKERS*`TJW_MK_W-1:0] s_norm_mark,
-    input logic                                 s_norm_first,
-    input logic                                 m_tok_valid,
-    input logic                                 m_tok_ready,
-    input logic [              `TJW_DATA_W-1:0] m_tok_data,
-    input logic [          `TJW_BEAT_BYTES-1:0] m_tok_keep,
-    input logic [          `TJW_BEAT_BYTES-1:0] m_tok_member,
-    input logic [          `TJW_BEAT_BYTES-1:0] m_tok_start,
-    input logic [          `TJW_TOKEN_ENDS-1:0] m_tok_end_valid,
-    input logic [`TJW_TOKEN_ENDS*`TJW_TE_W-1:0] m_tok_end,
-    input logic [             `TJW_MARKERS-1:0] m_tok_mark_valid,
-    input logic [   `TJW_MARKERS*`TJW_MK_W-1:0] m_tok_mark,
-    input logic [            FLOW_ID_WIDTH-1:0] m_tok_flow,
-    input logic                                 m_tok_first,
-    input logic                                 m_tok_last,
-    input logic                                 m_tok_init,
-    input logic                                 m_tok_close
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  s_norm_valid,
+    input logic                                  s_norm_ready,
+    input logic [              `TJW_MARKERS-1:0] s_norm_mark_valid,
+    input logic [    `TJW_MARKERS*`TJW_MK_W-1:0] s_norm_mark,
+    input logic                                  s_norm_first,
+    input logic                                  m_tok_valid,
+    input logic                                  m_tok_ready,
+    input logic [               `TJW_DATA_W-1:0] m_tok_data,
+    input logic [           `TJW_BEAT_BYTES-1:0] m_tok_keep,
+    input logic [           `TJW_BEAT_BYTES-1:0] m_tok_member,
+    input logic [           `TJW_BEAT_BYTES-1:0] m_tok_start,
+    input logic [           `TJW_TOKEN_ENDS-1:0] m_tok_end_valid,
+    input logic [ `TJW_TOKEN_ENDS*`TJW_TE_W-1:0] m_tok_end,
+    input logic [              `TJW_MARKERS-1:0] m_tok_mark_valid,
+    input logic [    `TJW_MARKERS*`TJW_MK_W-1:0] m_tok_mark,
+    input logic [             FLOW_ID_WIDTH-1:0] m_tok_flow,
+    input logic                                  m_tok_first,
+    input logic                                  m_tok_last,
+    input logic                                  m_tok_init,
+    input logic                                  m_tok_close,
+    input logic                                  in_valid,
+    input logic                                  in_ready,
+    input logic [           `TJW_BEAT_BYTES-1:0] in_keep,
+    input logic [`TJW_BEAT_BYTES*`TJW_SEC_W-1:0] in_section,
+    input logic [              `TJW_MARKERS-1:0] in_mark_valid,
+    input logic [    `TJW_MARKERS*`TJW_MK_W-1:0] in_mark,
+    input logic                                  in_last,
+    input logic                                  in_close,
+    input logic [           `TJW_BEAT_BYTES-1:0] token,
+    input logic [           `TJW_BEAT_BYTES-1:0] link,
+    input logic [             `TJW_BEAT_BYTES:0] end_inner,
+    input logic                                  boundary
 );
 
   localparam MARKERS = `TJW_MARKERS;
@@ -34,6 +46,8 @@ module tjw_tokenizer_checker #(
   localparam POS_W = `TJW_POS_W;
   localparam SLOTS = `TJW_TOKEN_ENDS;
   localparam TE_W = `TJW_TE_W;
+  localparam BYTES = `TJW_BEAT_BYTES;
+  localparam SEC_W = `TJW_SEC_W;
 
   wire out_fire = m_tok_valid && m_tok_ready;
 
@@ -105,6 +119,69 @@ module tjw_tokenizer_checker #(
   a_mark_positions :
   assert property (@(posedge clk) disable iff (!rst_n) m_tok_valid |-> marks_ordered);
 
+  // Check markers. The ends of a beat are worked out again here with its
+  // check markers left out, from the delimiter flags alone, and must be the
+  // ends the tokenizer found. A check also sits after the last byte of its
+  // segment, which the end counting relies on.
+  logic [BYTES:0] request_end_at;
+  logic [BYTES:0] ends_expected;
+  logic [BYTES-1:0] link_expected;
+  logic boundary_expected;
+  logic check_in_beat;
+  logic check_placed;
+  int bytes_in;
+
+  always_comb begin
+    request_end_at = '0;
+    check_in_beat  = 1'b0;
+    check_placed   = 1'b1;
+    bytes_in       = $countones(in_keep);
+    for (int m = 0; m < MARKERS; m++) begin
+      if (in_mark_valid[m] && !in_mark[m*MK_W+`TJW_MK_CHECK]) begin
+        request_end_at[in_mark[m*MK_W+:POS_W]] = 1'b1;
+      end
+      if (in_mark_valid[m] && in_mark[m*MK_W+`TJW_MK_CHECK]) begin
+        check_in_beat = 1'b1;
+        if (in_mark[m*MK_W+:POS_W] != bytes_in) check_placed = 1'b0;
+      end
+    end
+    link_expected[0] = token[0] && !request_end_at[0];
+    for (int i = 1; i < BYTES; i++) begin
+      link_expected[i] = token[i] && token[i-1] && !request_end_at[i] &&
+          (in_section[i*SEC_W+:SEC_W] == in_section[(i-1)*SEC_W+:SEC_W]);
+    end
+    ends_expected = '0;
+    for (int p = 1; p <= BYTES; p++) begin
+      if (p < bytes_in) begin
+        ends_expected[p] = token[p-1] && !link_expected[p];
+      end else if (p == bytes_in) begin
+        ends_expected[p] = token[p-1] && (request_end_at[p] || (in_last && in_close));
+      end
+    end
+    boundary_expected = (in_last && in_close) || request_end_at[bytes_in];
+  end
+
+  a_check_ends_no_token :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid |-> (end_inner == ends_expected) && (link == link_expected) &&
+        (boundary == boundary_expected))
+  else $error("token ends differ from those of the beat without its check markers");
+
+  logic check_seen_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_seen_reg <= 1'b0;
+    end else if (in_valid && in_ready) begin
+      check_seen_reg <= !in_last && (check_seen_reg || check_in_beat);
+    end
+  end
+
+  a_check_after_last_byte :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid |-> check_placed && !(check_seen_reg && in_keep != '0))
+  else $error("check marker before a byte of its segment");
+
   // Slow path seen
   c_split_beat :
   cover property (@(posedge clk) disable iff (!rst_n) out_fire && !m_tok_last ##1 out_fire && !m_tok_first
@@ -138,5 +215,17 @@ bind tjw_tokenizer tjw_tokenizer_checker #(
     .m_tok_first      (m_tok_first),
     .m_tok_last       (m_tok_last),
     .m_tok_init       (m_tok_init),
-    .m_tok_close      (m_tok_close)
+    .m_tok_close      (m_tok_close),
+    .in_valid         (in_valid),
+    .in_ready         (in_ready),
+    .in_keep          (in_keep),
+    .in_section       (in_section),
+    .in_mark_valid    (in_mark_valid),
+    .in_mark          (in_mark),
+    .in_last          (in_last),
+    .in_close         (in_close),
+    .token            (token),
+    .link             (link),
+    .end_inner        (end_inner),
+    .boundary         (boundary)
 );

@@ -16,7 +16,16 @@ module tjw_tokenizer_cover #(
     input logic                                 m_tok_ready,
     input logic [          `TJW_TOKEN_ENDS-1:0] m_tok_end_valid,
     input logic [`TJW_TOKEN_ENDS*`TJW_TE_W-1:0] m_tok_end,
-    input logic                                 m_tok_last
+    input logic                                 m_tok_last,
+    input logic                                 t_done,
+    input logic                                 t_first_reg,
+    input logic                                 t_last_reg,
+    input logic [            FLOW_ID_WIDTH-1:0] t_flow_reg,
+    input logic [             `TJW_MARKERS-1:0] t_mark_valid_reg,
+    input logic [   `TJW_MARKERS*`TJW_MK_W-1:0] t_mark_reg,
+    input logic                                 carry_open_in,
+    input logic                                 carry_open_out,
+    input logic                                 listed_zero
 );
 
   localparam SLOTS = `TJW_TOKEN_ENDS;
@@ -84,6 +93,61 @@ module tjw_tokenizer_cover #(
   c_request_end_at_beat_end :
   cover property (@(posedge clk) disable iff (!rst_n) in_fire && end_at_beat_end);
 
+  // Check markers at position 0 and 32
+  logic check_at_zero;
+  logic check_at_beat_end;
+  logic [`TJW_MK_W-1:0] marker;
+
+  always_comb begin
+    check_at_zero = 1'b0;
+    check_at_beat_end = 1'b0;
+    for (int slot = 0; slot < MARKERS; slot++) begin
+      marker = s_norm_mark[slot*MK_W+:MK_W];
+      if (s_norm_mark_valid[slot] && marker[`TJW_MK_CHECK]) begin
+        if (marker[`TJW_MK_POS] == 0) check_at_zero = 1'b1;
+        if (marker[`TJW_MK_POS] == `TJW_BEAT_BYTES) check_at_beat_end = 1'b1;
+      end
+    end
+  end
+
+  c_check_at_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) in_fire && check_at_zero);
+
+  c_check_at_beat_end :
+  cover property (@(posedge clk) disable iff (!rst_n) in_fire && check_at_beat_end);
+
+  // A token open across a check, and one of them ended by the first byte of
+  // the flow's next segment
+  logic check_last;
+  logic open_flow_valid_reg;
+  logic [FLOW_ID_WIDTH-1:0] open_flow_reg;
+
+  always_comb begin
+    check_last = 1'b0;
+    for (int slot = 0; slot < MARKERS; slot++) begin
+      if (t_mark_valid_reg[slot] && t_mark_reg[slot*MK_W+`TJW_MK_CHECK]) check_last = 1'b1;
+    end
+  end
+
+  wire token_across_check = t_done && t_last_reg && check_last && carry_open_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_flow_valid_reg <= 1'b0;
+    end else if (token_across_check) begin
+      open_flow_valid_reg <= 1'b1;
+      open_flow_reg       <= t_flow_reg;
+    end
+  end
+
+  c_token_open_across_check :
+  cover property (@(posedge clk) disable iff (!rst_n) token_across_check);
+
+  c_token_ends_at_next_segment_start :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      t_done && t_first_reg && open_flow_valid_reg && t_flow_reg == open_flow_reg &&
+      carry_open_in && listed_zero);
+
   c_token_length_saturated :
   cover property (@(posedge clk) disable iff (!rst_n) long_token_reg);
 
@@ -103,5 +167,14 @@ bind tjw_tokenizer tjw_tokenizer_cover #(
     .m_tok_ready      (m_tok_ready),
     .m_tok_end_valid  (m_tok_end_valid),
     .m_tok_end        (m_tok_end),
-    .m_tok_last       (m_tok_last)
+    .m_tok_last       (m_tok_last),
+    .t_done           (t_done),
+    .t_first_reg      (t_first_reg),
+    .t_last_reg       (t_last_reg),
+    .t_flow_reg       (t_flow_reg),
+    .t_mark_valid_reg (t_mark_valid_reg),
+    .t_mark_reg       (t_mark_reg),
+    .carry_open_in    (carry_in[0]),
+    .carry_open_out   (carry_out[0]),
+    .listed_zero      (u_ends.listed_zero)
 );

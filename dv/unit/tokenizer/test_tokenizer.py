@@ -14,7 +14,9 @@ from tjw_model import COUNT_MAX, DEFAULT_DELIM_CLASS, MASK_BIT, NO_DICT, Model, 
 BEAT_BYTES = 32
 TOKEN_ENDS = 16
 MARKERS = 4
-MK_W = 33
+MK_W = 34
+# Check bit of a marker word, the marker without its position
+CHECK = 1 << 27
 TE_W = 25
 SEC_W = 3
 DELIM_W = 5
@@ -94,10 +96,21 @@ class Source:
         self.open_request()
         return word
 
+    def check(self):
+        """Word of a check of the open request, which stays open."""
+        request = self.request
+        flags = NO_DICT if request.no_dict else 0
+        return CHECK | self.number | request.image << 16 | flags << 17
 
-def make_beat(source, items, marks):
-    """A normalized beat from (value, section) items and sorted marker positions."""
-    assert len(items) <= BEAT_BYTES and len(marks) <= MARKERS
+
+def is_check(word):
+    return bool(word & CHECK)
+
+
+def make_beat(source, items, marks, check=False):
+    """A normalized beat from (value, section) items and sorted request-end positions, with a
+    check after the last byte behind them when asked."""
+    assert len(items) <= BEAT_BYTES and len(marks) + check <= MARKERS
     assert all(0 <= p <= len(items) for p in marks) and marks == sorted(marks)
     lanes = []
     words = []
@@ -108,7 +121,21 @@ def make_beat(source, items, marks):
         if lane < len(items):
             value, section = items[lane]
             lanes.append((value, section, source.request))
-    return {"bytes": lanes, "marks": words}
+    beat = {"bytes": lanes, "marks": words, "check": source.check()}
+    if check:
+        words.append((len(items), beat["check"]))
+    return beat
+
+
+def add_check(beats):
+    """Ends a segment with a check of the request open after its last beat, in an empty beat
+    of its own when the last beat has no marker place left."""
+    last = beats[-1]
+    if len(last["marks"]) < MARKERS:
+        last["marks"].append((len(last["bytes"]), last["check"]))
+    else:
+        beats.append({"bytes": [], "marks": [(0, last["check"])], "check": last["check"]})
+    return beats
 
 
 def token_value(rng):
@@ -289,7 +316,8 @@ class Bench:
                 for position, word in beat["marks"]:
                     if position == lane:
                         model.offset = base + lane
-                        model._token_end(state)
+                        if not is_check(word):
+                            model._token_end(state)
                         events.append(Mark(word))
                 if lane < len(lanes):
                     value, section, request = lanes[lane]
@@ -489,8 +517,10 @@ def flow_ids(rng, count):
     return sorted(flows)
 
 
-def queue_streams(bench, flows, requests, any_value=False, close_rate=0.3, max_beats=5):
-    """Random streams of several flows, interleaved by segment, some closed and reopened."""
+def queue_streams(bench, flows, requests, any_value=False, close_rate=0.3, max_beats=5,
+                  check_rate=0.0):
+    """Random streams of several flows, interleaved by segment, some closed and reopened, with
+    a check at some segment ends."""
     rng = bench.rng
     pending = {}
     for flow in flows:
@@ -514,6 +544,8 @@ def queue_streams(bench, flows, requests, any_value=False, close_rate=0.3, max_b
         final = not segments
         if final:
             del pending[flow]
+        if not (final and close) and rng.random() < check_rate:
+            add_check(segment)
         bench.add(flow, segment, init=not source.started, close=final and close)
         source.started = True
 
@@ -538,10 +570,11 @@ async def test_first_cycle_after_reset(dut):
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_random_streams(dut):
-    """Random sections, delimiters and request ends over interleaved flows, with stalls."""
+    """Random sections, delimiters, request ends and checks over interleaved flows, with
+    stalls."""
     bench = await start(dut, cocotb.RANDOM_SEED + 1)
     for rates in ((0.85, 0.8), (1.0, 1.0), (1.0, 0.3), (0.4, 1.0)):
-        queue_streams(bench, flow_ids(bench.rng, 6), 30)
+        queue_streams(bench, flow_ids(bench.rng, 6), 30, check_rate=0.3)
         await bench.run(*rates)
     dut._log.info(f"{bench.beats_in} beats in, {bench.beats_out} out, {bench.slow} slow cycles")
 
@@ -555,7 +588,7 @@ async def test_configurations(dut):
         mask = rng.choice([0x1F, 0x00, 0x15, 0x0A, rng.getrandbits(5)])
         min_len = rng.choice([0, 1, 2, 3, 5, 16, rng.randint(1, 40), 0xFFFF])
         bench.configure(random_delim_table(rng), mask, min_len)
-        queue_streams(bench, flow_ids(rng, 4), 16, any_value=True)
+        queue_streams(bench, flow_ids(rng, 4), 16, any_value=True, check_rate=0.3)
         await bench.run(rng.choice([0.6, 0.9, 1.0]), rng.choice([0.5, 0.8, 1.0]))
 
 
@@ -717,3 +750,108 @@ async def test_reset_mid_traffic(dut):
     bench.clear()
     queue_streams(bench, flow_ids(bench.rng, 3), 6)
     await bench.run()
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_check_markers(dut):
+    """Checks at most segment ends of interleaved flows, short segments and beats, stalls."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 8)
+    rng = bench.rng
+    for rates in ((1.0, 1.0), (0.85, 0.8), (1.0, 0.3), (0.5, 1.0)):
+        min_len = rng.choice([1, 1, 2, 4])
+        bench.configure(list(DEFAULT_DELIM_CLASS), rng.choice([0x1F, 0x1F, 0x1B]), min_len)
+        queue_streams(bench, flow_ids(rng, 4), 20, close_rate=0.3, max_beats=2, check_rate=0.8)
+        await bench.run(*rates)
+
+
+def check_beats(rng, source, style, section):
+    """Last beats of a segment that ends with a check, the last byte a token byte of section."""
+    beats = []
+    lead = request_items(rng, rng.randint(0, 40))
+    if lead:
+        beats += cut_beats(rng, source, lead, [], empty_rate=0.0)
+    tail = [(token_value(rng), section) for _ in range(rng.randint(1, 3))]
+    if style == "full":
+        beats.append(make_beat(source, request_items(rng, BEAT_BYTES - len(tail)) + tail, [],
+                               check=True))
+    elif style == "empty":
+        beats.append(make_beat(source, request_items(rng, rng.randint(0, 20)) + tail, []))
+        beats.append(make_beat(source, [], [], check=True))
+    elif style == "behind_end":
+        count = rng.choice([BEAT_BYTES, rng.randint(len(tail), BEAT_BYTES)])
+        items = request_items(rng, count - len(tail)) + tail
+        beats.append(make_beat(source, items, [count], check=True))
+    elif style == "empty_behind_end":
+        beats.append(make_beat(source, request_items(rng, rng.randint(0, 20)) + tail, []))
+        beats.append(make_beat(source, [], [0], check=True))
+    elif style in ("four", "fifth"):
+        items = request_items(rng, BEAT_BYTES - len(tail)) + tail
+        ends = 3 if style == "four" else 4
+        marks = sorted(rng.sample(range(1, BEAT_BYTES - len(tail) + 1), ends))
+        beats.append(make_beat(source, items, marks, check=style == "four"))
+        if style == "fifth":
+            add_check(beats)
+    else:
+        # More than 16 ends, so the beat is split, with the check in its last piece
+        items = dense_items(rng, BEAT_BYTES - 1) + [(token_value(rng), section)]
+        marks = sorted(rng.sample(range(1, BEAT_BYTES), rng.randint(0, 2)))
+        if rng.random() < 0.5:
+            marks.append(BEAT_BYTES)
+        beats.append(make_beat(source, items, marks, check=True))
+    return beats
+
+
+def next_beats(rng, source, style, section):
+    """First beats of the flow's next segment, which end, extend or keep the open token."""
+    rest = request_items(rng, rng.randint(0, 50))
+    other = rng.choice([s for s in TOKEN_SECTIONS if s != section])
+    if style == "delimiter":
+        items = [(rng.choice(DELIM_VALUES), rng.choice(TOKEN_SECTIONS + (SEP,)))] + rest
+    elif style == "section":
+        items = [(token_value(rng), other)] + rest
+    elif style == "continue":
+        items = [(token_value(rng), section) for _ in range(rng.randint(1, 5))] + rest
+    else:
+        items = rest
+    beats = cut_beats(rng, source, items, [0] if style == "end" else [], empty_rate=0.0)
+    if not beats:
+        beats = [make_beat(source, [], [0] if style == "end" else [])]
+    if rng.random() < 0.3:
+        add_check(beats)
+    return beats
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_token_open_across_check(dut):
+    """A token open at a check, at positions 32 and 0, behind a request end, with four markers,
+    a fifth in a beat of its own and in split beats, then ended by the first byte of the flow's
+    next segment, continued by it, ended by a request end or a close."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 9)
+    rng = bench.rng
+    flows = flow_ids(rng, 4)
+    sources = {flow: Source(rng) for flow in flows}
+    styles = ["full", "empty", "behind_end", "empty_behind_end", "four", "fifth", "split"]
+    follows = ["delimiter", "section", "continue", "end", "close", "none"]
+    cases = [(style, follow) for style in styles for follow in follows]
+    for rates in ((1.0, 1.0), (1.0, 0.5), (0.7, 0.9), (1.0, 1.0)):
+        for style, follow in rng.sample(cases, len(cases)):
+            flow = rng.choice(flows)
+            source = sources[flow]
+            section = rng.choice(TOKEN_SECTIONS)
+            bench.add(flow, check_beats(rng, source, style, section), init=not source.started)
+            source.started = True
+            if rng.random() < 0.4:
+                # Another flow's segment between the two
+                other = rng.choice([f for f in flows if f != flow])
+                items, ends = random_stream(rng, 1, max_length=40)
+                beats = cut_beats(rng, sources[other], items, ends)
+                if beats:
+                    bench.add(other, beats, init=not sources[other].started)
+                    sources[other].started = True
+            if follow == "close":
+                bench.add(flow, [make_beat(source, [], [])], close=True)
+                sources[flow] = Source(rng)
+            elif follow != "none":
+                bench.add(flow, next_beats(rng, source, follow, section))
+        await bench.run(*rates)
+    dut._log.info(f"{bench.beats_in} beats in, {bench.beats_out} out, {bench.slow} slow cycles")
