@@ -12,7 +12,8 @@ BEAT_BYTES = 32
 TOKEN_ENDS = 16
 MARKERS = 4
 TE_W = 25
-MK_W = 33
+MK_W = 34
+CHECK = 1 << 33
 MAX_LEN = 65535
 
 
@@ -115,8 +116,8 @@ def segments_of(rng, beats, max_beats):
 
 
 def build_traffic(rng, flows, tokens_per_flow, long_tokens=(), max_beats=6, empty_rate=0.03,
-                  short_tokens=False):
-    """Segments of several flows interleaved at segment boundaries."""
+                  short_tokens=False, check_rate=0.0):
+    """Segments of several flows interleaved at segment boundaries, some ending in a check."""
     pending = {}
     flow_tokens = {}
     for flow in flows:
@@ -142,6 +143,7 @@ def build_traffic(rng, flows, tokens_per_flow, long_tokens=(), max_beats=6, empt
             beat["last"] = number == len(segment) - 1
             beat["init"] = number == 0 and flow not in started
             beat["close"] = beat["last"] and final
+            beat["check"] = beat["last"] and not beat["close"] and rng.random() < check_rate
             order.append(beat)
         started.add(flow)
     return order, flow_tokens
@@ -168,11 +170,18 @@ def encode_beat(rng, beat, tokens, address_width):
             expected_valid |= 1 << slot
             expected[slot] = expected_record(token, address_width)
     mark_count = rng.choice([0, 0, 0, 1, 2, MARKERS])
+    if beat.get("check"):
+        mark_count = min(mark_count, MARKERS - 1)
     positions = sorted(rng.randint(0, len(beat["slots"])) for _ in range(mark_count))
+    words = [rng.getrandbits(MK_W) & ~0x3F | position for position in positions]
+    if beat.get("check"):
+        # A check after every listed end of the segment's last beat
+        words.append(CHECK | rng.getrandbits(23) << 6 | len(beat["slots"]))
+        mark_count += 1
     mark_valid = (1 << mark_count) - 1
     mark = 0
-    for number, position in enumerate(positions):
-        mark |= (rng.getrandbits(MK_W) & ~0x3F | position) << (number * MK_W)
+    for number, word in enumerate(words):
+        mark |= word << (number * MK_W)
     return {
         "data": data, "keep": keep, "member": member, "start": start,
         "end_valid": end_valid, "end": end, "mark_valid": mark_valid, "mark": mark,
@@ -316,7 +325,7 @@ async def test_random_tokens(dut):
     bench = HashBench(dut, cocotb.RANDOM_SEED + 1)
     await bench.start()
     flows = flow_ids(bench.rng, bench.flow_width, 4)
-    order, tokens = build_traffic(bench.rng, flows, 120)
+    order, tokens = build_traffic(bench.rng, flows, 120, check_rate=0.3)
     await bench.run(order, tokens)
 
 
@@ -373,3 +382,17 @@ async def test_reset_mid_traffic(dut):
     bench.seen = 0
     order, tokens = build_traffic(bench.rng, flows, 60)
     await bench.run(order, tokens)
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_check_markers(dut):
+    """Checks at most segment ends, tokens open across them, short segments of three flows.
+    Every marker leaves whole, its check bit included."""
+    bench = HashBench(dut, cocotb.RANDOM_SEED + 6)
+    await bench.start()
+    flows = flow_ids(bench.rng, bench.flow_width, 3)
+    order, tokens = build_traffic(bench.rng, flows, 150, max_beats=2, empty_rate=0.1,
+                                  check_rate=0.9)
+    checks = sum(1 for beat in order if beat["check"])
+    await bench.run(order, tokens, valid_rate=0.9, ready_rate=0.8)
+    assert checks > 50, f"only {checks} checks"
