@@ -13,6 +13,10 @@ ADDR_W = 11
 PARTS = 3
 HIT_W = 43
 TR_W = 3 * ADDR_W + 2
+FLOW_W = 12
+MK_W = 34
+CHECK = 1 << 33
+GROUP_MARKERS = 2
 
 
 def lane_word(codeword, lane, flip, flip_lanes):
@@ -184,6 +188,45 @@ async def test_loader_meets_scrub(dut):
     for (image, part, addr), codeword in last.items():
         for lane in range(LANES):
             assert bench.copy(lane, image, part, addr) == codeword, (lane, image, part, addr)
+
+
+@cocotb.test()
+async def test_markers_pass(dut):
+    """Request-end and check markers, 34 bits each, leave with their group three cycles later,
+    unchanged."""
+    rng = random.Random(5)
+    bench = Bench(dut)
+    await bench.start()
+    sent = []
+    checks = 0
+    for cycle in range(403):
+        group = None
+        if cycle < 400 and rng.random() < 0.8:
+            valid = rng.choice([0, 1, 3])
+            marks = [rng.getrandbits(MK_W) | (CHECK if rng.random() < 0.5 else 0)
+                     for _ in range(GROUP_MARKERS)]
+            group = {"mark_valid": valid, "mark": marks[0] | marks[1] << MK_W,
+                     "flow": rng.getrandbits(FLOW_W), "start": rng.randrange(2)}
+            checks += sum(1 for m in range(GROUP_MARKERS) if valid >> m & 1 and marks[m] & CHECK)
+        dut.s_grp_valid.value = int(group is not None)
+        dut.s_grp_lane_valid.value = 0
+        for name in ("mark_valid", "mark", "flow", "start"):
+            getattr(dut, "s_grp_" + name).value = group[name] if group else 0
+        sent.append(group)
+        await FallingEdge(dut.clk)
+        if len(sent) < 3:
+            continue
+        expected = sent[-3]
+        assert int(dut.m_hit_valid.value) == int(expected is not None), f"cycle {cycle}: valid"
+        if expected is None:
+            continue
+        valid = int(dut.m_hit_mark_valid.value)
+        assert valid == expected["mark_valid"], f"cycle {cycle}: mark_valid {valid}"
+        mask = sum(((1 << MK_W) - 1) << (m * MK_W) for m in range(GROUP_MARKERS) if valid >> m & 1)
+        assert int(dut.m_hit_mark.value) & mask == expected["mark"] & mask, f"cycle {cycle}: markers"
+        assert int(dut.m_hit_flow.value) == expected["flow"], f"cycle {cycle}: flow"
+        assert int(dut.m_hit_start.value) == expected["start"], f"cycle {cycle}: start"
+    assert checks > 100, f"only {checks} check markers"
 
 
 # A slot is claimed in a cycle without a group at the input, and its read reaches the memories
