@@ -44,8 +44,8 @@ module tjw_lane_sched #(
     output reg [                   FLOW_ID_WIDTH-1:0] m_grp_switch_flow,
     output reg                                        m_grp_switch_init,
 
-    input wire credit_return,
-    input wire scrub_hold,
+    input wire [`TJW_CREDIT_RETURN_W-1:0] credit_return,
+    input wire                            scrub_hold,
 
     output reg       ev_slow,
     output reg [3:0] ev_tokens
@@ -597,11 +597,22 @@ module tjw_lane_sched #(
     end
   end
 
-  wire [`TJW_CREDIT_W-1:0] credit_returned = credit_reg +
-                                             {{(`TJW_CREDIT_W - 1) {1'b0}}, credit_return};
-  wire [`TJW_CREDIT_W-1:0] credit_one_spent = credit_returned - {{(`TJW_CREDIT_W - 1) {1'b0}}, 1'b1};
-  wire [`TJW_CREDIT_W-1:0] credit_two_spent = credit_returned - {{(`TJW_CREDIT_W - 2) {1'b0}}, 2'd2};
-  wire [`TJW_CREDIT_W-1:0] credit_next = (marks_taken == 2'd0) ? credit_returned :
+  // Credits after this cycle's returns, less the markers of the group cut.
+  // Each candidate adds a small signed step to the register, so only the
+  // select by the marker count follows the cut.
+  localparam RETURN_W = `TJW_CREDIT_RETURN_W;
+  localparam STEP_W = RETURN_W + 1;
+
+  wire [STEP_W-1:0] step_none = {1'b0, credit_return};
+  wire [STEP_W-1:0] step_one = {1'b0, credit_return} - {{(STEP_W - 1) {1'b0}}, 1'b1};
+  wire [STEP_W-1:0] step_two = {1'b0, credit_return} - {{(STEP_W - 2) {1'b0}}, 2'd2};
+  wire [`TJW_CREDIT_W-1:0] credit_none_spent = credit_reg +
+                                               {{(`TJW_CREDIT_W - STEP_W) {1'b0}}, step_none};
+  wire [`TJW_CREDIT_W-1:0] credit_one_spent = credit_reg +
+                                              {{(`TJW_CREDIT_W - STEP_W) {step_one[STEP_W-1]}}, step_one};
+  wire [`TJW_CREDIT_W-1:0] credit_two_spent = credit_reg +
+                                              {{(`TJW_CREDIT_W - STEP_W) {step_two[STEP_W-1]}}, step_two};
+  wire [`TJW_CREDIT_W-1:0] credit_next = (marks_taken == 2'd0) ? credit_none_spent :
                                          (marks_taken == 2'd1) ? credit_one_spent : credit_two_spent;
 
   always @(posedge clk) begin

@@ -32,7 +32,7 @@ module tjw_lane_sched_checker #(
     input logic [               FLOW_ID_WIDTH-1:0] m_grp_switch_flow,
     input logic                                    m_grp_switch_init,
     input logic [             `TJW_LANE_POS_W-1:0] m_grp_switch_pos,
-    input logic                                    credit_return,
+    input logic [        `TJW_CREDIT_RETURN_W-1:0] credit_return,
     input logic                                    scrub_hold,
     input logic [                             3:0] ev_tokens,
     input logic [               `TJW_CREDIT_W-1:0] credit_reg,
@@ -250,8 +250,27 @@ module tjw_lane_sched_checker #(
 
   a_credit_return_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      credit_return |-> credit_reg - marks_taken < `TJW_CREDITS)
+      credit_return != 0 |-> 8'(credit_reg) + 8'(credit_return) - 8'(marks_taken) <= `TJW_CREDITS)
   else $error("credit returned that was never spent");
+
+  // The counter against the markers issued and the credits returned at the
+  // ports. A group leaves one cycle after its cut, so its markers are spent
+  // in the counter already.
+  logic [7:0] credits_seen_reg;
+  wire  [1:0] group_marks = m_grp_valid ? 2'($countones(m_grp_mark_valid)) : 2'd0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credits_seen_reg <= 8'(`TJW_CREDITS);
+    end else begin
+      credits_seen_reg <= credits_seen_reg - 8'(group_marks) + 8'(credit_return);
+    end
+  end
+
+  a_credits_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      8'(credit_reg) == credits_seen_reg - 8'(group_marks))
+  else $error("credit counter differs from the markers issued and the credits returned");
 
   // Conservation: every item that entered is queued, in the group or gone
   a_items_conserved :

@@ -16,7 +16,7 @@ module tjw_lane_sched_cover #(
     input logic [`TJW_GROUP_MARKERS*`TJW_MK_W-1:0] m_grp_mark,
     input logic                                    m_grp_switch,
     input logic [             `TJW_LANE_POS_W-1:0] m_grp_switch_pos,
-    input logic                                    credit_return,
+    input logic [        `TJW_CREDIT_RETURN_W-1:0] credit_return,
     input logic                                    scrub_hold,
     input logic                                    queue_head_valid,
     input logic                                    segment_recent_reg,
@@ -50,6 +50,29 @@ module tjw_lane_sched_cover #(
 
   c_marker_after_switch :
   cover property (@(posedge clk) disable iff (!rst_n) m_grp_valid && marker_after_switch);
+
+  wire [1:0] checks = 2'(m_grp_mark_valid[0] && m_grp_mark[`TJW_MK_CHECK]) +
+      2'(m_grp_mark_valid[1] && m_grp_mark[`TJW_MK_W+`TJW_MK_CHECK]);
+
+  c_check_in_group :
+  cover property (@(posedge clk) disable iff (!rst_n) m_grp_valid && checks != 0);
+
+  c_check_and_request_end_in_group :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_grp_valid && m_grp_mark_valid[1] && checks == 2'd1);
+
+  c_check_then_request_end_across_switch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_grp_valid && m_grp_switch && m_grp_mark_valid[1] && m_grp_mark[`TJW_MK_CHECK] &&
+      !m_grp_mark[`TJW_MK_AFTER_SWITCH] && !m_grp_mark[`TJW_MK_W+`TJW_MK_CHECK] &&
+      m_grp_mark[`TJW_MK_W+`TJW_MK_AFTER_SWITCH]);
+
+  // Two and three credits returned in one cycle
+  c_two_credits_returned :
+  cover property (@(posedge clk) disable iff (!rst_n) credit_return == 2'd2);
+
+  c_three_credits_returned :
+  cover property (@(posedge clk) disable iff (!rst_n) credit_return == 2'd3);
 
   c_credits_exhausted :
   cover property (@(posedge clk) disable iff (!rst_n) credits_reg == 0);

@@ -4,7 +4,9 @@
 # items leave within three cycles that are not held, and a group without a
 # start keeps the flow. The order task proves by induction that a watched
 # item leaves at its own place with its kind and payload, and a segment with
-# its flow. The scrub hold is a free input of both.
+# its flow. The scrub hold is a free input of both, and credits come back
+# zero to three a cycle, never more than are owed. Markers carry a free check
+# bit, which must leave with them.
 # The file paths are relative, so run sby from this folder.
 
 [tasks]

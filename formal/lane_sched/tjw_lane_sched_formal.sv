@@ -22,12 +22,14 @@ module tjw_lane_sched_formal #(
     input wire [                            2:0] mark_pos1,
     input wire [                            1:0] mark_tag0,
     input wire [                            1:0] mark_tag1,
+    input wire                                   mark_check0,
+    input wire                                   mark_check1,
     input wire [              FLOW_ID_WIDTH-1:0] s_rec_flow,
     input wire                                   s_rec_first,
     input wire                                   s_rec_last,
     input wire                                   s_rec_init,
     input wire                                   s_rec_close,
-    input wire                                   credit_return,
+    input wire [       `TJW_CREDIT_RETURN_W-1:0] credit_return,
     input wire                                   scrub_hold,
     input wire                                   watch_pick,
     input wire [                            4:0] watch_index
@@ -44,19 +46,22 @@ module tjw_lane_sched_formal #(
   localparam KIND_TOKEN = 2'd1;
   localparam KIND_MARK = 2'd2;
 
-  // Unused slots, the last two markers and the high marker bits are tied off
-  // to keep the solver time down. Every slot, marker and payload bit goes
-  // through the same logic, so the free ones stand for the rest.
+  // Unused slots, the last two markers and the high marker bits below the
+  // check bit are tied off to keep the solver time down. Every slot, marker
+  // and payload bit goes through the same logic, so the free ones stand for
+  // the rest.
   wire [ENDS-1:0] s_rec_slot_valid = {{(ENDS - SLOTS) {1'b0}}, slot_valid};
   wire [ENDS*TR_W-1:0] s_rec_slot = {{((ENDS - SLOTS) * TR_W) {1'b0}}, slot};
   wire [`TJW_MARKERS-1:0] s_rec_mark_valid = {2'b00, mark_valid};
   wire [`TJW_MARKERS*MK_W-1:0] s_rec_mark = {
     {(2 * MK_W) {1'b0}},
-    {(MK_W - 8) {1'b0}},
+    mark_check1,
+    {(MK_W - 9) {1'b0}},
     mark_tag1,
     3'd0,
     mark_pos1,
-    {(MK_W - 8) {1'b0}},
+    mark_check0,
+    {(MK_W - 9) {1'b0}},
     mark_tag0,
     3'd0,
     mark_pos0
@@ -165,7 +170,7 @@ module tjw_lane_sched_formal #(
       if (mark_valid[0] && mark_pos0 == position) begin
         if (watch_index == in_items) begin
           in_kind = KIND_MARK;
-          in_payload = {6'd0, mark_tag0};
+          in_payload = {mark_check0, 5'd0, mark_tag0};
           in_item_flow = in_flow;
         end
         in_items = in_items + 1'b1;
@@ -173,7 +178,7 @@ module tjw_lane_sched_formal #(
       if (mark_valid[1] && mark_pos1 == position) begin
         if (watch_index == in_items) begin
           in_kind = KIND_MARK;
-          in_payload = {6'd0, mark_tag1};
+          in_payload = {mark_check1, 5'd0, mark_tag1};
           in_item_flow = in_flow;
         end
         in_items = in_items + 1'b1;
@@ -222,7 +227,9 @@ module tjw_lane_sched_formal #(
               !m_grp_mark[marker*MK_W+`TJW_MK_AFTER_SWITCH]) begin
             if (ahead_reg == out_items) begin
               out_kind = KIND_MARK;
-              out_payload = m_grp_mark[marker*MK_W+6+:PAYLOAD_W];
+              out_payload = {
+                m_grp_mark[marker*MK_W+MK_W-1], m_grp_mark[marker*MK_W+6+:PAYLOAD_W-1]
+              };
               out_item_flow = out_flow;
             end
             out_items = out_items + 1'b1;
@@ -242,7 +249,9 @@ module tjw_lane_sched_formal #(
               m_grp_mark[marker*MK_W+`TJW_MK_AFTER_SWITCH]) begin
             if (ahead_reg == out_items) begin
               out_kind = KIND_MARK;
-              out_payload = m_grp_mark[marker*MK_W+6+:PAYLOAD_W];
+              out_payload = {
+                m_grp_mark[marker*MK_W+MK_W-1], m_grp_mark[marker*MK_W+6+:PAYLOAD_W-1]
+              };
               out_item_flow = out_flow;
             end
             out_items = out_items + 1'b1;
@@ -315,7 +324,7 @@ module tjw_lane_sched_formal #(
                            {1'b0, m_grp_valid && m_grp_mark_valid[1]};
 
   always @(*) begin
-    assume (!credit_return || outstanding_reg != 0);
+    assume ({6'd0, credit_return} <= outstanding_reg);
   end
 
   always @(posedge clk) begin
@@ -335,7 +344,7 @@ module tjw_lane_sched_formal #(
       end else begin
         idle_reg <= 4'd0;
       end
-      outstanding_reg <= outstanding_reg + {6'd0, group_marks} - {7'd0, credit_return};
+      outstanding_reg <= outstanding_reg + {6'd0, group_marks} - {6'd0, credit_return};
     end
   end
 
@@ -347,8 +356,9 @@ module tjw_lane_sched_formal #(
   localparam ITEM_TOKEN = 2'd0;
   localparam ITEM_MARK = 2'd1;
 
-  // Item bits that reach the group: kind, and payload up to the marker tag
-  localparam [ITEM_W-1:0] ITEM_SEEN = {2'b11, {(ITEM_W - 16) {1'b0}}, 14'h3fff};
+  // Item bits that reach the group: kind, the check bit, and payload up to
+  // the marker tag
+  localparam [ITEM_W-1:0] ITEM_SEEN = {2'b11, 1'b1, {(ITEM_W - 17) {1'b0}}, 14'h3fff};
 
   wire [6:0] watch_behind = ahead_reg - {2'd0, out_items};
   wire watch_waiting = watch_state_reg == WATCH_INSIDE && !watched_out;
@@ -361,7 +371,9 @@ module tjw_lane_sched_formal #(
     case (watched_kind_reg)
       KIND_TOKEN:
       watched_in = item[ITEM_W-1-:2] == ITEM_TOKEN && item[TR_W-1:0] == watched_payload_reg[TR_W-1:0];
-      KIND_MARK: watched_in = item[ITEM_W-1-:2] == ITEM_MARK && item[13:6] == watched_payload_reg;
+      KIND_MARK:
+      watched_in = item[ITEM_W-1-:2] == ITEM_MARK &&
+          {item[MK_W-1], item[12:6]} == watched_payload_reg;
       default:
       watched_in = item[ITEM_W-1] && item[FLOW_ID_WIDTH] == watched_payload_reg[0] &&
           item[FLOW_ID_WIDTH-1:0] == watched_flow_reg;
@@ -481,6 +493,8 @@ module tjw_lane_sched_formal #(
       cover (watched_out && watched_kind_reg == KIND_SEGMENT && m_grp_switch);
       cover (ev_slow && m_grp_valid && m_grp_mark_valid == 2'b11);
       cover (hold_reg && watch_state_reg == WATCH_INSIDE && pending_reg > 2);
+      cover (watched_out && watched_kind_reg == KIND_MARK && watched_payload_reg[PAYLOAD_W-1]);
+      cover (credit_return == 2'd3 && m_grp_valid && m_grp_mark_valid == 2'b11);
     end
   end
 `endif

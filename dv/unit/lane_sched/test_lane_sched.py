@@ -8,8 +8,10 @@ from cocotb.triggers import FallingEdge, Timer
 
 TOKEN_ENDS = 16
 MARKERS = 4
-MK_W = 33
+MK_W = 34
 CREDITS = 64
+CHECK = 1 << 33
+MOST_RETURNED = 3
 
 
 def parameter(dut, name, default):
@@ -79,6 +81,8 @@ class LaneBench:
         self.outstanding = 0
         self.decision_fifo = 0
         self.return_rate = 0.5
+        self.returned = [0] * (MOST_RETURNED + 1)
+        self.checks = 0
         self.flow = None
         self.groups = 0
         self.slow_cycles = 0
@@ -140,11 +144,12 @@ class LaneBench:
         while True:
             await FallingEdge(dut.clk)
             self.cycle += 1
-            pop = self.decision_fifo > 0 and self.rng.random() < self.return_rate
-            if pop:
-                self.decision_fifo -= 1
-                self.outstanding -= 1
-            dut.credit_return.value = int(pop)
+            pops = sum(self.rng.random() < self.return_rate for _ in range(MOST_RETURNED))
+            pops = min(pops, self.decision_fifo)
+            self.decision_fifo -= pops
+            self.outstanding -= pops
+            self.returned[pops] += 1
+            dut.credit_return.value = pops
             held, self.hold = self.hold, int(self.rng.random() < self.hold_rate)
             dut.scrub_hold.value = self.hold
             if str(dut.rst_n.value) != "1":
@@ -199,6 +204,7 @@ class LaneBench:
         for number in range(mark_count):
             value = marks >> (number * MK_W) & ((1 << MK_W) - 1)
             markers.append((value & 0xF, value >> 5 & 1, value >> 6))
+            self.checks += int(bool(value & CHECK))
             if value >> 4 & 1:
                 self.errors.append(f"{where}: marker bit 4 set")
             if value >> 5 & 1 and not switch:
@@ -335,3 +341,24 @@ async def test_reset_mid_traffic(dut):
     bench.return_rate = 0.5
     beats, items = make_traffic(bench.rng, bench.flow_width, 200, bench.tr_w)
     await bench.run(beats, items)
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_credit_returns_of_two_and_three(dut):
+    """Credits come back two and three in one cycle, after starving and near a full counter,
+    and every check marker takes one credit like a request end."""
+    bench = LaneBench(dut, cocotb.RANDOM_SEED + 7)
+    await bench.start()
+    beats, items = make_traffic(bench.rng, bench.flow_width, 300, bench.tr_w, full_rate=0.1)
+    bench.items.extend(items)
+    driver = cocotb.start_soon(bench.drive(beats, 1.0))
+    for rate, cycles in ((0.0, 300), (0.9, 40), (0.0, 200), (1.0, 30), (0.7, 400)):
+        bench.return_rate = rate
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+    await driver
+    bench.items = bench.items[:0]
+    await bench.run([], items, drain=4000)
+    assert bench.returned[2] > 10 and bench.returned[3] > 10, \
+        f"cycles with 2 and 3 credits returned: {bench.returned[2]}, {bench.returned[3]}"
+    assert bench.checks > 20, f"only {bench.checks} check markers issued"
