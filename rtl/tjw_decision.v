@@ -1,8 +1,9 @@
-// Decision unit. Score records land in a flop FIFO that takes two a cycle and
-// is sized for every credit, so it can never refuse one. One record a cycle
-// has its thresholds, pairwise compares, winner and verdict record worked out
-// straight into the output register of the skid buffer on m_axis_verdict. A
-// record that finds the FIFO empty while the buffer takes one skips the FIFO.
+// Decision unit. Score records arrive judged from the scoring unit, whose
+// last stage ends in our registers. A record marked SKIP sends no verdict:
+// it never enters the FIFO, returns its credit at once and releases its image
+// when it ended a request. Verdict records land in a flop FIFO that takes two
+// a cycle and is sized for every credit, and one that finds it empty while
+// the output buffer takes one goes straight into the buffer.
 
 `include "tjw_defs.vh"
 
@@ -17,84 +18,32 @@ module tjw_decision #(
     input wire [`TJW_SR_W(FLOW_ID_WIDTH)-1:0] s_sr0,
     input wire [`TJW_SR_W(FLOW_ID_WIDTH)-1:0] s_sr1,
 
-    input wire [`TJW_SCORES_W-1:0] cfg_thresh,
-
     output wire                      m_axis_verdict_tvalid,
     input  wire                      m_axis_verdict_tready,
     output wire [`TJW_VERDICT_W-1:0] m_axis_verdict_tdata,
 
-    output wire                   credit_return,
-    output wire                   img_release,
-    output wire                   img_release_image,
-    output wire                   ev_verdict,
-    output wire [            2:0] ev_verdict_class,
-    output wire                   ev_verdict_attack,
-    output wire [`TJW_FLAG_W-1:0] ev_verdict_flags
+    output wire [`TJW_CREDIT_RETURN_W-1:0] credit_return,
+    output wire [       `TJW_RELEASES-1:0] img_release,
+    output wire [       `TJW_RELEASES-1:0] img_release_image,
+    output wire                            ev_verdict,
+    output wire [                     2:0] ev_verdict_class,
+    output wire                            ev_verdict_attack,
+    output wire [         `TJW_FLAG_W-1:0] ev_verdict_flags,
+    output wire [                     1:0] ev_early_ended
 );
 
   localparam SR_W = `TJW_SR_W(FLOW_ID_WIDTH);
   localparam ADDR_W = $clog2(FIFO_DEPTH);
   localparam PTR_W = ADDR_W + 1;
-  localparam CLASSES = `TJW_CLASSES;
-  localparam SCORE_W = `TJW_SCORE_W;
   localparam VERDICT_W = `TJW_VERDICT_W;
   localparam FLAG_W = `TJW_FLAG_W;
-  localparam PAIRS = CLASSES * (CLASSES - 1) / 2;
+  localparam RETURN_W = `TJW_CREDIT_RETURN_W;
 
-  // Index of the compare of classes high > low in the pair vector
-  function integer pair;
-    input integer high;
-    input integer low;
-    begin
-      pair = high * (high - 1) / 2 + low;
-    end
-  endfunction
-
-  // Score compares built from byte compares. Area recovery would otherwise
-  // turn each into a 32-bit ripple, which is too slow on the fall-through
-  // path from s_sr0.
-  function [3:0] byte_greater;
-    input [SCORE_W-1:0] left;
-    input [SCORE_W-1:0] right;
-    integer part;
-    begin
-      for (part = 0; part < 4; part = part + 1) begin
-        byte_greater[part] = left[part*8+:8] > right[part*8+:8];
-      end
-    end
-  endfunction
-
-  function [3:0] byte_equal;
-    input [SCORE_W-1:0] left;
-    input [SCORE_W-1:0] right;
-    integer part;
-    begin
-      for (part = 0; part < 4; part = part + 1) begin
-        byte_equal[part] = left[part*8+:8] == right[part*8+:8];
-      end
-    end
-  endfunction
-
-  function at_least;
-    input [SCORE_W-1:0] left;
-    input [SCORE_W-1:0] right;
-    reg [3:0] greater;
-    reg [3:0] equal;
-    begin
-      greater = byte_greater(left, right);
-      equal = byte_equal(left, right);
-      at_least = greater[3] || equal[3] && (greater[2] || equal[2] &&
-          (greater[1] || equal[1] && (greater[0] || equal[0])));
-    end
-  endfunction
-
-  function above;
-    input [SCORE_W-1:0] left;
-    input [SCORE_W-1:0] right;
-    begin
-      above = !at_least(right, left);
-    end
-  endfunction
+  // Records that send a verdict
+  wire skip0 = s_sr0[`TJW_SR_SKIP(FLOW_ID_WIDTH)];
+  wire skip1 = s_sr1[`TJW_SR_SKIP(FLOW_ID_WIDTH)];
+  wire verdict0 = s_sr_valid[0] && !skip0;
+  wire verdict1 = s_sr_valid[1] && !skip1;
 
   // Record FIFO, one flat vector so that synthesis builds flops and no memory
   reg [FIFO_DEPTH*SR_W-1:0] fifo_reg;
@@ -106,12 +55,14 @@ module tjw_decision #(
   wire advance;
   wire pop = advance && !empty;
 
-  // A record that finds the FIFO empty and the path moving skips the FIFO.
-  // The second record of that cycle then takes the first write slot.
-  wire fall_through = advance && empty && s_sr_valid[0];
+  // The first verdict record that finds the FIFO empty and the path moving
+  // skips the FIFO. Verdict records are written packed, so record 1 takes
+  // the first write slot when record 0 falls through or is skipped.
+  wire fall_through = advance && empty && (verdict0 || verdict1);
   wire take = pop || fall_through;
-  wire [1:0] write_valid = fall_through ? {1'b0, s_sr_valid[1]} : s_sr_valid;
-  wire [SR_W-1:0] write_first = fall_through ? s_sr1 : s_sr0;
+  wire both = verdict0 && verdict1;
+  wire [1:0] write_valid = fall_through ? {1'b0, both} : {both, verdict0 || verdict1};
+  wire [SR_W-1:0] write_first = (fall_through || !verdict0) ? s_sr1 : s_sr0;
 
   wire [ADDR_W-1:0] write_addr = write_ptr_reg[ADDR_W-1:0];
   wire [ADDR_W-1:0] write_addr_next = write_addr + 1'b1;
@@ -147,7 +98,7 @@ module tjw_decision #(
   endgenerate
 
   // Head as a flat AND-OR on the one-hot read select, which keeps the read
-  // mux shallow in front of the compares
+  // mux shallow in front of the output buffer
   reg [SR_W-1:0] head;
   integer slot;
 
@@ -158,73 +109,8 @@ module tjw_decision #(
     end
   end
 
-  wire [SR_W-1:0] record = empty ? s_sr0 : head;
-  wire [CLASSES*SCORE_W-1:0] scores = record[`TJW_SR_SCORES(FLOW_ID_WIDTH)];
-
-  // Thresholds and pairwise compares side by side on the raw scores
-  wire [CLASSES-1:0] passed;
-  wire [PAIRS-1:0] raw_greater;
-
-  genvar high;
-  genvar low;
-  generate
-    for (high = 0; high < CLASSES; high = high + 1) begin : g_threshold
-      wire [SCORE_W-1:0] score = scores[high*SCORE_W+:SCORE_W];
-
-      assign passed[high] = at_least(score, cfg_thresh[high*SCORE_W+:SCORE_W]);
-    end
-
-    for (high = 1; high < CLASSES; high = high + 1) begin : g_high
-      for (low = 0; low < high; low = low + 1) begin : g_low
-        localparam PAIR = pair(high, low);
-
-        assign raw_greater[PAIR] = above(
-            scores[high*SCORE_W+:SCORE_W], scores[low*SCORE_W+:SCORE_W]
-        );
-      end
-    end
-  endgenerate
-
-  // Compare of the effective scores, where a score below its threshold
-  // counts as zero
-  wire [PAIRS-1:0] greater;
-
-  generate
-    for (high = 1; high < CLASSES; high = high + 1) begin : g_effective_high
-      wire nonzero = |scores[high*SCORE_W+:SCORE_W];
-
-      for (low = 0; low < high; low = low + 1) begin : g_effective_low
-        localparam PAIR = pair(high, low);
-
-        assign greater[PAIR] = passed[high] && nonzero && (!passed[low] || raw_greater[PAIR]);
-      end
-    end
-  endgenerate
-
-  // A class wins when it beats every lower class and no higher class beats it
-  reg [CLASSES-1:0] winner;
-  reg [2:0] winner_class;
-  integer candidate;
-  integer other;
-
-  always @(*) begin
-    for (candidate = 0; candidate < CLASSES; candidate = candidate + 1) begin
-      winner[candidate] = 1'b1;
-      for (other = 0; other < CLASSES; other = other + 1) begin
-        if (other < candidate) begin
-          winner[candidate] = winner[candidate] && greater[pair(candidate, other)];
-        end else if (other > candidate) begin
-          winner[candidate] = winner[candidate] && !greater[pair(other, candidate)];
-        end
-      end
-    end
-    winner_class = 3'd0;
-    for (candidate = 0; candidate < CLASSES; candidate = candidate + 1) begin
-      if (winner[candidate]) begin
-        winner_class = winner_class | candidate[2:0];
-      end
-    end
-  end
+  wire [SR_W-1:0] arriving = verdict0 ? s_sr0 : s_sr1;
+  wire [SR_W-1:0] record = empty ? arriving : head;
 
   // Verdict record
   wire [FLAG_W-1:0] flags = record[`TJW_SR_FLAGS(FLOW_ID_WIDTH)];
@@ -234,12 +120,12 @@ module tjw_decision #(
     verdict = {VERDICT_W{1'b0}};
     verdict[`TJW_VD_FLOW] = {{(16 - FLOW_ID_WIDTH) {1'b0}}, record[`TJW_SR_FLOW(FLOW_ID_WIDTH)]};
     verdict[`TJW_VD_REQNUM] = record[`TJW_SR_REQNUM(FLOW_ID_WIDTH)];
-    verdict[`TJW_VD_CLASS] = winner_class;
-    verdict[`TJW_VD_ATTACK] = winner_class != 3'd0;
+    verdict[`TJW_VD_CLASS] = record[`TJW_SR_CLASS(FLOW_ID_WIDTH)];
+    verdict[`TJW_VD_ATTACK] = record[`TJW_SR_CLASS(FLOW_ID_WIDTH)] != 3'd0;
     verdict[`TJW_VD_IMAGE] = record[`TJW_SR_IMAGE(FLOW_ID_WIDTH)] && !flags[`TJW_FLAG_NO_DICT];
     verdict[`TJW_VD_TOKENS] = record[`TJW_SR_TOKENS(FLOW_ID_WIDTH)];
     verdict[`TJW_VD_FLAGS] = flags;
-    verdict[`TJW_VD_SCORES] = scores;
+    verdict[`TJW_VD_SCORES] = record[`TJW_SR_SCORES(FLOW_ID_WIDTH)];
   end
 
   // Output buffer, whose output register is the verdict stage. We take its
@@ -267,34 +153,62 @@ module tjw_decision #(
 
   assign advance = skid_ready;
 
-  // Credits and events, one cycle after the take or the transfer
-  wire              verdict_fire = m_axis_verdict_tvalid && m_axis_verdict_tready;
+  // Skipped ends release their image unless NO_DICT
+  wire [1:0] skip_end = {
+    s_sr_valid[1] && skip1 && s_sr1[`TJW_SR_END(FLOW_ID_WIDTH)],
+    s_sr_valid[0] && skip0 && s_sr0[`TJW_SR_END(FLOW_ID_WIDTH)]
+  };
+  // Only NO_DICT is read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FLAG_W-1:0] skip_flags0 = s_sr0[`TJW_SR_FLAGS(FLOW_ID_WIDTH)];
+  wire [FLAG_W-1:0] skip_flags1 = s_sr1[`TJW_SR_FLAGS(FLOW_ID_WIDTH)];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] skip_release = skip_end & {
+    !skip_flags1[`TJW_FLAG_NO_DICT], !skip_flags0[`TJW_FLAG_NO_DICT]
+  };
+
+  // Credits and events, one cycle after the take, the skip or the transfer.
+  // An early verdict leaves its image held, because the request's end
+  // releases it.
+  wire verdict_fire = m_axis_verdict_tvalid && m_axis_verdict_tready;
   wire [FLAG_W-1:0] verdict_flags = m_axis_verdict_tdata[`TJW_VD_FLAGS];
-  reg               credit_reg;
-  reg               release_reg;
-  reg               event_reg;
-  reg               release_image_reg;
-  reg  [       2:0] event_class_reg;
-  reg               event_attack_reg;
-  reg  [FLAG_W-1:0] event_flags_reg;
+  reg [RETURN_W-1:0] credit_reg;
+  reg [`TJW_RELEASES-1:0] release_reg;
+  reg [`TJW_RELEASES-1:0] release_image_reg;
+  reg event_reg;
+  reg [2:0] event_class_reg;
+  reg event_attack_reg;
+  reg [FLAG_W-1:0] event_flags_reg;
+  reg [1:0] early_ended_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      credit_reg  <= 1'b0;
-      release_reg <= 1'b0;
-      event_reg   <= 1'b0;
+      credit_reg      <= {RETURN_W{1'b0}};
+      release_reg     <= {`TJW_RELEASES{1'b0}};
+      event_reg       <= 1'b0;
+      early_ended_reg <= 2'd0;
     end else begin
-      credit_reg  <= take;
-      release_reg <= verdict_fire && !verdict_flags[`TJW_FLAG_NO_DICT];
-      event_reg   <= verdict_fire;
+      credit_reg <= {{(RETURN_W - 1) {1'b0}}, take} +
+          {{(RETURN_W - 1) {1'b0}}, s_sr_valid[0] && skip0} +
+          {{(RETURN_W - 1) {1'b0}}, s_sr_valid[1] && skip1};
+      release_reg <= {
+        verdict_fire && !verdict_flags[`TJW_FLAG_NO_DICT] && !verdict_flags[`TJW_FLAG_EARLY],
+        skip_release
+      };
+      event_reg <= verdict_fire;
+      early_ended_reg <= {1'b0, skip_end[0]} + {1'b0, skip_end[1]};
     end
   end
 
   always @(posedge clk) begin
-    release_image_reg <= m_axis_verdict_tdata[`TJW_VD_IMAGE];
-    event_class_reg   <= m_axis_verdict_tdata[`TJW_VD_CLASS];
-    event_attack_reg  <= m_axis_verdict_tdata[`TJW_VD_ATTACK];
-    event_flags_reg   <= verdict_flags;
+    release_image_reg <= {
+      m_axis_verdict_tdata[`TJW_VD_IMAGE],
+      s_sr1[`TJW_SR_IMAGE(FLOW_ID_WIDTH)],
+      s_sr0[`TJW_SR_IMAGE(FLOW_ID_WIDTH)]
+    };
+    event_class_reg <= m_axis_verdict_tdata[`TJW_VD_CLASS];
+    event_attack_reg <= m_axis_verdict_tdata[`TJW_VD_ATTACK];
+    event_flags_reg <= verdict_flags;
   end
 
   assign credit_return     = credit_reg;
@@ -304,5 +218,6 @@ module tjw_decision #(
   assign ev_verdict_class  = event_class_reg;
   assign ev_verdict_attack = event_attack_reg;
   assign ev_verdict_flags  = event_flags_reg;
+  assign ev_early_ended    = early_ended_reg;
 
 endmodule

@@ -1,1 +1,2 @@
 tjw_score.v
+tjw_winner.v

@@ -1,9 +1,9 @@
 // Scoring unit. Each lane's hit record picks its codebook values, and the
-// 64 products are summed per class over the group's regions, which are the
-// runs of lanes between markers and the segment switch. The last stage adds
-// the region sums to the open request of each segment, emits a score record
-// per marker, and swaps per-flow state with the context slice at segment
-// starts. Nothing here stalls, so the slice is never allowed to make us wait.
+// 64 products are summed per class over the pieces of the group that the
+// markers and the segment switch cut. The accumulate stage adds the pieces
+// to the open request of each segment, makes a record per marker and swaps
+// per-flow state with the context slice. A last stage judges every record
+// and decides the early verdicts. Nothing here stalls.
 
 `include "tjw_defs.vh"
 
@@ -32,6 +32,9 @@ module tjw_score #(
     input wire [          3:0] cb_wr_vector,
     input wire [`TJW_CB_W-1:0] cb_wr_data,
 
+    input wire [`TJW_SCORES_W-1:0] cfg_thresh,
+    input wire [ `TJW_EARLY_W-1:0] cfg_early,
+
     output wire [                         1:0] m_sr_valid,
     output wire [`TJW_SR_W(FLOW_ID_WIDTH)-1:0] m_sr0,
     output wire [`TJW_SR_W(FLOW_ID_WIDTH)-1:0] m_sr1
@@ -50,15 +53,20 @@ module tjw_score #(
   localparam SCORES_W = `TJW_SCORES_W;
   localparam COUNT_W = `TJW_TOKEN_COUNT_W;
   localparam FLAG_W = `TJW_FLAG_W;
+  localparam MK_FLAG_W = `TJW_MK_FLAG_W;
   localparam PRODUCT_W = 16;
   localparam SUM_W = PRODUCT_W + $clog2(LANES);
   localparam LANE_COUNT_W = $clog2(LANES + 1);
 
   // Regions of a group: at most two markers and one switch make four
   localparam REGION_W = 2;
+  localparam REGIONS = 4;
 
-  // Pieces by role: the head and the open tail of each segment, and the
-  // second request of a segment that holds both markers
+  // Pieces by role, each a run of regions. A head runs from its segment's
+  // start to the segment's first marker, EXTRA is what the second marker of
+  // a segment that holds both adds, and an open piece is what the segment
+  // leaves in its flow's state. A check ends no piece, so a piece after a
+  // check also takes the regions before it.
   localparam PIECES = 5;
   localparam FIRST_HEAD = 0;
   localparam FIRST_OPEN = 1;
@@ -66,8 +74,10 @@ module tjw_score #(
   localparam SECOND_OPEN = 3;
   localparam EXTRA = 4;
 
-  // Per-flow state: scores, token count, DICT_ERROR, SATURATED
+  // Per-flow state: scores, token count, DICT_ERROR, SATURATED, and in the
+  // slice EARLY_SENT on top
   localparam STATE_W = SCORES_W + COUNT_W + 2;
+  localparam CTX_W = STATE_W + 1;
 
   // Piece sum: one value per class, lane count and dictionary error
   localparam PIECE_W = CLASSES * SUM_W + LANE_COUNT_W + 1;
@@ -110,18 +120,36 @@ module tjw_score #(
   wire [MARKERS*TAG_W-1:0] tag_in;
   wire [POS_W-1:0] mark_pos_in[0:MARKERS-1];
 
-  wire [REGION_W-1:0] marks_first_in = {1'b0, mark_valid_in[0] && !after_switch_in[0]} +
-      {1'b0, mark_valid_in[1] && !after_switch_in[1]};
-  wire [REGION_W-1:0] marks_second_in = {1'b0, mark_valid_in[0] && after_switch_in[0]} +
-      {1'b0, mark_valid_in[1] && after_switch_in[1]};
+  wire [MARKERS-1:0] check_in;
+  wire [MARKERS-1:0] first_in = mark_valid_in & ~after_switch_in;
+  wire [MARKERS-1:0] second_in = mark_valid_in & after_switch_in;
+  wire [MARKERS-1:0] first_end_in = first_in & ~check_in;
+  wire [MARKERS-1:0] second_end_in = second_in & ~check_in;
 
-  // Region of each piece
-  wire [PIECES*REGION_W-1:0] piece_region = {
-    after_switch_in[1] ? 2'd2 : 2'd1,
-    marks_first_in + marks_second_in + 2'd1,
-    marks_first_in + 2'd1,
-    marks_first_in,
-    2'd0
+  wire [REGION_W-1:0] marks_first_in = {1'b0, first_in[0]} + {1'b0, first_in[1]};
+  wire [REGION_W-1:0] marks_second_in = {1'b0, second_in[0]} + {1'b0, second_in[1]};
+  wire [REGION_W-1:0] last_region_in = marks_first_in + marks_second_in + 2'd1;
+
+  // First region of each open piece: after the segment's last request end
+  wire [REGION_W-1:0] first_open_in = first_end_in[1] ? 2'd2 : (first_end_in[0] ? 2'd1 : 2'd0);
+  wire [REGION_W-1:0] second_open_in = second_end_in[1] ? last_region_in :
+      (second_end_in[0] ? 2'd2 : marks_first_in + 2'd1);
+
+  function [REGIONS-1:0] span;
+    input [REGION_W-1:0] low;
+    input [REGION_W-1:0] high;
+    begin
+      span = ({REGIONS{1'b1}} << low) & ({REGIONS{1'b1}} >> (REGIONS - 1 - high));
+    end
+  endfunction
+
+  // Regions of each piece, one mask each
+  wire [PIECES*REGIONS-1:0] piece_mask = {
+    (check_in[0] ? 4'b0011 : 4'b0010) << after_switch_in[0],
+    span(second_open_in, last_region_in),
+    4'b0001 << (marks_first_in + 2'd1),
+    span(first_open_in, marks_first_in),
+    4'b0001
   };
 
   genvar marker;
@@ -130,6 +158,7 @@ module tjw_score #(
       assign mark_pos_in[marker] = s_hit_mark[marker*MK_W+:POS_W];
       assign tag_in[marker*TAG_W+:TAG_W] = s_hit_mark[marker*MK_W+TAG_LSB+:TAG_W];
       assign after_switch_in[marker] = switch_in && s_hit_mark[marker*MK_W+`TJW_MK_AFTER_SWITCH];
+      assign check_in[marker] = s_hit_mark[marker*MK_W+`TJW_MK_CHECK];
     end
   endgenerate
 
@@ -182,6 +211,7 @@ module tjw_score #(
 
   genvar lane;
   genvar category;
+  genvar piece;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_in
       wire [HIT_W-1:0] hit = s_hit_lane[lane*HIT_W+:HIT_W];
@@ -189,7 +219,6 @@ module tjw_score #(
       wire image = hit[`TJW_HIT_IMAGE];
       wire [`TJW_CB_W-1:0] idf_book = codebook_reg[image?VECTORS : 0];
       wire [POS_W-1:0] lane_pos = lane;
-      integer piece_index;
 
       wire [REGION_W-1:0] region = (mark_valid_in[0] && mark_pos_in[0] <= lane_pos) +
           (mark_valid_in[1] && mark_pos_in[1] <= lane_pos) +
@@ -203,13 +232,17 @@ module tjw_score #(
         end
       end
 
+      for (piece = 0; piece < PIECES; piece = piece + 1) begin : g_member
+        wire [REGIONS-1:0] mask = piece_mask[piece*REGIONS+:REGIONS];
+
+        always @(posedge clk) begin
+          piece1_reg[piece*LANES+lane] <= mask[region];
+        end
+      end
+
       always @(posedge clk) begin
         dict_error1_reg[lane] <= |hit[`TJW_HIT_UNCORRECTABLE];
-        for (piece_index = 0; piece_index < PIECES; piece_index = piece_index + 1) begin
-          piece1_reg[piece_index*LANES+lane] <=
-              region == piece_region[piece_index*REGION_W+:REGION_W];
-        end
-        idf1_reg[lane*8+:8] <= (lane_valid && hit[3]) ? idf_book[hit[2:0]*8+:8] : 8'd0;
+        idf1_reg[lane*8+:8]   <= (lane_valid && hit[3]) ? idf_book[hit[2:0]*8+:8] : 8'd0;
       end
 
       for (category = 0; category < CLASSES; category = category + 1) begin : g_category
@@ -284,7 +317,6 @@ module tjw_score #(
   // Stage 3: piece sums
   wire [PIECE_W-1:0] piece_sum[0:PIECES-1];
 
-  genvar piece;
   generate
     for (piece = 0; piece < PIECES; piece = piece + 1) begin : g_piece
       wire [LANES-1:0] member = piece2_reg[piece*LANES+:LANES];
@@ -324,9 +356,12 @@ module tjw_score #(
     end
   endgenerate
 
-  wire first_marked = mark_valid2_reg[0] && !after_switch2_reg[0];
-  wire second_marked = mark_valid2_reg[0] && after_switch2_reg[0] ||
-      mark_valid2_reg[1] && after_switch2_reg[1];
+  // Segments whose open piece starts a new request
+  wire [MARKERS-1:0] check2 = {
+    mark2_reg[TAG_W+`TJW_MK_CHECK-TAG_LSB], mark2_reg[`TJW_MK_CHECK-TAG_LSB]
+  };
+  wire first_ends = |(mark_valid2_reg & ~after_switch2_reg & ~check2);
+  wire second_ends = |(mark_valid2_reg & after_switch2_reg & ~check2);
 
   reg valid3_reg;
   reg [MARKERS-1:0] mark_valid3_reg;
@@ -337,8 +372,8 @@ module tjw_score #(
   reg [MARKERS*TAG_W-1:0] mark3_reg;
   reg [FLOW_ID_WIDTH-1:0] flow3_reg;
   reg [FLOW_ID_WIDTH-1:0] switch_flow3_reg;
-  reg first_marked3_reg;
-  reg second_marked3_reg;
+  reg first_ends3_reg;
+  reg second_ends3_reg;
   reg [PIECE_W-1:0] first_head3_reg;
   reg [PIECE_W-1:0] first_open3_reg;
   reg [PIECE_W-1:0] second_head3_reg;
@@ -360,24 +395,24 @@ module tjw_score #(
   end
 
   always @(posedge clk) begin
-    after_switch3_reg  <= after_switch2_reg;
-    switch_init3_reg   <= switch_init2_reg;
-    mark3_reg          <= mark2_reg;
-    flow3_reg          <= flow2_reg;
-    switch_flow3_reg   <= switch_flow2_reg;
-    first_marked3_reg  <= first_marked;
-    second_marked3_reg <= second_marked;
-    first_head3_reg    <= piece_sum[FIRST_HEAD];
-    first_open3_reg    <= piece_sum[FIRST_OPEN];
-    second_head3_reg   <= piece_sum[SECOND_HEAD];
-    second_open3_reg   <= piece_sum[SECOND_OPEN];
-    extra3_reg         <= piece_sum[EXTRA];
+    after_switch3_reg <= after_switch2_reg;
+    switch_init3_reg  <= switch_init2_reg;
+    mark3_reg         <= mark2_reg;
+    flow3_reg         <= flow2_reg;
+    switch_flow3_reg  <= switch_flow2_reg;
+    first_ends3_reg   <= first_ends;
+    second_ends3_reg  <= second_ends;
+    first_head3_reg   <= piece_sum[FIRST_HEAD];
+    first_open3_reg   <= piece_sum[FIRST_OPEN];
+    second_head3_reg  <= piece_sum[SECOND_HEAD];
+    second_open3_reg  <= piece_sum[SECOND_OPEN];
+    extra3_reg        <= piece_sum[EXTRA];
   end
 
   // Context slice. We look up from stage 1 and register the result in stage
   // 3, which keeps the slice's forwarding muxes out of the accumulate loop.
   // Stores go out the cycle after stage 4, at most one per two cycles.
-  wire [STATE_W-1:0] ctx_data;
+  wire [CTX_W-1:0] ctx_data;
 
   // Only watched by the checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -387,10 +422,13 @@ module tjw_score #(
   reg store_valid_reg;
   reg [FLOW_ID_WIDTH-1:0] store_flow_reg;
   reg [STATE_W-1:0] store_data_reg;
+  reg store_early_reg;
+  reg [MARKERS-1:0] store_pending_reg;
+  wire store_early;
 
   tjw_ctx_slice #(
       .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
-      .DATA_WIDTH   (STATE_W)
+      .DATA_WIDTH   (CTX_W)
   ) u_slice (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -400,7 +438,7 @@ module tjw_score #(
       .ctx_data    (ctx_data),
       .store_valid (store_valid_reg),
       .store_flow  (store_flow_reg),
-      .store_data  (store_data_reg),
+      .store_data  ({store_early, store_data_reg}),
       .wait_event  (wait_event)
   );
 
@@ -413,22 +451,32 @@ module tjw_score #(
   wire [FLOW_ID_WIDTH-1:0] work_flow_next = !valid3_reg ? work_flow_reg :
       switch3_reg ? switch_flow3_reg : (start3_reg ? flow3_reg : work_flow_reg);
 
-  // Base of the first segment, chosen in stage 3. A start on the flow we
-  // are just leaving takes our own registers, because the slice only gets
-  // that state two cycles later.
-  reg [STATE_W-1:0] ctx3_reg;
+  // Bases, chosen in stage 3. A start on the flow we are just leaving takes
+  // our own registers, because the slice only gets that state two cycles
+  // later. EXTRA takes the base of the segment that holds both markers.
+  reg [CTX_W-1:0] ctx3_reg;
   reg first_ctx3_reg;
   reg first_zero3_reg;
+  reg extra_ctx3_reg;
+  reg extra_zero3_reg;
+
+  wire first_ctx = start2_reg && !init2_reg && !(active_next && work_flow_next == flow2_reg);
+  wire first_zero = start2_reg && init2_reg;
 
   always @(posedge clk) begin
     ctx3_reg        <= ctx_data;
-    first_ctx3_reg  <= start2_reg && !init2_reg && !(active_next && work_flow_next == flow2_reg);
-    first_zero3_reg <= start2_reg && init2_reg;
+    first_ctx3_reg  <= first_ctx;
+    first_zero3_reg <= first_zero;
+    extra_ctx3_reg  <= after_switch2_reg[1] ? !switch_init2_reg : first_ctx;
+    extra_zero3_reg <= after_switch2_reg[1] ? switch_init2_reg : first_zero;
   end
 
-  wire [STATE_W-1:0] first_base = first_ctx3_reg ? ctx3_reg :
+  wire [STATE_W-1:0] ctx_state = ctx3_reg[STATE_W-1:0];
+  wire [STATE_W-1:0] first_base = first_ctx3_reg ? ctx_state :
       (first_zero3_reg ? {STATE_W{1'b0}} : work_reg);
-  wire [STATE_W-1:0] second_base = switch_init3_reg ? {STATE_W{1'b0}} : ctx3_reg;
+  wire [STATE_W-1:0] second_base = switch_init3_reg ? {STATE_W{1'b0}} : ctx_state;
+  wire [STATE_W-1:0] extra_base = extra_ctx3_reg ? ctx_state :
+      (extra_zero3_reg ? {STATE_W{1'b0}} : work_reg);
 
   // Adds a piece to an open request, saturating each field
   function [STATE_W-1:0] accumulate;
@@ -470,43 +518,124 @@ module tjw_score #(
     end
   endfunction
 
+  wire [MARKERS-1:0] check3 = {
+    mark3_reg[TAG_W+`TJW_MK_CHECK-TAG_LSB], mark3_reg[`TJW_MK_CHECK-TAG_LSB]
+  };
+  wire [MARKERS-1:0] first3 = mark_valid3_reg & ~after_switch3_reg;
+  wire [MARKERS-1:0] second3 = mark_valid3_reg & after_switch3_reg;
+
   wire [STATE_W-1:0] first_total = accumulate(first_base, first_head3_reg);
   wire [STATE_W-1:0] second_total = accumulate(second_base, second_head3_reg);
-  wire [STATE_W-1:0] first_close = first_marked3_reg ? fresh(first_open3_reg) : first_total;
-  wire [STATE_W-1:0] second_close = second_marked3_reg ? fresh(second_open3_reg) : second_total;
+  wire [STATE_W-1:0] extra_total = accumulate(extra_base, extra3_reg);
+  wire [STATE_W-1:0] first_open_total = accumulate(first_base, first_open3_reg);
+  wire [STATE_W-1:0] second_open_total = accumulate(second_base, second_open3_reg);
+  wire [STATE_W-1:0] first_close = first_ends3_reg ? fresh(first_open3_reg) : first_open_total;
+  wire [STATE_W-1:0] second_close = second_ends3_reg ? fresh(second_open3_reg) : second_open_total;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      active_reg      <= 1'b0;
-      work_flow_reg   <= {FLOW_ID_WIDTH{1'b0}};
-      work_reg        <= {STATE_W{1'b0}};
-      store_valid_reg <= 1'b0;
-    end else begin
-      store_valid_reg <= valid3_reg && active_reg && (start3_reg || switch3_reg);
-      active_reg    <= active_next;
-      work_flow_reg <= work_flow_next;
-      if (valid3_reg) begin
-        work_reg <= switch3_reg ? second_close : first_close;
-      end
+  // The second marker is the head of its segment unless both sit in one.
+  // Behind a check in the same segment it carries on the check's request.
+  wire second_is_head = after_switch3_reg[1] && !after_switch3_reg[0];
+  wire [STATE_W-1:0] state0 = after_switch3_reg[0] ? second_total : first_total;
+  wire [STATE_W-1:0] state1 = second_is_head ? second_total : (check3[0] ? extra_total : fresh(
+      extra3_reg
+  ));
+  wire [FLOW_ID_WIDTH-1:0] flow0 = after_switch3_reg[0] ? switch_flow3_reg : flow3_reg;
+  wire [FLOW_ID_WIDTH-1:0] flow1 = after_switch3_reg[1] ? switch_flow3_reg : flow3_reg;
+
+  // EARLY_SENT. A check fires in the judge stage, a cycle after this one, so
+  // a state bit here is the bit known now ORed with the fires of the listed
+  // record slots of the group in the judge stage. The working state and the
+  // store take those fires in the next cycle, and a record behind a check of
+  // its own request in the same group takes the check's fire in the judge.
+  wire [MARKERS-1:0] fire;
+  reg work_early_reg;
+  reg [MARKERS-1:0] work_pending_reg;
+
+  wire work_early = work_early_reg || |(work_pending_reg & fire);
+  wire ctx_early = ctx3_reg[CTX_W-1];
+  wire first_early = first_ctx3_reg ? ctx_early : (!first_zero3_reg && work_early);
+  wire second_early = !switch_init3_reg && ctx_early;
+
+  wire early0 = after_switch3_reg[0] ? second_early : first_early;
+  wire follows_check = !second_is_head && check3[0];
+  wire early1 = second_is_head ? second_early : (check3[0] && early0);
+
+  // State after each segment: known bit and pending slots
+  reg first_close_early;
+  reg second_close_early;
+  reg [MARKERS-1:0] first_close_pending;
+  reg [MARKERS-1:0] second_close_pending;
+
+  always @(*) begin
+    first_close_early   = first_early;
+    first_close_pending = 2'b00;
+    if (first3[1]) begin
+      first_close_early   = check3[1] && early1;
+      first_close_pending = {check3[1], check3[1] && follows_check};
+    end else if (first3[0]) begin
+      first_close_early   = check3[0] && early0;
+      first_close_pending = {1'b0, check3[0]};
+    end
+
+    second_close_early   = second_early;
+    second_close_pending = 2'b00;
+    if (second3[1]) begin
+      second_close_early   = check3[1] && early1;
+      second_close_pending = {check3[1], check3[1] && follows_check};
+    end else if (second3[0]) begin
+      second_close_early   = check3[0] && early0;
+      second_close_pending = {1'b0, check3[0]};
     end
   end
 
   always @(posedge clk) begin
-    store_flow_reg <= switch3_reg ? flow3_reg : work_flow_reg;
-    store_data_reg <= switch3_reg ? first_close : work_reg;
+    if (!rst_n) begin
+      active_reg       <= 1'b0;
+      work_flow_reg    <= {FLOW_ID_WIDTH{1'b0}};
+      work_reg         <= {STATE_W{1'b0}};
+      work_early_reg   <= 1'b0;
+      work_pending_reg <= 2'b00;
+      store_valid_reg  <= 1'b0;
+    end else begin
+      store_valid_reg <= valid3_reg && active_reg && (start3_reg || switch3_reg);
+      active_reg      <= active_next;
+      work_flow_reg   <= work_flow_next;
+      if (valid3_reg) begin
+        work_reg         <= switch3_reg ? second_close : first_close;
+        work_early_reg   <= switch3_reg ? second_close_early : first_close_early;
+        work_pending_reg <= switch3_reg ? second_close_pending : first_close_pending;
+      end else begin
+        work_early_reg   <= work_early;
+        work_pending_reg <= 2'b00;
+      end
+    end
   end
 
-  // Score records, one per marker
+  // The store goes out while its own group is judged, so the fires of that
+  // group join it on the way into the slice.
+  always @(posedge clk) begin
+    store_flow_reg    <= switch3_reg ? flow3_reg : work_flow_reg;
+    store_data_reg    <= switch3_reg ? first_close : work_reg;
+    store_early_reg   <= switch3_reg ? first_close_early : work_early;
+    store_pending_reg <= switch3_reg ? first_close_pending : 2'b00;
+  end
+
+  assign store_early = store_early_reg || |(store_pending_reg & fire);
+
+  // Score records, one per marker, before judging
   function [SR_W-1:0] record;
     input [MK_W-1:TAG_LSB] mark;
     input [FLOW_ID_WIDTH-1:0] flow;
     input [STATE_W-1:0] state;
     reg [FLAG_W-1:0] flags;
     begin
-      flags = mark[`TJW_MK_FLAGS];
+      flags = {{(FLAG_W - MK_FLAG_W) {1'b0}}, mark[`TJW_MK_FLAGS]};
       flags[`TJW_FLAG_DICT_ERROR] = flags[`TJW_FLAG_DICT_ERROR] || state[STATE_W-2];
       flags[`TJW_FLAG_SATURATED] = flags[`TJW_FLAG_SATURATED] || state[STATE_W-1];
       record = {
+        !mark[`TJW_MK_CHECK],
+        1'b0,
+        3'd0,
         flags,
         mark[`TJW_MK_IMAGE],
         state[SCORES_W+:COUNT_W],
@@ -520,32 +649,84 @@ module tjw_score #(
   wire [MK_W-1:TAG_LSB] mark0 = mark3_reg[0+:TAG_W];
   wire [MK_W-1:TAG_LSB] mark1 = mark3_reg[TAG_W+:TAG_W];
 
-  // The second marker is the head of its segment unless both sit in one
-  wire second_is_head = after_switch3_reg[1] && !after_switch3_reg[0];
-  wire [STATE_W-1:0] state0 = after_switch3_reg[0] ? second_total : first_total;
-  wire [STATE_W-1:0] state1 = second_is_head ? second_total : fresh(extra3_reg);
-  wire [FLOW_ID_WIDTH-1:0] flow0 = after_switch3_reg[0] ? switch_flow3_reg : flow3_reg;
-  wire [FLOW_ID_WIDTH-1:0] flow1 = after_switch3_reg[1] ? switch_flow3_reg : flow3_reg;
-
-  reg [MARKERS-1:0] sr_valid_reg;
-  reg [   SR_W-1:0] sr0_reg;
-  reg [   SR_W-1:0] sr1_reg;
+  reg [MARKERS-1:0] record_valid_reg;
+  reg [MARKERS-1:0] check_reg;
+  reg [MARKERS-1:0] early_reg;
+  reg follows_check_reg;
+  reg [SR_W-1:0] record0_reg;
+  reg [SR_W-1:0] record1_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sr_valid_reg <= {MARKERS{1'b0}};
+      record_valid_reg <= {MARKERS{1'b0}};
     end else begin
-      sr_valid_reg <= mark_valid3_reg;
+      record_valid_reg <= mark_valid3_reg;
     end
   end
 
   always @(posedge clk) begin
-    sr0_reg <= record(mark0, flow0, state0);
-    sr1_reg <= record(mark1, flow1, state1);
+    check_reg         <= check3;
+    early_reg         <= {early1, early0};
+    follows_check_reg <= follows_check;
+    record0_reg       <= record(mark0, flow0, state0);
+    record1_reg       <= record(mark1, flow1, state1);
   end
 
-  assign m_sr_valid = sr_valid_reg;
-  assign m_sr0 = sr0_reg;
-  assign m_sr1 = sr1_reg;
+  // Stage 5: judge. Its registers are the decision unit's FIFO and output
+  // buffer, so this stage costs the verdict path no cycle.
+  wire [CLASSES-1:0] winner0;
+  wire [CLASSES-1:0] winner1;
+  wire [2:0] class0;
+  wire [2:0] class1;
+
+  tjw_winner u_winner0 (
+      .scores      (record0_reg[`TJW_SR_SCORES(FLOW_ID_WIDTH)]),
+      .thresh      (cfg_thresh),
+      .winner      (winner0),
+      .winner_class(class0)
+  );
+
+  tjw_winner u_winner1 (
+      .scores      (record1_reg[`TJW_SR_SCORES(FLOW_ID_WIDTH)]),
+      .thresh      (cfg_thresh),
+      .winner      (winner1),
+      .winner_class(class1)
+  );
+
+  // Class 0 is never final before the request ends
+  wire [CLASSES-1:0] enabled = cfg_early & {{(CLASSES - 1) {1'b1}}, 1'b0};
+
+  // A check fires on a request without an early verdict whose winner is
+  // enabled. Record 1 sees a fire of record 0 when it follows it.
+  wire sent1 = early_reg[1] || follows_check_reg && fire[0];
+
+  assign fire[0] = record_valid_reg[0] && check_reg[0] && !early_reg[0] && |(winner0 & enabled);
+  assign fire[1] = record_valid_reg[1] && check_reg[1] && !sent1 && |(winner1 & enabled);
+
+  wire [MARKERS-1:0] skip = {
+    check_reg[1] ? !fire[1] : sent1, check_reg[0] ? !fire[0] : early_reg[0]
+  };
+
+  function [SR_W-1:0] judged;
+    input [SR_W-1:0] base;
+    input [2:0] winner_class;
+    input early;
+    input skipped;
+    reg [  SR_W-1:0] result;
+    reg [FLAG_W-1:0] flags;
+    begin
+      result = base;
+      flags = base[`TJW_SR_FLAGS(FLOW_ID_WIDTH)];
+      flags[`TJW_FLAG_EARLY] = early;
+      result[`TJW_SR_FLAGS(FLOW_ID_WIDTH)] = flags;
+      result[`TJW_SR_CLASS(FLOW_ID_WIDTH)] = winner_class;
+      result[`TJW_SR_SKIP(FLOW_ID_WIDTH)] = skipped;
+      judged = result;
+    end
+  endfunction
+
+  assign m_sr_valid = record_valid_reg;
+  assign m_sr0 = judged(record0_reg, class0, fire[0], skip[0]);
+  assign m_sr1 = judged(record1_reg, class1, fire[1], skip[1]);
 
 endmodule

@@ -1,4 +1,4 @@
-"""Unit tests of the scoring unit: lane groups with hit records in, score records against the model."""
+"""Unit tests of the scoring unit: lane groups with hit records in, judged score records against the model."""
 
 import random
 from types import SimpleNamespace
@@ -9,7 +9,8 @@ from cocotb.triggers import FallingEdge, Timer
 
 import tjw_model
 
-MK_W = 33
+MK_W = 34
+MK_CHECK = 33
 VECTORS = 9
 LEVELS = 8
 CLASSES = 8
@@ -20,6 +21,7 @@ HIT_UNCORRECTABLE = 39
 HIT_IMAGE = 42
 FLAG_NO_DICT = 8
 FLAG_ENCODED = 9
+FLAG_EARLY = 10
 COUNT_MAX = 0xFFFF
 
 # The model reports a lookup's errors as a list once it knows the dictionary code
@@ -52,6 +54,12 @@ class HitModel(tjw_model.Model):
         pass
 
 
+def winner(scores, thresh):
+    """Lowest class with the largest effective score, as the specification's decision rule."""
+    effective = [score if score >= limit else 0 for score, limit in zip(scores, thresh)]
+    return effective.index(max(effective))
+
+
 class ScoreBench:
     def __init__(self, dut, seed):
         self.dut = dut
@@ -67,12 +75,18 @@ class ScoreBench:
         self.corrected_rate = 0.3
         self.expected = []
         self.seen = []
+        self.thresh = [0] * CLASSES
+        self.early = 0
+        self.check_rate = 0.0
+        self.fired = 0
+        self.held = 0
 
     async def start(self):
         # Reset is driven before the first clock edge, so that edge already resets every register
         self.dut.clk.value = 0
         self.dut.rst_n.value = 0
         self.idle_inputs()
+        self.configure(self.thresh, self.early)
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
         await self.reset()
@@ -87,6 +101,13 @@ class ScoreBench:
         dut.cb_wr_image.value = 0
         dut.cb_wr_vector.value = 0
         dut.cb_wr_data.value = 0
+
+    def configure(self, thresh, early):
+        """THRESH and EARLY_CTRL, changed only while no marker is in flight."""
+        self.thresh = list(thresh)
+        self.early = early & 0xFE
+        self.dut.cfg_thresh.value = sum(limit << (SCORE_W * cls) for cls, limit in enumerate(self.thresh))
+        self.dut.cfg_early.value = self.early
 
     async def reset(self, cycles=3):
         """Reset, leaving the inputs for the first cycle after it to the caller."""
@@ -133,7 +154,10 @@ class ScoreBench:
                         tuple(scores >> (SCORE_W * cls) & 0xFFFFFFFF for cls in range(CLASSES)),
                         value >> (width + 272) & 0xFFFF,
                         value >> (width + 288) & 1,
-                        value >> (width + 289) & 0x3FF,
+                        value >> (width + 289) & 0x7FF,
+                        value >> (width + 300) & 7,
+                        value >> (width + 303) & 1,
+                        value >> (width + 304) & 1,
                     ))
 
     # Item stream, scored by the model as it is made
@@ -142,10 +166,13 @@ class ScoreBench:
         request = self.open.get(self.flow)
         if request is None:
             request = tjw_model.RequestScore(self.rng.getrandbits(1), self.rng.random() < 0.1)
+            request.reqnum = self.rng.getrandbits(16)
+            request.early_sent = False
             self.open[self.flow] = request
         return request
 
-    def token(self):
+    def token(self, classes=None):
+        """A token of the open request, hitting random vectors or idf and the given classes."""
         rng = self.rng
         request = self.request()
         token = self.next_token
@@ -153,7 +180,10 @@ class ScoreBench:
         word = 0
         hit = 0
         for vector in range(VECTORS):
-            if rng.random() < 0.3:
+            if classes is None:
+                if rng.random() < 0.3:
+                    continue
+            elif vector != 0 and vector - 1 not in classes:
                 continue
             column = rng.randrange(1, 256)
             word |= column << (LEVELS * vector)
@@ -167,17 +197,48 @@ class ScoreBench:
         return ("token", hit | corrected << HIT_CORRECTED | uncorrectable << HIT_UNCORRECTABLE |
                 request.image << HIT_IMAGE)
 
+    def judge(self, request, flags, check):
+        """Expected record of a marker, by the early verdict rule, and the request's EARLY_SENT after it."""
+        flags |= request.flags
+        cls = winner(request.scores, self.thresh)
+        if check:
+            fire = not request.early_sent and bool(self.early >> cls & 1)
+            request.early_sent = request.early_sent or fire
+            skip = not fire
+            flags |= int(fire) << FLAG_EARLY
+            if fire:
+                self.fired += 1
+            else:
+                self.held += 1
+        else:
+            skip = request.early_sent
+        self.expected.append((self.flow, request.reqnum, tuple(request.scores),
+                              min(request.tokens, COUNT_MAX), request.image, flags, cls,
+                              int(skip), int(not check)))
+
     def marker(self):
+        """A request end of the open request, opening one if there is none."""
         request = self.request()
         flags = self.rng.getrandbits(6) if self.rng.random() < 0.3 else 0
         flags |= int(self.rng.random() < 0.2) << FLAG_ENCODED
         flags |= int(request.no_dict) << FLAG_NO_DICT
-        reqnum = self.rng.getrandbits(16)
-        self.expected.append((self.flow, reqnum, tuple(request.scores),
-                              min(request.tokens, COUNT_MAX), request.image,
-                              flags | request.flags))
+        self.judge(request, flags, False)
         self.open[self.flow] = None
-        return ("mark", reqnum | request.image << 16 | flags << 17)
+        return ("mark", request.reqnum | request.image << 16 | flags << 17)
+
+    def check(self):
+        """A check of the open request, which stays open."""
+        request = self.open[self.flow]
+        flags = int(self.rng.random() < 0.2) << FLAG_ENCODED
+        flags |= int(request.no_dict) << FLAG_NO_DICT
+        self.judge(request, flags, True)
+        return ("mark", request.reqnum | request.image << 16 | flags << 17 | 1 << (MK_CHECK - 6))
+
+    def segment(self, flow, init=False):
+        if init:
+            self.open[flow] = None
+        self.flow = flow
+        return ("segment", flow, int(init))
 
     def segments(self, count, flows, max_items=24):
         items = []
@@ -190,6 +251,9 @@ class ScoreBench:
             items.append(("segment", flow, int(init)))
             for _ in range(self.rng.choice([0, 1, 3, 8, max_items])):
                 items.append(self.marker() if self.rng.random() < 0.15 else self.token())
+            # The framer's check at the segment end, while a request is open
+            if self.open.get(flow) is not None and self.rng.random() < self.check_rate:
+                items.append(self.check())
         return items
 
     # Lane groups, cut as the lane scheduler would
@@ -262,6 +326,46 @@ class ScoreBench:
             await FallingEdge(dut.clk)
         dut.s_hit_valid.value = 0
 
+    def patterns(self, cycles):
+        """Where the marker after each check of the same request lands, counted by case."""
+        markers = []
+        for number, group in enumerate(cycles):
+            if group is None:
+                continue
+            flow = group["start"][0] if group["start"] else self.flow_before(cycles, number)
+            for tag, _, after in group["marks"]:
+                owner = group["switch"][0] if after and group["switch"] else flow
+                markers.append((number, owner, tag & 0xFFFF, bool(tag >> (MK_CHECK - 6) & 1)))
+        counts = {"same group": 0, "next group": 0, "group after": 0, "other flow between": 0,
+                  "two checks": 0}
+        for index, (number, flow, reqnum, check) in enumerate(markers):
+            if not check:
+                continue
+            for later in range(index + 1, len(markers)):
+                other_number, other_flow, other_reqnum, other_check = markers[later]
+                if (other_flow, other_reqnum) != (flow, reqnum):
+                    continue
+                distance = other_number - number
+                if distance <= 2:
+                    counts[("same group", "next group", "group after")[distance]] += 1
+                if any(markers[between][1] != flow for between in range(index + 1, later)):
+                    counts["other flow between"] += 1
+                if other_check:
+                    counts["two checks"] += 1
+                break
+        return counts
+
+    @staticmethod
+    def flow_before(cycles, number):
+        for group in reversed(cycles[:number]):
+            if group is None:
+                continue
+            if group["switch"]:
+                return group["switch"][0]
+            if group["start"]:
+                return group["start"][0]
+        return 0
+
     async def finish(self, drain=12):
         for _ in range(drain):
             await FallingEdge(self.dut.clk)
@@ -315,3 +419,112 @@ async def test_first_cycle_after_reset(dut):
     items = bench.segments(6, [7, 9])
     await bench.drive(bench.groups(items, idle_rate=0.0))
     await bench.finish()
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_random_checks(dut):
+    """Checks at segment ends over four flows, with random thresholds and EARLY_CTRL, cut into
+    groups of every kind: each marker behind a check sees the check's result."""
+    bench = ScoreBench(dut, cocotb.RANDOM_SEED + 3)
+    await bench.start()
+    await bench.load_codebooks()
+    bench.configure([bench.rng.choice([0, 0, 1 << 12, 1 << 16]) for _ in range(CLASSES)], 0xB6)
+    bench.check_rate = 0.6
+    items = bench.segments(600, [1, 2, 4, 7], max_items=10)
+    cycles = bench.groups(items, idle_rate=0.15, cut_rate=0.2)
+    counts = bench.patterns(cycles)
+    dut._log.info(f"checks: {bench.fired} fired, {bench.held} held; after a check: {counts}")
+    await bench.drive(cycles)
+    await bench.finish()
+    assert bench.fired > 0 and bench.held > 0
+    assert all(counts.values()), f"case not reached: {counts}"
+
+
+def group(start=None, switch=None, lanes=(), marks=()):
+    """A lane group: start (flow, init), switch (flow, init, position), markers (item, position, after)."""
+    return {"start": start, "switch": switch, "lanes": [item[1] for item in lanes],
+            "marks": [(item[1], position, after) for item, position, after in marks]}
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_check_cases(dut):
+    """A check and the next marker of its request in one group, in the next and in the one after,
+    across a switch to another flow and back, two checks of one request, and checks that fire
+    and that do not."""
+    bench = ScoreBench(dut, cocotb.RANDOM_SEED + 4)
+    bench.error_rate = 0.0
+    await bench.start()
+    await bench.load_codebooks()
+    # SQL injection only, so a request fires exactly when class 2 wins
+    bench.configure([0] * CLASSES, 1 << 2)
+    attack = [2]
+    valid = [0]
+    flow, other = 5, 9
+    cycles = []
+
+    for classes in (attack, valid):
+        # Check and end in one group, the end behind a merged switch
+        bench.segment(flow, init=True)
+        first = bench.token(classes)
+        cycles += [group(start=(flow, 1), lanes=[first]), None]
+        second = bench.token(classes)
+        check = bench.check()
+        bench.segment(flow)
+        third = bench.token(classes)
+        end = bench.marker()
+        cycles += [group(switch=(flow, 0, 1), lanes=[second, third],
+                         marks=[(check, 1, 0), (end, 2, 1)]), None]
+
+        # End in the next group, then in the group after
+        for gap in (0, 1):
+            bench.segment(flow, init=True)
+            first = bench.token(classes)
+            cycles += [group(start=(flow, 1), lanes=[first])]
+            second = bench.token(classes)
+            check = bench.check()
+            cycles += [group(lanes=[second], marks=[(check, 1, 0)])] + [None] * gap
+            bench.segment(flow)
+            third = bench.token(classes)
+            end = bench.marker()
+            cycles += [group(start=(flow, 0), lanes=[third], marks=[(end, 1, 0)]), None]
+
+        # Check, switch to another flow, back at the shortest spacing
+        bench.segment(flow, init=True)
+        first = bench.token(classes)
+        cycles += [group(start=(flow, 1), lanes=[first]), None]
+        second = bench.token(classes)
+        check = bench.check()
+        bench.segment(other, init=True)
+        third = bench.token(attack)
+        cycles += [group(switch=(other, 1, 1), lanes=[second, third], marks=[(check, 1, 0)])]
+        fourth = bench.token(attack)
+        cycles += [group(lanes=[fourth])]
+        end_other = bench.marker()
+        bench.segment(flow)
+        fifth = bench.token(classes)
+        end = bench.marker()
+        cycles += [group(switch=(flow, 0, 0), lanes=[fifth], marks=[(end_other, 0, 0), (end, 1, 1)]),
+                   None]
+
+        # Two checks of one request in one group, then in two later segments
+        bench.segment(flow, init=True)
+        first = bench.token(classes)
+        cycles += [group(start=(flow, 1), lanes=[first]), None]
+        second = bench.token(classes)
+        check = bench.check()
+        bench.segment(flow)
+        again = bench.check()
+        cycles += [group(switch=(flow, 0, 1), lanes=[second], marks=[(check, 1, 0), (again, 1, 1)]),
+                   None]
+        for later in (classes, attack):
+            bench.segment(flow)
+            token = bench.token(later)
+            check = bench.check()
+            cycles += [group(start=(flow, 0), lanes=[token], marks=[(check, 1, 0)]), None]
+        bench.segment(flow)
+        end = bench.marker()
+        cycles += [group(start=(flow, 0), marks=[(end, 0, 0)]), None]
+
+    await bench.drive(cycles)
+    await bench.finish()
+    assert bench.fired >= 5 and bench.held >= 8, f"{bench.fired} fired, {bench.held} held"

@@ -9,7 +9,7 @@ mode prove
 abc pdr
 
 [script]
-read_verilog -I . tjw_ram_sp.v tjw_ctx_slice.v gold_score.v
+read_verilog -I . tjw_ram_sp.v tjw_ctx_slice.v tjw_winner.v gold_score.v
 rename tjw_score gold_score
 read_verilog -I . gate_score.v
 rename tjw_score gate_score
@@ -22,6 +22,7 @@ opt -fast
 tjw_defs.vh @GOLD@/tjw_defs.vh
 tjw_ram_sp.v @GOLD@/tjw_ram_sp.v
 tjw_ctx_slice.v @GOLD@/tjw_ctx_slice.v
+tjw_winner.v @GOLD@/tjw_winner.v
 gold_score.v @GOLD@/tjw_score.v
 gate_score.v @GATE@/tjw_score.v
 score_miter.sv @PROOF@/score_miter.sv

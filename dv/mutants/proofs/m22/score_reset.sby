@@ -8,7 +8,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I. tjw_ram_sp.v tjw_ctx_slice.v tjw_score.v score_reset.sv --top score_reset
+read_slang -I. tjw_ram_sp.v tjw_ctx_slice.v tjw_winner.v tjw_score.v score_reset.sv --top score_reset
 prep -top score_reset
 memory -nomap
 opt -fast
@@ -17,5 +17,6 @@ opt -fast
 tjw_defs.vh @GATE@/tjw_defs.vh
 tjw_ram_sp.v @GATE@/tjw_ram_sp.v
 tjw_ctx_slice.v @GATE@/tjw_ctx_slice.v
+tjw_winner.v @GATE@/tjw_winner.v
 tjw_score.v @GATE@/tjw_score.v
 score_reset.sv @PROOF@/score_reset.sv
