@@ -17,6 +17,7 @@ tjw_waf_checker.sv
 tjw_split_beats.sv
 tjw_ctrl_cover.sv
 tjw_ctx_slice_cover.sv
+tjw_decision_cover.sv
 tjw_framer_cover.sv
 tjw_ingress_cover.sv
 tjw_lane_sched_cover.sv

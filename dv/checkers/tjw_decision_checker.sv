@@ -1,4 +1,4 @@
-// Assertions on the decision unit: record FIFO, credits, verdict stream and verdict order
+// Assertions on the decision unit: record FIFO, skipped records, credits, releases, verdict stream and order
 
 `include "tjw_defs.vh"
 
@@ -11,7 +11,7 @@ module tjw_decision_checker #(
     input logic rst_n,
 
     input logic [                         1:0] s_sr_valid,
-    // Only flow and request number are followed
+    // Only flow, request number, image, NO_DICT, SKIP and END are followed
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [`TJW_SR_W(FLOW_ID_WIDTH)-1:0] s_sr0,
     input logic [`TJW_SR_W(FLOW_ID_WIDTH)-1:0] s_sr1,
@@ -21,22 +21,47 @@ module tjw_decision_checker #(
     input logic                      m_axis_verdict_tready,
     input logic [`TJW_VERDICT_W-1:0] m_axis_verdict_tdata,
 
-    input logic credit_return,
-    input logic img_release,
-    input logic ev_verdict,
+    input logic [`TJW_CREDIT_RETURN_W-1:0] credit_return,
+    input logic [       `TJW_RELEASES-1:0] img_release,
+    input logic [       `TJW_RELEASES-1:0] img_release_image,
+    input logic                            ev_verdict,
+    input logic [                     1:0] ev_early_ended,
 
-    input logic [     PTR_W-1:0] write_ptr_reg,
-    input logic [     PTR_W-1:0] read_ptr_reg,
-    input logic [FIFO_DEPTH-1:0] read_select_reg,
-    input logic                  pop,
-    input logic                  fall_through
+    input logic [                   PTR_W-1:0] write_ptr_reg,
+    input logic [                   PTR_W-1:0] read_ptr_reg,
+    input logic [              FIFO_DEPTH-1:0] read_select_reg,
+    input logic                                pop,
+    input logic                                fall_through,
+    input logic [                         1:0] write_valid,
+    // Only SKIP of the first written record is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [`TJW_SR_W(FLOW_ID_WIDTH)-1:0] write_first
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam TAG_W = FLOW_ID_WIDTH + 16;
 
   wire [PTR_W-1:0] used = write_ptr_reg - read_ptr_reg;
+  wire [1:0] skip = s_sr_valid & {s_sr1[
+  `TJW_SR_SKIP(FLOW_ID_WIDTH)
+  ], s_sr0[
+  `TJW_SR_SKIP(FLOW_ID_WIDTH)
+  ]};
+  wire [1:0] verdicts = s_sr_valid & ~skip;
+  wire [`TJW_FLAG_W-1:0] flags0 = s_sr0[`TJW_SR_FLAGS(FLOW_ID_WIDTH)];
+  wire [`TJW_FLAG_W-1:0] flags1 = s_sr1[`TJW_SR_FLAGS(FLOW_ID_WIDTH)];
+  wire [1:0] skip_end = skip & {s_sr1[
+  `TJW_SR_END(FLOW_ID_WIDTH)
+  ], s_sr0[
+  `TJW_SR_END(FLOW_ID_WIDTH)
+  ]};
+  wire [1:0] skip_release = skip_end & ~{flags1[`TJW_FLAG_NO_DICT], flags0[`TJW_FLAG_NO_DICT]};
+  wire [1:0] skip_image = {
+    s_sr1[`TJW_SR_IMAGE(FLOW_ID_WIDTH)], s_sr0[`TJW_SR_IMAGE(FLOW_ID_WIDTH)]
+  };
   wire [PTR_W:0] arriving = {{PTR_W{1'b0}}, s_sr_valid[0]} + {{PTR_W{1'b0}}, s_sr_valid[1]};
   wire verdict_fire = m_axis_verdict_tvalid && m_axis_verdict_tready;
+  wire [`TJW_FLAG_W-1:0] verdict_flags = m_axis_verdict_tdata[`TJW_VD_FLAGS];
   wire [TAG_W-1:0] verdict_tag = {
     m_axis_verdict_tdata[FLOW_ID_WIDTH-1:0], m_axis_verdict_tdata[`TJW_VD_REQNUM]
   };
@@ -66,16 +91,50 @@ module tjw_decision_checker #(
   else $error("pop and fall-through in one cycle");
 
   a_fall_through_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) fall_through |-> used == '0 && s_sr_valid[0])
+  assert property (@(posedge clk) disable iff (!rst_n) fall_through |-> used == '0 && verdicts != '0)
   else $error("fall-through past a held record");
 
-  a_credit_per_take :
-  assert property (@(posedge clk) disable iff (!rst_n) take |=> credit_return)
-  else $error("record taken without a credit");
+  // Skipped records never enter the FIFO
+  a_skip_not_written0 :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid[0] |-> !write_first[
+  `TJW_SR_SKIP(FLOW_ID_WIDTH)
+  ])
+  else $error("skipped record written into the FIFO");
 
-  a_credit_only_take :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_return |-> $past(take))
-  else $error("credit without a record taken");
+  a_skip_not_written1 :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid[1] |-> !s_sr1[
+  `TJW_SR_SKIP(FLOW_ID_WIDTH)
+  ])
+  else $error("skipped record written into the FIFO");
+
+  a_writes_are_verdicts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {1'b0, write_valid[0]} + {1'b0, write_valid[1]} + {1'b0, fall_through} ==
+      {1'b0, verdicts[0]} + {1'b0, verdicts[1]})
+  else $error("verdict records written or passed on do not match those that arrived");
+
+  // Credits: one per record taken from the FIFO or falling through it, and
+  // one per skipped record, the cycle after
+  a_credit_count :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 credit_return == $past(
+      {1'b0, take} + {1'b0, skip[0]} + {1'b0, skip[1]}
+  ))
+  else $error("credits returned do not match the records taken and skipped");
+
+  // Releases: slots 0 and 1 for skipped ends, slot 2 for a verdict leaving
+  a_skip_release :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 img_release[1:0] == $past(
+      skip_release
+  ) && (img_release[1:0] & (img_release_image[1:0] ^ $past(
+      skip_image
+  ))) == 2'b00)
+  else $error("skipped end released the wrong image or none");
+
+  a_early_ended :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 ev_early_ended == $past(
+      {1'b0, skip_end[0]} + {1'b0, skip_end[1]}
+  ))
+  else $error("early ended count does not match the skipped ends");
 
   // Records in, less credits out, is what the FIFO holds plus this cycle's
   // credit
@@ -85,13 +144,13 @@ module tjw_decision_checker #(
     if (!rst_n) begin
       outstanding_reg <= '0;
     end else begin
-      outstanding_reg <= outstanding_reg + arriving - {{PTR_W{1'b0}}, credit_return};
+      outstanding_reg <= outstanding_reg + arriving - {{(PTR_W - 1) {1'b0}}, credit_return};
     end
   end
 
   a_credit_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-      outstanding_reg == {1'b0, used} + {{PTR_W{1'b0}}, credit_return})
+      outstanding_reg == {1'b0, used} + {{(PTR_W - 1) {1'b0}}, credit_return})
   else
     $error(
         "credit count off: %0d outstanding, %0d held, credit %0d",
@@ -128,7 +187,7 @@ module tjw_decision_checker #(
   a_reserved_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_verdict_tvalid |-> m_axis_verdict_tdata[47:37] == '0 &&
-      m_axis_verdict_tdata[127:74] == '0 && m_axis_verdict_tdata[15:FLOW_ID_WIDTH] == '0)
+      m_axis_verdict_tdata[127:75] == '0 && m_axis_verdict_tdata[15:FLOW_ID_WIDTH] == '0)
   else $error("verdict reserved bits set");
 
   a_event_per_verdict :
@@ -140,8 +199,13 @@ module tjw_decision_checker #(
   else $error("event without a verdict");
 
   a_release_with_verdict :
-  assert property (@(posedge clk) disable iff (!rst_n) img_release |-> ev_verdict)
+  assert property (@(posedge clk) disable iff (!rst_n) img_release[2] |-> ev_verdict)
   else $error("image released without a verdict");
+
+  a_release_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_fire && verdict_flags[`TJW_FLAG_EARLY] |=> !img_release[2])
+  else $error("early verdict released its image");
 
   // Verdict order: every record leaves once, in the order it came in, which
   // also keeps each flow's requests in order
@@ -166,11 +230,11 @@ module tjw_decision_checker #(
       if (verdict_fire && expect_valid) begin
         void'(order_queue.pop_front());
       end
-      if (s_sr_valid[0]) begin
+      if (verdicts[0]) begin
         order_queue.push_back(
             {s_sr0[`TJW_SR_FLOW(FLOW_ID_WIDTH)], s_sr0[`TJW_SR_REQNUM(FLOW_ID_WIDTH)]});
       end
-      if (s_sr_valid[1]) begin
+      if (verdicts[1]) begin
         order_queue.push_back(
             {s_sr1[`TJW_SR_FLOW(FLOW_ID_WIDTH)], s_sr1[`TJW_SR_REQNUM(FLOW_ID_WIDTH)]});
       end
@@ -231,10 +295,14 @@ bind tjw_decision tjw_decision_checker #(
     .m_axis_verdict_tdata (m_axis_verdict_tdata),
     .credit_return        (credit_return),
     .img_release          (img_release),
+    .img_release_image    (img_release_image),
     .ev_verdict           (ev_verdict),
+    .ev_early_ended       (ev_early_ended),
     .write_ptr_reg        (write_ptr_reg),
     .read_ptr_reg         (read_ptr_reg),
     .read_select_reg      (read_select_reg),
     .pop                  (pop),
-    .fall_through         (fall_through)
+    .fall_through         (fall_through),
+    .write_valid          (write_valid),
+    .write_first          (write_first)
 );

@@ -1,4 +1,4 @@
-// Assertions on the scoring unit: lane group rules, slice port and score records
+// Assertions on the scoring unit: lane group rules, slice port, score records and early verdicts
 
 `include "tjw_defs.vh"
 
@@ -17,8 +17,12 @@ module tjw_score_checker #(
     input logic [`TJW_GROUP_MARKERS*`TJW_MK_W-1:0] s_hit_mark,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                    s_hit_start,
+    input logic [               FLOW_ID_WIDTH-1:0] s_hit_flow,
+    input logic                                    s_hit_init,
     input logic                                    s_hit_switch,
     input logic [             `TJW_LANE_POS_W-1:0] s_hit_switch_pos,
+    input logic [               FLOW_ID_WIDTH-1:0] s_hit_switch_flow,
+    input logic                                    s_hit_switch_init,
 
     input logic [                         1:0] m_sr_valid,
     input logic [`TJW_SR_W(FLOW_ID_WIDTH)-1:0] m_sr0,
@@ -121,24 +125,130 @@ module tjw_score_checker #(
   c_saturated :
   cover property (@(posedge clk) disable iff (!rst_n) m_sr_valid[0] && saturated0);
 
+  // Judged records. A check record has END clear, and sends a verdict
+  // exactly when it carries EARLY, which only a check sets.
+  wire [`TJW_FLAG_W-1:0] flags[0:1];
+  wire [1:0] skip;
+  wire [1:0] ended;
+  wire [FLOW_ID_WIDTH-1:0] record_flow[0:1];
+
+  assign flags[0] = m_sr0[`TJW_SR_FLAGS(FLOW_ID_WIDTH)];
+  assign flags[1] = m_sr1[`TJW_SR_FLAGS(FLOW_ID_WIDTH)];
+  assign skip = {m_sr1[`TJW_SR_SKIP(FLOW_ID_WIDTH)], m_sr0[`TJW_SR_SKIP(FLOW_ID_WIDTH)]};
+  assign ended = {m_sr1[`TJW_SR_END(FLOW_ID_WIDTH)], m_sr0[`TJW_SR_END(FLOW_ID_WIDTH)]};
+  assign record_flow[0] = m_sr0[`TJW_SR_FLOW(FLOW_ID_WIDTH)];
+  assign record_flow[1] = m_sr1[`TJW_SR_FLOW(FLOW_ID_WIDTH)];
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < 2; slot = slot + 1) begin : g_record
+      a_early_is_check :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_sr_valid[slot] && flags[slot][`TJW_FLAG_EARLY] |-> !ended[slot] && !skip[slot])
+      else $error("record %0d: EARLY on a request end or a skipped record", slot);
+
+      a_check_skips :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_sr_valid[slot] && !ended[slot] |-> skip[slot] == !flags[slot][`TJW_FLAG_EARLY])
+      else $error("record %0d: check sends a verdict without EARLY", slot);
+
+      a_early_flags :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_sr_valid[slot] && flags[slot][`TJW_FLAG_EARLY] |-> flags[slot][5:0] == 6'd0)
+      else $error("record %0d: early verdict with a flag that only an end sets", slot);
+    end
+  endgenerate
+
+  // Exactly one verdict per request. We follow each flow's open request at
+  // the output, with the group's inits delayed to meet its records: a start
+  // with init opens the flow afresh before all of the group's records, and a
+  // switch with init before the first record behind the switch.
+  localparam FLOWS = 1 << FLOW_ID_WIDTH;
+
+  logic [DELAY-1:0] group_valid_reg;
+  logic [DELAY-1:0] start_init_reg;
+  logic [DELAY-1:0] switch_init_reg;
+  logic [FLOW_ID_WIDTH-1:0] flow_reg[0:DELAY-1];
+  logic [FLOW_ID_WIDTH-1:0] switch_flow_reg[0:DELAY-1];
+  logic [1:0] after_reg[0:DELAY-1];
+  logic sent_reg[0:FLOWS-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_valid_reg <= '0;
+      start_init_reg  <= '0;
+      switch_init_reg <= '0;
+    end else begin
+      group_valid_reg <= {group_valid_reg[DELAY-2:0], s_hit_valid};
+      start_init_reg <= {start_init_reg[DELAY-2:0], s_hit_valid && s_hit_start && s_hit_init};
+      switch_init_reg <= {
+        switch_init_reg[DELAY-2:0], s_hit_valid && s_hit_switch && s_hit_switch_init
+      };
+    end
+    flow_reg[0] <= s_hit_flow;
+    switch_flow_reg[0] <= s_hit_switch_flow;
+    after_reg[0] <= {after1, after0};
+    for (int stage = 1; stage < DELAY; stage++) begin
+      flow_reg[stage] <= flow_reg[stage-1];
+      switch_flow_reg[stage] <= switch_flow_reg[stage-1];
+      after_reg[stage] <= after_reg[stage-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    logic switch_open;
+    logic [FLOW_ID_WIDTH-1:0] flow;
+    if (!rst_n) begin
+      for (int index = 0; index < FLOWS; index++) sent_reg[index] = 1'b0;
+    end else if (group_valid_reg[DELAY-1]) begin
+      switch_open = switch_init_reg[DELAY-1];
+      if (start_init_reg[DELAY-1]) sent_reg[flow_reg[DELAY-1]] = 1'b0;
+      for (int number = 0; number < 2; number++) begin
+        if (switch_open && after_reg[DELAY-1][number]) begin
+          sent_reg[switch_flow_reg[DELAY-1]] = 1'b0;
+          switch_open = 1'b0;
+        end
+        if (m_sr_valid[number]) begin
+          flow = record_flow[number];
+          if (!skip[number]) begin
+            a_one_verdict :
+            assert (!sent_reg[flow])
+            else $error("flow %0h: a second verdict for one request", flow);
+            sent_reg[flow] = !ended[number];
+          end else if (ended[number]) begin
+            a_end_after_early :
+            assert (sent_reg[flow])
+            else $error("flow %0h: request end skipped without an early verdict", flow);
+            sent_reg[flow] = 1'b0;
+          end
+        end
+      end
+      if (switch_open) sent_reg[switch_flow_reg[DELAY-1]] = 1'b0;
+    end
+  end
+
 endmodule
 
 bind tjw_score tjw_score_checker #(
     .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
     .LANES        (LANES)
 ) u_score_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .s_hit_valid     (s_hit_valid),
-    .s_hit_lane_valid(s_hit_lane_valid),
-    .s_hit_mark_valid(s_hit_mark_valid),
-    .s_hit_mark      (s_hit_mark),
-    .s_hit_start     (s_hit_start),
-    .s_hit_switch    (s_hit_switch),
-    .s_hit_switch_pos(s_hit_switch_pos),
-    .m_sr_valid      (m_sr_valid),
-    .m_sr0           (m_sr0),
-    .m_sr1           (m_sr1),
-    .lookup_valid    (lookup1_reg),
-    .lookup_ready    (lookup_ready)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_hit_valid      (s_hit_valid),
+    .s_hit_lane_valid (s_hit_lane_valid),
+    .s_hit_mark_valid (s_hit_mark_valid),
+    .s_hit_mark       (s_hit_mark),
+    .s_hit_start      (s_hit_start),
+    .s_hit_flow       (s_hit_flow),
+    .s_hit_init       (s_hit_init),
+    .s_hit_switch     (s_hit_switch),
+    .s_hit_switch_pos (s_hit_switch_pos),
+    .s_hit_switch_flow(s_hit_switch_flow),
+    .s_hit_switch_init(s_hit_switch_init),
+    .m_sr_valid       (m_sr_valid),
+    .m_sr0            (m_sr0),
+    .m_sr1            (m_sr1),
+    .lookup_valid     (lookup1_reg),
+    .lookup_ready     (lookup_ready)
 );

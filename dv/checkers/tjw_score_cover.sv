@@ -32,6 +32,68 @@ module tjw_score_cover #(
   cover property (@(posedge clk) disable iff (!rst_n)
       m_sr_valid[0] && flags0[`TJW_FLAG_SATURATED] || m_sr_valid[1] && flags1[`TJW_FLAG_SATURATED]);
 
+  // Checks, and the end of a checked request in the same group, the next
+  // group and the group after
+  localparam TAG_W = FLOW_ID_WIDTH + 16;
+
+  wire [TAG_W-1:0] tag0 = {
+    m_sr0[`TJW_SR_FLOW(FLOW_ID_WIDTH)], m_sr0[`TJW_SR_REQNUM(FLOW_ID_WIDTH)]
+  };
+  wire [TAG_W-1:0] tag1 = {
+    m_sr1[`TJW_SR_FLOW(FLOW_ID_WIDTH)], m_sr1[`TJW_SR_REQNUM(FLOW_ID_WIDTH)]
+  };
+  wire [1:0] check = m_sr_valid & ~{m_sr1[
+  `TJW_SR_END(FLOW_ID_WIDTH)
+  ], m_sr0[
+  `TJW_SR_END(FLOW_ID_WIDTH)
+  ]};
+  wire [1:0] ended = m_sr_valid & {m_sr1[
+  `TJW_SR_END(FLOW_ID_WIDTH)
+  ], m_sr0[
+  `TJW_SR_END(FLOW_ID_WIDTH)
+  ]};
+  wire [1:0] skip = {m_sr1[`TJW_SR_SKIP(FLOW_ID_WIDTH)], m_sr0[`TJW_SR_SKIP(FLOW_ID_WIDTH)]};
+
+  logic [1:0] checked_reg;
+  logic [TAG_W-1:0] checked_tag_reg[0:1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      checked_reg <= 2'b00;
+    end else begin
+      checked_reg <= {checked_reg[0], |check};
+    end
+    checked_tag_reg[0] <= check[1] ? tag1 : tag0;
+    checked_tag_reg[1] <= checked_tag_reg[0];
+  end
+
+  c_check_fires :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      check[0] && flags0[`TJW_FLAG_EARLY] || check[1] && flags1[`TJW_FLAG_EARLY]);
+
+  c_check_held :
+  cover property (@(posedge clk) disable iff (!rst_n) |(check & skip));
+
+  c_check_end_same_group :
+  cover property (@(posedge clk) disable iff (!rst_n) check[0] && ended[1] && tag0 == tag1);
+
+  c_check_end_next_group :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      checked_reg[0] && (ended[0] && tag0 == checked_tag_reg[0] ||
+      ended[1] && tag1 == checked_tag_reg[0]));
+
+  c_check_end_group_after :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      checked_reg[1] && (ended[0] && tag0 == checked_tag_reg[1] ||
+      ended[1] && tag1 == checked_tag_reg[1]));
+
+  c_skipped_end_after_fire_same_group :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      check[0] && flags0[`TJW_FLAG_EARLY] && ended[1] && skip[1] && tag0 == tag1);
+
+  c_two_checks_one_group :
+  cover property (@(posedge clk) disable iff (!rst_n) check == 2'b11 && tag0 == tag1);
+
   c_segment_start_spacing :
   cover property (@(posedge clk) disable iff (!rst_n)
       s_hit_valid && (s_hit_start || s_hit_switch) ##2 s_hit_valid && (s_hit_start || s_hit_switch));

@@ -1,4 +1,4 @@
-// Verdict order proof harness for tjw_decision at four flows and a four-record FIFO
+// Verdict order and credit proof harness for tjw_decision at four flows and a four-record FIFO
 
 `include "tjw_defs.vh"
 
@@ -8,9 +8,9 @@ module tjw_decision_proof (
     input wire [1:0] offer,
     input wire [`TJW_SR_W(2)-1:0] record0,
     input wire [`TJW_SR_W(2)-1:0] record1,
-    input wire [`TJW_SCORES_W-1:0] thresh,
     input wire tready,
-    input wire pick
+    input wire pick,
+    input wire pick_slot
 );
 
   localparam FLOW_ID_WIDTH = 2;
@@ -38,16 +38,23 @@ module tjw_decision_proof (
   reg [2:0] credits;
   wire [1:0] count = {1'b0, offer} > {1'b0, credits} ? credits[1:0] : offer;
   wire [1:0] valid = count == 2'd0 ? 2'b00 : count == 2'd1 ? 2'b01 : 2'b11;
-  wire credit_return;
+  wire [1:0] credit_return;
+
+  // Records that send a verdict; skipped ones may come in any mix
+  wire skip0 = record0[`TJW_SR_SKIP(FLOW_ID_WIDTH)];
+  wire skip1 = record1[`TJW_SR_SKIP(FLOW_ID_WIDTH)];
+  wire [1:0] verdicts = valid & ~{skip1, skip0};
+  wire [1:0] verdict_count = {1'b0, verdicts[0]} + {1'b0, verdicts[1]};
 
   always @(*) begin
     assume (offer != 2'd3);
   end
 
-  // One record, picked freely, is marked by bit 0 of its request number and
-  // every other record has it clear. The record must leave exactly when the
-  // records that entered before it have left. As the pick is free, this
-  // holds for every record, so records leave once each and in order.
+  // One verdict record, picked freely, is marked by bit 0 of its request
+  // number and every other record has it clear. It must leave exactly when
+  // the verdict records that entered before it have left. As the pick is
+  // free, this holds for every record, so verdicts leave once each and in
+  // order, and no skipped record ever leaves.
   reg [1:0] picked_reg;
   reg [3:0] ahead_reg;
   reg [3:0] held_reg;
@@ -56,8 +63,9 @@ module tjw_decision_proof (
   localparam INSIDE = 2'd1;
   localparam LEFT = 2'd2;
 
-  wire pick_now = pick && picked_reg == WAITING && count != 2'd0;
-  wire pick_second = pick_now && count == 2'd2 && record0[0];
+  wire pick_first = pick && picked_reg == WAITING && !pick_slot && verdicts[0];
+  wire pick_second = pick && picked_reg == WAITING && pick_slot && verdicts[1];
+  wire pick_now = pick_first || pick_second;
 
   function [SR_W-1:0] mark;
     input [SR_W-1:0] record;
@@ -81,9 +89,8 @@ module tjw_decision_proof (
       .clk                  (clk),
       .rst_n                (rst_n),
       .s_sr_valid           (valid),
-      .s_sr0                (mark(record0, pick_now && !pick_second)),
+      .s_sr0                (mark(record0, pick_first)),
       .s_sr1                (mark(record1, pick_second)),
-      .cfg_thresh           (thresh),
       .m_axis_verdict_tvalid(tvalid),
       .m_axis_verdict_tready(tready),
       .m_axis_verdict_tdata (tdata),
@@ -93,7 +100,8 @@ module tjw_decision_proof (
       .ev_verdict           (),
       .ev_verdict_class     (),
       .ev_verdict_attack    (),
-      .ev_verdict_flags     ()
+      .ev_verdict_flags     (),
+      .ev_early_ended       ()
   );
 
   wire [2:0] fifo_used = dut.write_ptr_reg - dut.read_ptr_reg;
@@ -109,11 +117,11 @@ module tjw_decision_proof (
       held_reg    <= 4'd0;
       stalled_reg <= 4'd0;
     end else begin
-      credits  <= credits - {1'b0, count} + {2'b0, credit_return};
-      held_reg <= held_reg + {2'b0, count} - {3'b0, fire};
+      credits  <= credits - {1'b0, count} + {1'b0, credit_return};
+      held_reg <= held_reg + {2'b0, verdict_count} - {3'b0, fire};
       if (pick_now) begin
         picked_reg <= INSIDE;
-        ahead_reg  <= held_reg - {3'b0, fire} + {3'b0, pick_second};
+        ahead_reg  <= held_reg - {3'b0, fire} + {3'b0, pick_second && verdicts[0]};
       end else if (picked_reg == INSIDE && fire) begin
         if (ahead_reg == 4'd0) begin
           picked_reg <= LEFT;
@@ -138,7 +146,7 @@ module tjw_decision_proof (
       assert (credits <= DEPTH);
 
       // Every credit not held upstream sits in the FIFO or is on its way back
-      assert ({1'b0, credits} + {1'b0, fifo_used} + {3'b0, credit_return} == DEPTH);
+      assert ({1'b0, credits} + {1'b0, fifo_used} + {2'b0, credit_return} == DEPTH);
       assert (stalled_reg < PROGRESS_LIMIT);
       if (held_reg == 4'd0) begin
         assert (!tvalid);
@@ -152,7 +160,12 @@ module tjw_decision_proof (
       cover (picked_reg == LEFT && held_reg == DEPTH + PATH);
 
       // A record falls through while the second of its pair is written
-      cover (dut.fall_through && valid == 2'b11);
+      cover (dut.fall_through && verdicts == 2'b11);
+
+      // A verdict falls through behind a skipped record, and three credits
+      // come back in one cycle
+      cover (dut.fall_through && valid == 2'b11 && verdicts == 2'b10);
+      cover (credit_return == 2'd3);
     end
   end
 
