@@ -7,7 +7,7 @@ from tjw_normalize import decode_step3, fold, normalize_run
 BEAT_BYTES = 32
 MARKERS = 4
 SECTION_BITS = 3
-MARK_BITS = 33
+MARK_BITS = 34
 POSITION_MASK = 0x3F
 FLAG_ENCODED = 1 << 9
 SEP = 0
