@@ -339,7 +339,7 @@ module tjw_normalizer #(
   wire [BYTES-1:0] scan_run_break;
   wire [BYTES-1:0] scan_escape_one;
   wire [BYTES-1:0] scan_escape_two;
-  wire [ TAIL-1:0] scan_level_one_hex;
+  wire [    6-1:0] scan_level_one_hex;
 
   tjw_normalizer_scan u_scan (
       .in_section   (packed_section),
@@ -365,7 +365,7 @@ module tjw_normalizer #(
   reg [        BYTES-1:0] x_run_break_reg;
   reg [        BYTES-1:0] x_escape_one_reg;
   reg [        BYTES-1:0] x_escape_two_reg;
-  reg [         TAIL-1:0] x_level_one_hex_reg;
+  reg [            6-1:0] x_level_one_hex_reg;
   reg                     x_nested_reg;
   reg [      MARKERS-1:0] x_mark_valid_reg;
   reg [ MARKERS*MK_W-1:0] x_mark_reg;
@@ -464,7 +464,7 @@ module tjw_normalizer #(
   reg [TAIL*TAG_W-1:0] h_first_tag_reg;
   reg [TAIL-1:0] h_first_break_reg;
   reg [TAIL-1:0] h_first_one_reg;
-  reg [TAIL-1:0] h_first_hex_reg;
+  reg [6-1:0] h_first_hex_reg;
   reg [TAIL*4-1:0] h_first_value_reg;
   reg [TAIL*8-1:0] h_window_data_reg;
   reg [TAIL*TAG_W-1:0] h_window_tag_reg;

@@ -20,7 +20,7 @@ module tjw_normalizer_decode #(
     input wire [  `TJW_SEC_W-1:0] in_first_section,
     input wire [           8-1:0] in_run_break,
     input wire [           8-1:0] in_escape_one,
-    input wire [           8-1:0] in_level_one_hex,
+    input wire [           6-1:0] in_level_one_hex,
     input wire [         8*4-1:0] in_value,
     input wire [         8*8-1:0] in_window_data,
     input wire [         8*8-1:0] in_window_tag,
@@ -123,26 +123,40 @@ module tjw_normalizer_decode #(
     end
   end
 
-  // Level-1 escapes that start in the tail
+  // Escapes that start in the tail. The beat's level-1 results come from the
+  // scan stage.
+  wire [TAIL-1:0] tail_one;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Level-1 hex flags only feed the level-2 test
+  wire [TAIL-1:0] tail_one_hex;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TAIL-1:0] two;
+
+  tjw_normalizer_escape #(
+      .LANES(TAIL)
+  ) u_escape (
+      .tag          (row_tag[(TAIL+2)*TAG_W-1:0]),
+      .run_break    (row_break[TAIL+6-1:0]),
+      .open         ({TAIL{hold_open}}),
+      .nested       (nested),
+      .next_one     (in_escape_one[5:0]),
+      .next_one_hex (in_level_one_hex),
+      .level_one    (tail_one),
+      .level_one_hex(tail_one_hex),
+      .level_two    (two)
+  );
+
+  // Level-1 values of the row, and the tail's decoded bytes
   reg [ROW+8-1:0] one;
-  reg [ROW+8-1:0] one_hex;
   reg [(ROW+8)*4-1:0] value;
-  reg [ROW+8-1:0] broken;
-  reg [TAIL-1:0] one_percent;
+  reg [TAIL-1:0] consumed;
+  reg [3:0] high;
+  reg [3:0] low;
 
   always @* begin
-    one = {8'd0, in_escape_one, {TAIL{1'b0}}};
-    one_hex = {8'd0, in_level_one_hex, {TAIL{1'b0}}};
+    one   = {8'd0, in_escape_one, tail_one};
     value = {32'd0, in_value, {(TAIL * 4) {1'b0}}};
-    broken = {8'hFF, row_break};
     for (t = 0; t < TAIL; t = t + 1) begin
-      one[t] = row_tag[t*TAG_W+TAG_PERCENT] && hold_open && row_tag[(t+1)*TAG_W+TAG_HEX] &&
-          row_tag[(t+2)*TAG_W+TAG_HEX] && !row_break[t+1] && !row_break[t+2];
-      one_hex[t] = one[t] ? ((row_tag[(t+1)*TAG_W+TAG_THREE] && row_tag[(t+2)*TAG_W+TAG_DECIMAL]) ||
-          (row_tag[(t+1)*TAG_W+TAG_FOUR_SIX] && row_tag[(t+2)*TAG_W+TAG_ONE_SIX])) :
-          row_tag[t*TAG_W+TAG_HEX];
-      one_percent[t] = row_tag[t*TAG_W+TAG_PERCENT] &&
-          (!one[t] || (row_tag[(t+1)*TAG_W+TAG_TWO] && row_tag[(t+2)*TAG_W+TAG_FIVE]));
       if (one[t]) begin
         value[t*4+:4] = row_data[(t+2)*8+:4] + (row_tag[(t+1)*TAG_W+TAG_THREE] ? 4'd0 : 4'd9);
       end else begin
@@ -151,32 +165,9 @@ module tjw_normalizer_decode #(
     end
   end
 
-  // Level-2 escapes that start in the tail, and the tail's decoded bytes
-  reg [TAIL-1:0] two;
-  reg [TAIL-1:0] consumed;
-  reg [3:0] high;
-  reg [3:0] low;
-
   always @* begin
     consumed = {TAIL{1'b0}};
     for (t = 0; t < TAIL; t = t + 1) begin
-      two[t] = 1'b0;
-      if (nested && one_percent[t] && hold_open) begin
-        if (!one[t]) begin
-          if (!one[t+1]) begin
-            two[t] = one_hex[t+1] && one_hex[t+2] && !broken[t+1] && !broken[t+2];
-          end else begin
-            two[t] = one_hex[t+1] && one_hex[t+4] && !broken[t+1] && !broken[t+4];
-          end
-        end else begin
-          if (!one[t+3]) begin
-            two[t] = one_hex[t+3] && one_hex[t+4] && !broken[t+3] && !broken[t+4];
-          end else begin
-            two[t] = one_hex[t+3] && one_hex[t+6] && !broken[t+3] && !broken[t+6];
-          end
-        end
-      end
-
       high = one[t] ? value[(t+3)*4+:4] : value[(t+1)*4+:4];
       case ({
         one[t], one[t] ? one[t+3] : one[t+1]

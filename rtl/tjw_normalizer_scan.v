@@ -1,9 +1,6 @@
 // Run breaks and the escapes that lie wholly inside one compacted beat.
-// Level-1 escapes are found from the byte classes alone. A level-2 escape
-// starts at a level-1 '%' and takes the next two level-1 bytes, each one raw
-// byte or one level-1 escape, so its digits lie at one of four offsets and
-// we check all four at every lane. Escapes that a beat end cuts are left to
-// the decode stage, which sees the held bytes.
+// Escapes that a beat end cuts are left to the decode stage, which sees the
+// held bytes.
 
 `include "tjw_defs.vh"
 
@@ -15,9 +12,9 @@ module tjw_normalizer_scan (
     input  wire                                  nested,
     output reg  [             `TJW_BEAT_BYTES:0] mark_at,
     output reg  [           `TJW_BEAT_BYTES-1:0] run_break,
-    output reg  [           `TJW_BEAT_BYTES-1:0] escape_one,
-    output reg  [           `TJW_BEAT_BYTES-1:0] escape_two,
-    output reg  [                         8-1:0] level_one_hex
+    output wire [           `TJW_BEAT_BYTES-1:0] escape_one,
+    output wire [           `TJW_BEAT_BYTES-1:0] escape_two,
+    output wire [                         6-1:0] level_one_hex
 );
 
   localparam BYTES = `TJW_BEAT_BYTES;
@@ -25,32 +22,17 @@ module tjw_normalizer_scan (
   localparam POS_W = `TJW_POS_W;
   localparam MK_W = `TJW_MK_W;
   localparam TAG_W = 8;
-  localparam PAD = 8;
+  localparam PAD = 6;
 
-  // Byte classes
-  localparam TAG_PERCENT = 0;
-  localparam TAG_HEX = 1;
-  localparam TAG_TWO = 2;
-  localparam TAG_FIVE = 3;
-  localparam TAG_THREE = 4;
-  localparam TAG_FOUR_SIX = 5;
-  localparam TAG_DECIMAL = 6;
-  localparam TAG_ONE_SIX = 7;
-
-  reg     [(BYTES+PAD)*TAG_W-1:0] tag;
-  reg     [        BYTES+PAD-1:0] broken;
-  reg     [        BYTES+PAD-1:0] one;
-  reg     [        BYTES+PAD-1:0] one_hex;
-  reg     [            BYTES-1:0] one_percent;
-  reg     [            POS_W-1:0] mark_pos;
-  reg                             decoded_hex;
-  reg                             decoded_percent;
-  integer                         k;
-  integer                         m;
+  reg     [(BYTES+2)*TAG_W-1:0] tag;
+  reg     [      BYTES+PAD-1:0] broken;
+  reg     [          POS_W-1:0] mark_pos;
+  integer                       k;
+  integer                       m;
 
   // Lanes past the beat read as no byte and a break
   always @* begin
-    tag = {{(PAD * TAG_W) {1'b0}}, in_tag};
+    tag = {{(2 * TAG_W) {1'b0}}, in_tag};
 
     mark_at = {(BYTES + 1) {1'b0}};
     for (m = 0; m < `TJW_MARKERS; m = m + 1) begin
@@ -68,43 +50,34 @@ module tjw_normalizer_scan (
     run_break = broken[BYTES-1:0];
   end
 
-  // Level 1
-  always @* begin
-    one     = {(BYTES + PAD) {1'b0}};
-    one_hex = {(BYTES + PAD) {1'b0}};
-    for (k = 0; k < BYTES; k = k + 1) begin
-      one[k] = tag[k*TAG_W+TAG_PERCENT] && (in_section[k*SEC_W+:SEC_W] != `TJW_SEC_SEP) &&
-          tag[(k+1)*TAG_W+TAG_HEX] && tag[(k+2)*TAG_W+TAG_HEX] && !broken[k+1] && !broken[k+2];
-      decoded_hex = (tag[(k+1)*TAG_W+TAG_THREE] && tag[(k+2)*TAG_W+TAG_DECIMAL]) ||
-          (tag[(k+1)*TAG_W+TAG_FOUR_SIX] && tag[(k+2)*TAG_W+TAG_ONE_SIX]);
-      decoded_percent = tag[(k+1)*TAG_W+TAG_TWO] && tag[(k+2)*TAG_W+TAG_FIVE];
-      one_hex[k] = one[k] ? decoded_hex : tag[k*TAG_W+TAG_HEX];
-      one_percent[k] = tag[k*TAG_W+TAG_PERCENT] && (!one[k] || decoded_percent);
-    end
-    escape_one    = one[BYTES-1:0];
-    level_one_hex = one_hex[7:0];
-  end
+  // Escapes, with nothing after the beat
+  wire [BYTES-1:0] open;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the first six lanes' level-1 hex flags leave the beat
+  wire [BYTES-1:0] one_hex;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Level 2, by where the first level-1 byte and the second one end
-  always @* begin
-    for (k = 0; k < BYTES; k = k + 1) begin
-      escape_two[k] = 1'b0;
-      if (nested && one_percent[k] && (in_section[k*SEC_W+:SEC_W] != `TJW_SEC_SEP)) begin
-        if (!one[k]) begin
-          if (!one[k+1]) begin
-            escape_two[k] = one_hex[k+1] && one_hex[k+2] && !broken[k+1] && !broken[k+2];
-          end else begin
-            escape_two[k] = one_hex[k+1] && one_hex[k+4] && !broken[k+1] && !broken[k+4];
-          end
-        end else begin
-          if (!one[k+3]) begin
-            escape_two[k] = one_hex[k+3] && one_hex[k+4] && !broken[k+3] && !broken[k+4];
-          end else begin
-            escape_two[k] = one_hex[k+3] && one_hex[k+6] && !broken[k+3] && !broken[k+6];
-          end
-        end
-      end
+  genvar lane;
+  generate
+    for (lane = 0; lane < BYTES; lane = lane + 1) begin : g_open
+      assign open[lane] = in_section[lane*SEC_W+:SEC_W] != `TJW_SEC_SEP;
     end
-  end
+  endgenerate
+
+  tjw_normalizer_escape #(
+      .LANES(BYTES)
+  ) u_escape (
+      .tag          (tag),
+      .run_break    (broken),
+      .open         (open),
+      .nested       (nested),
+      .next_one     (6'd0),
+      .next_one_hex (6'd0),
+      .level_one    (escape_one),
+      .level_one_hex(one_hex),
+      .level_two    (escape_two)
+  );
+
+  assign level_one_hex = one_hex[5:0];
 
 endmodule
