@@ -191,6 +191,64 @@ class Expected:
         return self.done + max(0, sure - stream.slack), self.done + sure
 
 
+class Segment:
+    """One input segment of a flow: its beats (chunks for the back half) and what the output
+    must show of it."""
+
+    def __init__(self, flow, beats, init, close, expected):
+        self.flow = flow
+        self.beats = beats
+        self.init = init
+        self.close = close
+        self.expected = expected
+
+
+class FlowSource:
+    """Requests of one flow and the stream they must give. A testbench adds the bytes and
+    request ends, and says in new_stream and new_request what a new life and a new request
+    start with."""
+
+    def __init__(self, rng, flow, norm_ctrl):
+        self.rng = rng
+        self.flow = flow
+        self.norm_ctrl = norm_ctrl
+        self.stream = None
+        self.reqnum = rng.getrandbits(16)
+        self.restart()
+
+    def new_stream(self):
+        raise NotImplementedError
+
+    def new_request(self):
+        raise NotImplementedError
+
+    def restart(self):
+        """Start a new life of the flow: its next segment has init, and a held tail is lost."""
+        if self.stream is not None:
+            self.stream.abandon()
+        self.stream = self.new_stream()
+        self.started = False
+        self.queue = []
+        self.new_request()
+
+    def end_request(self, marks, position, flags):
+        """End the open request with a marker at position."""
+        marks.append((position, self.reqnum, self.image, flags))
+        self.stream.end(self.reqnum, self.image, flags)
+        self.reqnum = (self.reqnum + 1) & 0xFFFF
+        self.new_request()
+
+    def segment(self, beats, close=False):
+        """Turn built beats into a segment with the expected output at its end."""
+        init = not self.started
+        self.started = True
+        segment = Segment(self.flow, beats, init, close,
+                          Expected(self.flow, init, close, self.stream))
+        if close:
+            self.restart()
+        return segment
+
+
 class Checker:
     """Parses output beats into segments and compares each with the next expected segment.
 

@@ -9,8 +9,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from tjw_framing import BODY, DROP, HDR, LINE, QUERY, SEP, URI
 from tjw_norm_stream import (BEAT_BYTES, FLAG_ENCODED, MARK_BITS, MARKERS, SECTION_BITS, Checker,
-                             Expected, Stream, escape_piece, front_decoder, numeric_reference,
-                             sample, step3_piece)
+                             Expected, FlowSource, Segment, Stream, escape_piece, front_decoder,
+                             numeric_reference, sample, step3_piece)
 from tjw_normalize import normalize_run
 
 HEX = b"0123456789abcdefABCDEF"
@@ -47,41 +47,18 @@ class Beat:
         return fields
 
 
-class Segment:
-    def __init__(self, flow, beats, init, close, expected):
-        self.flow = flow
-        self.beats = beats
-        self.init = init
-        self.close = close
-        self.expected = expected
-
-
-class FlowSource:
+class ByteSource(FlowSource):
     """Byte stream of one flow: requests of runs of one section, cut into beats on demand."""
 
-    def __init__(self, rng, flow, norm_ctrl):
-        self.rng = rng
-        self.flow = flow
-        self.norm_ctrl = norm_ctrl
-        self.stream = None
-        self.reqnum = rng.getrandbits(16)
-        self.restart()
+    def new_stream(self):
+        slack = FRONT_TAIL + BACK_TAIL if self.norm_ctrl else 0
+        return Stream(front_decoder(self.norm_ctrl), slack)
 
     def new_request(self):
         self.open = False
         self.has_text = False
         self.image = self.rng.getrandbits(1)
         self.no_dict = int(self.rng.random() < 0.2)
-
-    def restart(self):
-        """Start a new life of the flow: its next segment has init, and a held tail is lost."""
-        if self.stream is not None:
-            self.stream.abandon()
-        slack = FRONT_TAIL + BACK_TAIL if self.norm_ctrl else 0
-        self.stream = Stream(front_decoder(self.norm_ctrl), slack)
-        self.started = False
-        self.queue = []
-        self.new_request()
 
     def run(self, style):
         """Queue one run of bytes of one section."""
@@ -143,10 +120,7 @@ class FlowSource:
         """End the open request after the first position lanes of the beat."""
         if flags is None:
             flags = self.rng.getrandbits(9)
-        beat.marks.append((position, self.reqnum, self.image, flags))
-        self.stream.end(self.reqnum, self.image, flags)
-        self.reqnum = (self.reqnum + 1) & 0xFFFF
-        self.new_request()
+        self.end_request(beat.marks, position, flags)
 
     def can_end(self, beat):
         return self.has_text and len(beat.marks) < MARKERS
@@ -174,16 +148,6 @@ class FlowSource:
                        [position for position, *_ in beat.marks] + [0])
             self.mark(beat, rng.randint(last, BEAT_BYTES))
         return beat
-
-    def segment(self, beats, close=False):
-        """Turn built beats into a segment with the expected output at its end."""
-        init = not self.started
-        self.started = True
-        segment = Segment(self.flow, beats, init, close,
-                          Expected(self.flow, init, close, self.stream))
-        if close:
-            self.restart()
-        return segment
 
 
 PROFILES = {
@@ -221,7 +185,7 @@ class Harness:
 
     def source(self, flow):
         if flow not in self.sources:
-            self.sources[flow] = FlowSource(self.rng, flow, self.norm_ctrl)
+            self.sources[flow] = ByteSource(self.rng, flow, self.norm_ctrl)
         return self.sources[flow]
 
     def add(self, segment):

@@ -8,7 +8,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from tjw_framing import BODY, HDR, LINE, QUERY, SEP, URI
 from tjw_norm_stream import (FLAG_ENCODED, LETTERS, MARK_BITS, MARKERS, NAMED, SECTION_BITS,
-                             Checker, Expected, Stream, back_decoder, near_overlong,
+                             Checker, FlowSource, Stream, back_decoder, near_overlong,
                              numeric_reference, overlong, sample, step3_piece)
 
 IN_LANES = 40
@@ -52,35 +52,15 @@ class Chunk:
         return fields
 
 
-class Segment:
-    def __init__(self, flow, chunks, init, close, expected):
-        self.flow = flow
-        self.chunks = chunks
-        self.init = init
-        self.close = close
-        self.expected = expected
-
-
-class Source:
+class Source(FlowSource):
     """One flow's requests, as chunks of bytes after percent-decoding."""
 
     def __init__(self, rng, flow, norm_ctrl):
-        self.rng = rng
-        self.flow = flow
-        self.norm_ctrl = norm_ctrl
-        self.reqnum = rng.getrandbits(16)
-        self.queue = []
         self.encoded_kinds = set()
-        self.restart()
+        super().__init__(rng, flow, norm_ctrl)
 
-    def restart(self):
-        """Start a new life of the flow: its next segment has init."""
-        if hasattr(self, "stream"):
-            self.stream.abandon()
-        self.stream = Stream(back_decoder(self.norm_ctrl), TAIL if self.norm_ctrl & 6 else 0)
-        self.started = False
-        self.queue = []
-        self.new_request()
+    def new_stream(self):
+        return Stream(back_decoder(self.norm_ctrl), TAIL if self.norm_ctrl & 6 else 0)
 
     def new_request(self):
         self.open = False
@@ -98,12 +78,9 @@ class Source:
     def mark(self, chunk, flags=None):
         if flags is None:
             flags = self.rng.getrandbits(10)
-        chunk.marks.append((len(chunk.lanes), self.reqnum, self.image, flags))
         self.stream.end_run()
         self.encoded_kinds.add((flags >> 9 & 1, int(self.stream.encoded)))
-        self.stream.end(self.reqnum, self.image, flags)
-        self.reqnum = (self.reqnum + 1) & 0xFFFF
-        self.new_request()
+        self.end_request(chunk.marks, len(chunk.lanes), flags)
 
     def refill(self):
         rng = self.rng
@@ -130,15 +107,6 @@ class Source:
         if close and self.open:
             self.mark(chunk)
         return chunk
-
-    def segment(self, chunks, close=False):
-        init = not self.started
-        self.started = True
-        segment = Segment(self.flow, chunks, init, close,
-                          Expected(self.flow, init, close, self.stream))
-        if close:
-            self.restart()
-        return segment
 
 
 class Harness:
@@ -192,14 +160,14 @@ class Harness:
             if segment.init:
                 order[segment.flow] = []
             order.setdefault(segment.flow, []).extend((segment, index)
-                                                      for index in range(len(segment.chunks)))
+                                                      for index in range(len(segment.beats)))
         for chunks in order.values():
             for place, (segment, index) in enumerate(chunks):
-                chunk = segment.chunks[index]
+                chunk = segment.beats[index]
                 section = None
                 if not chunk.marks or chunk.marks[-1][0] < len(chunk.lanes):
                     for later, later_index in chunks[place + 1:]:
-                        following = later.chunks[later_index]
+                        following = later.beats[later_index]
                         if following.marks and following.marks[0][0] == 0:
                             break
                         if following.lanes:
@@ -209,19 +177,19 @@ class Harness:
                     continue
                 chunk.hold = section
                 expected = segment.expected
-                if index == len(segment.chunks) - 1 and expected.raw and \
+                if index == len(segment.beats) - 1 and expected.raw and \
                         section != expected.section:
                     expected.run_ended = True
 
     def drive(self, segment, index):
         dut = self.dut
-        for name, value in segment.chunks[index].encode(self.rng).items():
+        for name, value in segment.beats[index].encode(self.rng).items():
             getattr(dut, "s_chunk_" + name).value = value
         dut.s_chunk_flow.value = segment.flow
         dut.s_chunk_first.value = int(index == 0)
-        dut.s_chunk_last.value = int(index == len(segment.chunks) - 1)
+        dut.s_chunk_last.value = int(index == len(segment.beats) - 1)
         dut.s_chunk_init.value = int(index == 0 and segment.init)
-        dut.s_chunk_close.value = int(index == len(segment.chunks) - 1 and segment.close)
+        dut.s_chunk_close.value = int(index == len(segment.beats) - 1 and segment.close)
         dut.s_chunk_valid.value = 1
 
     async def run(self, limit=200000):
@@ -232,7 +200,7 @@ class Harness:
         if self.holds:
             self.mark_holds()
         chunks = [(segment, index) for segment in self.segments
-                  for index in range(len(segment.chunks))]
+                  for index in range(len(segment.beats))]
         self.segments = []
         position = 0
         for cycle in range(limit):
@@ -247,8 +215,8 @@ class Harness:
             if offered and not taken and not int(dut.ev_slice_wait.value):
                 self.input_waits += 1
                 segment, index = chunks[position]
-                lanes = segment.chunks[index].lanes
-                self.wait_cycles.append((cycle, hex(segment.flow), index, len(segment.chunks),
+                lanes = segment.beats[index].lanes
+                self.wait_cycles.append((cycle, hex(segment.flow), index, len(segment.beats),
                                          bytes(value for value, *_ in lanes[:12])))
             self.stall_cycles += int(dut.ev_norm_stall.value)
             if int(dut.m_norm_valid.value) and int(dut.m_norm_ready.value):
