@@ -3,6 +3,7 @@
 from collections import deque
 
 NO_DICT = 1 << 8
+EARLY = 1 << 10
 VERDICT_FIELDS = ("flow", "request", "cls", "attack", "image", "tokens", "flags", "scores")
 
 
@@ -33,6 +34,8 @@ class Scoreboard:
         self.errors = []
         self.matched = 0
         self.latencies = []
+        self.early_latencies = []
+        self.end_latencies = []
         self.received = []
         self.keep_received = False
         self.tags = {}
@@ -107,6 +110,10 @@ class Scoreboard:
             if self.order and self.order[0] is entry:
                 self.order.popleft()
             self.latencies.append(cycle - entry.cycle)
+            if taken.flags & EARLY:
+                self.early_latencies.append(cycle - entry.cycle)
+            else:
+                self.end_latencies.append(cycle - entry.cycle)
         if self.model is not None:
             self.model.verdict_delivered(taken)
             # The model counted the reference on the primary verdict's image
