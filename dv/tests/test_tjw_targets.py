@@ -19,10 +19,16 @@ ONE_CHAR_TARGET = 0.5
 LATENCY_TARGET = 48
 ACCURACY_TARGET = 0.95
 MAX_TOKEN_ENDS = 8
+EARLY_COUNTERS = [regs.CNT_FLAG_EARLY, regs.CNT_EARLY_ENDED]
 
 # Every target is measured with all of NORM_CTRL on, an image built under that setting and the
 # corpus with its encoded variants
 NORM = regs.NORM_ALL
+
+# With early verdicts the runs are shorter: 8,000 cycles still resolve the accept rate to 80 cycles
+# and 4,000 the one-character rate to 0.1%
+EARLY_WINDOW = 8000
+EARLY_ONE_CHAR_WINDOW = 4000
 
 
 class FlowStreams:
@@ -149,20 +155,21 @@ def one_char_request(env):
     return http.post(b"/t", body)
 
 
-async def one_character_tokens(dut, configure=None):
+async def one_character_tokens(dut, configure=None, window=ONE_CHAR_WINDOW, label="one-character tokens",
+                               counters=regs.MODEL_COUNTERS):
     env = TjwEnv(dut, seed=72)
     await start_encoded(env)
     if configure:
         await configure(env)
     streams = FlowStreams(env, lambda: one_char_request(env))
-    env.send(loaded_traffic(env, streams, 2 * ONE_CHAR_WINDOW))
-    _, data = await measure_window(env, ONE_CHAR_WINDOW)
-    rate = data / (32 * ONE_CHAR_WINDOW)
+    env.send(loaded_traffic(env, streams, 2 * window))
+    _, data = await measure_window(env, window)
+    rate = data / (32 * window)
     for flow in list(streams.opened):
         env.send(streams.finish(flow))
     await env.drain(limit=400000)
-    dut._log.info("one-character tokens: %.4f of line rate (target %.2f)", rate, ONE_CHAR_TARGET)
-    await env.check_counters()
+    dut._log.info("%s: %.4f of line rate (target %.2f)", label, rate, ONE_CHAR_TARGET)
+    await env.check_counters(counters)
     env.check()
     assert rate >= ONE_CHAR_TARGET, f"{rate:.4f} of line rate on one-character tokens"
 
@@ -235,3 +242,85 @@ async def accuracy(dut, configure=None):
 @cocotb.test()
 async def test_accuracy(dut):
     await accuracy(dut)
+
+
+# Early verdicts with every attack class enabled
+
+async def early_all(env):
+    await env.reg_write(regs.EARLY_CTRL, regs.EARLY_ALL)
+
+
+async def early_load(env, window):
+    """The corpus and the multi-segment requests under the first target's load with every attack
+    class enabled: the accept rate over the window and the latencies of request ends and early
+    verdicts up to its end."""
+    await early_all(env)
+    pool = corpus_requests(env)
+    long = [data for _, data in multi_segment_requests(env)
+            if http.token_ends_per_window(data) <= MAX_TOKEN_ENDS - 1]
+    streams = FlowStreams(env, lambda: env.rng.choice(long if env.rng.random() < 0.5 else pool))
+    env.send(loaded_traffic(env, streams, window + 1000))
+    accepted, _ = await measure_window(env, window)
+    ends = list(env.scoreboard.end_latencies)
+    earlies = list(env.scoreboard.early_latencies)
+    for flow in list(streams.opened):
+        env.send(streams.finish(flow))
+    await env.drain(limit=200000)
+    return accepted / window, ends, earlies
+
+
+def report_early_load(dut, label, rate, window, ends, earlies):
+    worst_end = max(ends) if ends else None
+    worst_early = max(earlies) if earlies else None
+    dut._log.info("%s: beats accepted on %.4f of %d cycles (target %.2f)", label, rate, window, ACCEPT_TARGET)
+    dut._log.info("%s: worst request-end latency %s cycles over %d verdicts (target %d)", label, worst_end,
+                  len(ends), LATENCY_TARGET)
+    dut._log.info("%s: worst early latency %s cycles over %d verdicts (target %d)", label, worst_early,
+                  len(earlies), LATENCY_TARGET)
+    return worst_end, worst_early
+
+
+def check_early_load(rate, worst_end, worst_early):
+    assert rate >= ACCEPT_TARGET, f"beats accepted on {rate:.4f} of cycles"
+    assert worst_end is not None and worst_end <= LATENCY_TARGET, f"worst request-end latency {worst_end} cycles"
+    assert worst_early is not None and worst_early <= LATENCY_TARGET, f"worst early latency {worst_early} cycles"
+
+
+@cocotb.test()
+async def test_accept_rate_and_latency_early(dut):
+    env = TjwEnv(dut, seed=75)
+    await start_encoded(env)
+    rate, ends, earlies = await early_load(env, EARLY_WINDOW)
+    worst_end, worst_early = report_early_load(dut, "early verdicts on", rate, EARLY_WINDOW, ends, earlies)
+    early_differences(env, dut, "early verdicts on")
+    await env.check_counters(regs.MODEL_COUNTERS + [regs.CNT_FLAG_ENCODED] + EARLY_COUNTERS)
+    env.check()
+    check_early_load(rate, worst_end, worst_early)
+
+
+@cocotb.test()
+async def test_one_character_tokens_early(dut):
+    await one_character_tokens(dut, early_all, EARLY_ONE_CHAR_WINDOW, "one-character tokens, early verdicts on",
+                               regs.MODEL_COUNTERS + EARLY_COUNTERS)
+
+
+def multi_segment_requests(env):
+    """One round of the multi-segment corpus: long bodies and header blocks with the attack string
+    early, late or absent, with its encoded variants."""
+    from tjw_corpus import generate_multi_segment
+    return [(request.label, request.data) for request in generate_multi_segment(1, encoded=True)]
+
+
+def early_differences(env, dut, label):
+    """Log every early verdict whose class differs from the class its request had as a whole."""
+    from tjw_dict import CLASS_NAMES
+
+    outcomes = env.model.early_outcomes
+    differ = [outcome for outcome in outcomes if outcome.early.cls != outcome.final.cls]
+    dut._log.info("%s: %d early verdicts, %d of them differ from the whole request's class", label, len(outcomes),
+                  len(differ))
+    for outcome in differ:
+        early, final = outcome.early, outcome.final
+        dut._log.info("early class differs: flow %#x request %d early %s after %d tokens, whole request %s after %d",
+                      early.flow, early.request, CLASS_NAMES[early.cls], early.tokens, CLASS_NAMES[final.cls],
+                      final.tokens)
