@@ -153,7 +153,7 @@ async def test_register_map(dut):
     await env.start()
     listed = [regs.ID, regs.CONTROL, regs.STATUS, regs.DICT_ACTIVE, regs.DICT_VALID, regs.DICT_REFCOUNT0,
               regs.DICT_REFCOUNT1, regs.IRQ_STATUS, regs.IRQ_ENABLE, regs.SECTION_MASK, regs.MIN_TOKEN_LEN,
-              regs.NORM_CTRL, regs.DICT_COMMIT, regs.DICT_RELEASE]
+              regs.NORM_CTRL, regs.EARLY_CTRL, regs.DICT_COMMIT, regs.DICT_RELEASE]
     listed += [regs.thresh(cls) for cls in range(8)]
     listed += [regs.delim_class(byte) for byte in range(256)]
     for address in listed:
@@ -161,7 +161,8 @@ async def test_register_map(dut):
 
     # Read and write back every writable register
     for address, value in ((regs.IRQ_ENABLE, 0xA5), (regs.SECTION_MASK, 0x0B), (regs.MIN_TOKEN_LEN, 0x12345),
-                           (regs.NORM_CTRL, 0xFFFFFFFD), (regs.NORM_CTRL, 0),
+                           (regs.NORM_CTRL, 0xFFFFFFFD), (regs.NORM_CTRL, 0), (regs.EARLY_CTRL, 0xFF),
+                           (regs.EARLY_CTRL, 0),
                            (regs.thresh(0), 0xFFFFFFFF), (regs.thresh(7), 0x1234),
                            (regs.delim_class(0x41), 0x1F), (regs.delim_class(0x20), 0x0),
                            (regs.delim_class(0xFF), 0x2A), (regs.CONTROL, 0x3), (regs.ID, 0),
@@ -171,7 +172,7 @@ async def test_register_map(dut):
 
     # Unmapped addresses
     first_unused = regs.counter(regs.COUNTERS)
-    for address in (0x00C, 0x028, 0x02C, 0x038, 0x04C, 0x07C, 0x0A0, 0x3FC, 0x060, first_unused, first_unused + 4,
+    for address in (0x00C, 0x028, 0x02C, 0x038, 0x03C, 0x07C, 0x0A0, 0x3FC, 0x060, first_unused, first_unused + 4,
                     0x9FC, 0xFFC):
         await env.reg_read(address)
         await env.reg_write(address, 0x55)
@@ -194,7 +195,7 @@ async def test_register_map(dut):
 
 @cocotb.test()
 async def test_norm_ctrl_id_and_new_counters(dut):
-    """NORM_CTRL keeps bits 2:0 and resets to 0, the ID is version 3, counters 39 and 40 read back."""
+    """NORM_CTRL keeps bits 2:0 and resets to 0, the ID reads back, counters 39 and 40 read back."""
     env = TjwEnv(dut, seed=61)
     await env.start()
     assert await env.reg_read(regs.ID) == (regs.ID_VALUE, regs.OKAY)
@@ -212,7 +213,7 @@ async def test_norm_ctrl_id_and_new_counters(dut):
     await env.reset()
     assert await env.reg_read(regs.NORM_CTRL) == (0, regs.OKAY), "NORM_CTRL after a second reset"
 
-    # The two new counters, both words, after a clear. The first address past them is unmapped.
+    # Counters 39 and 40, both words, after a clear. The address past the last counter is unmapped.
     await env.reg_write(regs.CONTROL, regs.CONTROL_COUNTER_CLEAR)
     for index in (regs.CNT_FLAG_ENCODED, regs.CNT_SLOW_NORMALIZER):
         assert await env.reg_read(regs.counter(index)) == (0, regs.OKAY), f"counter {index} low word"
