@@ -332,6 +332,53 @@ async def test_every_end_after_an_early_verdict(dut):
 
 
 @cocotb.test()
+async def test_expire_right_after_a_check(dut):
+    """The sweep finds one flow in the middle of a segment whose check fires, and expires its
+    request on the inactive image right after that segment. Requests on the active image get an
+    expire step with a check: it sends nothing after an early verdict, and fires for a request
+    whose segment ended while EARLY_CTRL was 0."""
+    env = TjwEnv(dut, seed=411)
+    await start_uniform(env, early=0)
+    cut_flow, early_flow, late_flow, expired_flow = pick_flows(env, 4)
+    request, cut = sql_form(b"v=abc", b"&w=1")
+    env.send(segment(cut_flow, request[:2], open=True))
+    env.send(segment(expired_flow, request[:cut], open=True))
+    await env.drain()
+    await env.load_and_commit(1, uniform(env))
+    env.send(segment(late_flow, request[:cut], open=True))
+    await env.drain()
+    await env.reg_write(regs.EARLY_CTRL, 1 << 2)
+    env.send(segment(early_flow, request[:cut], open=True))
+    await env.drain()
+
+    # The cut flow's segment waits before its last beat while the sweep starts
+    beats = segment(cut_flow, request[2:cut])
+    env.send(beats[:-1])
+    await env.source.wait()
+    env.source.pause = True
+    env.send(beats[-1:])
+    env.scoreboard.parking = True
+    await env.reg_write(regs.DICT_RELEASE, 1)
+    await env.wait_cycles(400)
+    env.model_release()
+    env.source.pause = False
+    await env.source.wait()
+    await env.poll(regs.STATUS, regs.STATUS_RELEASE_BUSY, 0)
+    await env.drain()
+    env.scoreboard.parking = False
+    assert await refcounts(env) == [0, 2]
+
+    for flow in (cut_flow, early_flow, late_flow, expired_flow):
+        env.send(segment(flow, request[cut:] + http.get(b"/after"), close=True))
+    await finish(env)
+    flags = [[verdict.flags for verdict in env.verdicts(flow)]
+             for flow in (cut_flow, early_flow, late_flow, expired_flow)]
+    assert flags == [[regs.EARLY, 0], [regs.EARLY, 0], [regs.EARLY, 0], [regs.TRUNCATED | regs.EXPIRED, 0]], \
+        f"flags {flags}"
+    assert await env.read_counter(regs.CNT_EARLY_ENDED) == 3
+
+
+@cocotb.test()
 async def test_commit_and_sweep_with_every_flow_open(dut):
     """Every flow holds an open request on image 0, a third of them early-verdicted, while image
     1 is committed. A quarter go on with a segment and the rest wait; the sweep ends them all,
