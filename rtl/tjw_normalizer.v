@@ -58,7 +58,7 @@ module tjw_normalizer #(
   localparam POS_W = `TJW_POS_W;
   localparam MARKERS = `TJW_MARKERS;
   localparam MK_W = `TJW_MK_W;
-  localparam MK_ENCODED = MK_W - `TJW_FLAG_W + `TJW_FLAG_ENCODED;
+  localparam MK_ENCODED = `TJW_MK_FLAGS_LSB + `TJW_FLAG_ENCODED;
   localparam TAG_W = 8;
   localparam HOLD_W = TAIL * 8 + 4 + SEC_W + 3;
   localparam PREFIX_W = (BYTES + 1) * POS_W;
@@ -553,6 +553,15 @@ module tjw_normalizer #(
       .state_in    (hold_in)
   );
 
+  // Request ends of the beat. A check marker ends nothing.
+  reg [MARKERS-1:0] h_mark_end;
+
+  always @* begin
+    for (i = 0; i < MARKERS; i = i + 1) begin
+      h_mark_end[i] = h_mark_valid_reg[i] && !h_mark_reg[i*MK_W+`TJW_MK_CHECK];
+    end
+  end
+
   // Decoding behind the held tail
   wire [TAIL*8-1:0] decode_tail_data;
   wire [TAIL-1:0] decode_tail_alive;
@@ -584,7 +593,7 @@ module tjw_normalizer #(
       .in_last_section (h_last_section_reg),
       .in_last_image   (h_last_image_reg),
       .in_last_no_dict (h_last_no_dict_reg),
-      .in_any_mark     (h_mark_valid_reg[0]),
+      .in_mark_end     (h_mark_end),
       .in_mark_encoded (h_mark_encoded_reg),
       .in_encoded_after(h_encoded_after_reg),
       .tail_data       (decode_tail_data),
@@ -743,10 +752,15 @@ module tjw_normalizer #(
       .out_mark_pos(merge_mark_pos)
   );
 
+  // A check marker goes after the last byte sent, so the bytes of a tail held
+  // at the segment end come after it, in the flow's next segment.
   always @* begin
     merge_mark = b_mark_reg;
     for (i = 0; i < MARKERS; i = i + 1) begin
       merge_mark[i*MK_W+:POS_W] = merge_mark_pos[i*POS_W+:POS_W];
+      if (b_mark_reg[i*MK_W+`TJW_MK_CHECK] && (merge_mark_pos[i*POS_W+:POS_W] > merge_count)) begin
+        merge_mark[i*MK_W+:POS_W] = merge_count;
+      end
     end
   end
 

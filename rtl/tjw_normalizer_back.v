@@ -63,7 +63,7 @@ module tjw_normalizer_back #(
   localparam MARKERS = `TJW_MARKERS;
   localparam MK_W = `TJW_MK_W;
   localparam LEN_W = 4;
-  localparam ENCODED_BIT = 23 + `TJW_FLAG_ENCODED;
+  localparam ENCODED_BIT = `TJW_MK_FLAGS_LSB + `TJW_FLAG_ENCODED;
 
   // Held tail fields. The bytes are right-aligned: the last held byte is byte
   // TAIL-1, so the tail's lanes sit in front of the chunk without a shift.
@@ -93,7 +93,9 @@ module tjw_normalizer_back #(
 
   wire [31:0] count_wide = {{(32 - POS_W) {1'b0}}, s_chunk_count};
 
-  // Chunk lanes: run breaks and the end of the chunk
+  // Chunk lanes: run breaks and the end of the chunk. Only request ends break
+  // runs, because a check marker ends nothing.
+  reg [MARKERS-1:0] in_mark_end;
   reg [IN_LANES-1:0] in_joins;
   reg [IN_LANES-1:0] in_usable;
   reg in_mark_zero;
@@ -103,7 +105,8 @@ module tjw_normalizer_back #(
     in_mark_zero  = 1'b0;
     in_end_marked = 1'b0;
     for (m = 0; m < MARKERS; m = m + 1) begin
-      if (s_chunk_mark_valid[m]) begin
+      in_mark_end[m] = s_chunk_mark_valid[m] && !s_chunk_mark[m*MK_W+`TJW_MK_CHECK];
+      if (in_mark_end[m]) begin
         if (s_chunk_mark[m*MK_W+:POS_W] == {POS_W{1'b0}}) begin
           in_mark_zero = 1'b1;
         end
@@ -120,7 +123,7 @@ module tjw_normalizer_back #(
             (s_chunk_section[c*SEC_W+:SEC_W] == s_chunk_section[(c-1)*SEC_W+:SEC_W]);
       end
       for (m = 0; m < MARKERS; m = m + 1) begin
-        if (s_chunk_mark_valid[m] && (s_chunk_mark[m*MK_W+:POS_W] == c[POS_W-1:0])) begin
+        if (in_mark_end[m] && (s_chunk_mark[m*MK_W+:POS_W] == c[POS_W-1:0])) begin
           in_joins[c] = 1'b0;
         end
       end
@@ -508,29 +511,37 @@ module tjw_normalizer_back #(
         tail_count + alive_before[IN_LANES*POS_W+:POS_W] - taken_count;
   end
 
-  // Markers: survivors before them, and ENCODED for the request each one ends
+  // Markers: survivors before them, and ENCODED of their request so far. A
+  // check marker leaves its request open and goes after the last byte sent,
+  // so the bytes of a held tail come after it, in the flow's next segment.
+  // Held chunk lanes are not survivors, so only a tail that is still pending,
+  // behind which nothing is sent, can put a check past the last byte.
   reg [MARKERS*MK_W-1:0] join_mark;
   reg [2:0] join_mark_count;
   reg [POS_W-1:0] mark_place;
   reg [POS_W-1:0] mark_from;
   reg [POS_W-1:0] mark_alive;
+  reg [POS_W-1:0] mark_position;
+  reg mark_check;
   reg request_encoded;
   reg rest_encoded;
-  reg any_mark;
+  reg any_end;
 
   always @* begin
     join_mark = k_mark_reg;
     join_mark_count = 3'd0;
     mark_alive = {POS_W{1'b0}};
     mark_from = {POS_W{1'b0}};
-    any_mark = 1'b0;
+    mark_position = {POS_W{1'b0}};
+    any_end = 1'b0;
     for (m = 0; m < MARKERS; m = m + 1) begin
       mark_place = k_mark_reg[m*MK_W+:POS_W];
+      mark_check = k_mark_reg[m*MK_W+`TJW_MK_CHECK];
       if (mark_place > k_count_reg) begin
         mark_place = k_count_reg;
       end
       request_encoded = 1'b0;
-      if (!any_mark) begin
+      if (!any_end) begin
         request_encoded = state_in[T_ENCODED] || (|tail_decode);
       end
       for (c = 0; c < IN_LANES; c = c + 1) begin
@@ -546,13 +557,19 @@ module tjw_normalizer_back #(
             mark_alive = alive_before[c*POS_W+:POS_W];
           end
         end
-        join_mark[m*MK_W+:POS_W] = tail_count + mark_alive - taken_count;
+        mark_position = tail_count + mark_alive - taken_count;
+        if (mark_check && tail_still_pending) begin
+          mark_position = {POS_W{1'b0}};
+        end
+        join_mark[m*MK_W+:POS_W] = mark_position;
         join_mark[m*MK_W+ENCODED_BIT] = k_mark_reg[m*MK_W+ENCODED_BIT] || request_encoded;
-        mark_from = mark_place;
-        any_mark = 1'b1;
+        if (!mark_check) begin
+          mark_from = mark_place;
+          any_end   = 1'b1;
+        end
       end
     end
-    rest_encoded = any_mark ? 1'b0 : (state_in[T_ENCODED] || (|tail_decode));
+    rest_encoded = any_end ? 1'b0 : (state_in[T_ENCODED] || (|tail_decode));
     for (c = 0; c < IN_LANES; c = c + 1) begin
       if (k_decode_reg[c] && (c >= mark_from)) begin
         rest_encoded = 1'b1;

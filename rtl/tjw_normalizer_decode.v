@@ -28,7 +28,7 @@ module tjw_normalizer_decode #(
     input wire [  `TJW_SEC_W-1:0] in_last_section,
     input wire                    in_last_image,
     input wire                    in_last_no_dict,
-    input wire                    in_any_mark,
+    input wire [`TJW_MARKERS-1:0] in_mark_end,
     input wire [`TJW_MARKERS-1:0] in_mark_encoded,
     input wire                    in_encoded_after,
 
@@ -342,12 +342,19 @@ module tjw_normalizer_decode #(
   assign tail_image   = hold_in[HOLD_IMAGE];
   assign tail_no_dict = hold_in[HOLD_NO_DICT];
 
-  // ENCODED of each request ending here, and of the one left open
-  wire tail_encoded = |two;
+  // ENCODED of each marker and of the request left open. The held state
+  // belongs to every marker up to the first request end, checks included.
+  // A tail that stays as it was decodes nothing.
+  wire tail_encoded = !keep && (|two);
+  reg ended;
+  integer m;
 
   always @* begin
-    out_mark_encoded = in_mark_encoded;
-    out_mark_encoded[0] = in_mark_encoded[0] || hold_encoded || tail_encoded;
+    ended = 1'b0;
+    for (m = 0; m < `TJW_MARKERS; m = m + 1) begin
+      out_mark_encoded[m] = in_mark_encoded[m] || (!ended && (hold_encoded || tail_encoded));
+      ended = ended || in_mark_end[m];
+    end
 
     hold_out = {HOLD_W{1'b0}};
     hold_out[HOLD_DATA+:TAIL*8] = window_data;
@@ -355,7 +362,7 @@ module tjw_normalizer_decode #(
     hold_out[HOLD_SECTION+:SEC_W] = last_section;
     hold_out[HOLD_IMAGE] = last_image;
     hold_out[HOLD_NO_DICT] = last_no_dict;
-    hold_out[HOLD_ENCODED] = in_encoded_after || (!in_any_mark && (hold_encoded || tail_encoded));
+    hold_out[HOLD_ENCODED] = in_encoded_after || (!ended && (hold_encoded || tail_encoded));
     if (keep) begin
       hold_out = hold_in;
     end

@@ -30,14 +30,15 @@ module tjw_normalizer_scan (
   integer                       k;
   integer                       m;
 
-  // Lanes past the beat read as no byte and a break
+  // Lanes past the beat read as no byte and a break. Only request ends break
+  // runs, because a check marker ends nothing.
   always @* begin
     tag = {{(2 * TAG_W) {1'b0}}, in_tag};
 
     mark_at = {(BYTES + 1) {1'b0}};
     for (m = 0; m < `TJW_MARKERS; m = m + 1) begin
       mark_pos = in_mark[m*MK_W+:POS_W];
-      if (in_mark_valid[m] && (mark_pos <= BYTES[POS_W-1:0])) begin
+      if (in_mark_valid[m] && !in_mark[m*MK_W+`TJW_MK_CHECK] && (mark_pos <= BYTES[POS_W-1:0])) begin
         mark_at[mark_pos] = 1'b1;
       end
     end

@@ -168,7 +168,9 @@ module tjw_normalizer_values (
   assign out_last_no_dict = in_no_dict[last_lane];
   assign out_mark_at_end  = mark_at_pad[in_count];
 
-  // Level-2 escapes of each request the beat ends, and of the one left open
+  // Level-2 escapes of each request up to each marker, and of the one left
+  // open. A check marker leaves the request open, so only request ends move
+  // the start.
   reg [BYTES-1:0] below;
   reg [BYTES-1:0] below_last;
   reg [POS_W-1:0] mark_pos;
@@ -182,7 +184,7 @@ module tjw_normalizer_values (
         below[k] = k < mark_pos;
       end
       out_mark_encoded[m] = |(in_escape_two & below & ~below_last);
-      if (in_mark_valid[m]) begin
+      if (in_mark_valid[m] && !in_mark[m*MK_W+`TJW_MK_CHECK]) begin
         below_last = below;
       end
     end
