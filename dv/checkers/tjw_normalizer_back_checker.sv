@@ -8,6 +8,10 @@ module tjw_normalizer_back_checker #(
     input logic                       clk,
     input logic                       rst_n,
     input logic                       k_load,
+    input logic [   `TJW_MARKERS-1:0] chunk_mark_valid,
+    input logic [   `TJW_MARKERS-1:0] chunk_mark_end,
+    input logic                       chunk_end_marked,
+    input logic                       chunk_mark_zero,
     input logic                       k_move,
     input logic                       k_valid,
     input logic                       k_last,
@@ -74,6 +78,13 @@ module tjw_normalizer_back_checker #(
   // A held tail is one unfinished sequence, so only its first byte can start one
   a_one_tail_sequence :
   assert property (@(posedge clk) disable iff (!rst_n) k_move |-> $onehot0(tail_decode));
+
+  // A chunk whose markers are all checks ends no run: its end stays open and
+  // its first lane still joins the held tail
+  a_check_never_flushes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    k_load && chunk_mark_valid != '0 && chunk_mark_end == '0 |->
+      !chunk_end_marked && !chunk_mark_zero);
 
   // Every joined byte leaves, stays held or is removed by a sequence
   int chunk_balance;
@@ -162,6 +173,10 @@ bind tjw_normalizer_back tjw_normalizer_back_checker #(
     .clk                 (clk),
     .rst_n               (rst_n),
     .k_load              (k_load),
+    .chunk_mark_valid    (s_chunk_mark_valid),
+    .chunk_mark_end      (in_mark_end),
+    .chunk_end_marked    (in_end_marked),
+    .chunk_mark_zero     (in_mark_zero),
     .k_move              (k_move),
     .k_valid             (k_valid_reg),
     .k_last              (k_last_reg),

@@ -5,27 +5,30 @@
 module tjw_normalizer_back_cover #(
     parameter IN_LANES = 40
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic [  `TJW_NORM_W-1:0] norm_ctrl,
-    input logic                     k_load,
-    input logic                     k_move,
-    input logic [IN_LANES*10*8-1:0] chunk_window,
-    input logic [     IN_LANES-1:0] chunk_decode,
-    input logic [       9*10*8-1:0] tail_window,
-    input logic [              8:0] tail_decode,
-    input logic [              3:0] tail_length,
-    input logic                     tail_pending,
-    input logic [   `TJW_SEC_W-1:0] tail_section,
-    input logic [   `TJW_SEC_W-1:0] first_section,
-    input logic [   `TJW_POS_W-1:0] k_count,
-    input logic                     k_mark_zero,
-    input logic                     k_last,
-    input logic                     k_close,
-    input logic                     k_hold,
-    input logic [   `TJW_SEC_W-1:0] k_hold_section,
-    input logic [              3:0] state_length,
-    input logic                     ev_norm_stall
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [           `TJW_NORM_W-1:0] norm_ctrl,
+    input logic                              k_load,
+    input logic                              k_move,
+    input logic [         IN_LANES*10*8-1:0] chunk_window,
+    input logic [              IN_LANES-1:0] chunk_decode,
+    input logic [                9*10*8-1:0] tail_window,
+    input logic [                       8:0] tail_decode,
+    input logic [                       3:0] tail_length,
+    input logic                              tail_pending,
+    input logic [            `TJW_SEC_W-1:0] tail_section,
+    input logic [            `TJW_SEC_W-1:0] first_section,
+    input logic [            `TJW_POS_W-1:0] k_count,
+    input logic                              k_mark_zero,
+    input logic                              k_last,
+    input logic                              k_close,
+    input logic                              k_hold,
+    input logic [            `TJW_SEC_W-1:0] k_hold_section,
+    input logic [                       3:0] state_length,
+    input logic [                       3:0] next_length,
+    input logic [          `TJW_MARKERS-1:0] k_mark_valid,
+    input logic [`TJW_MARKERS*`TJW_MK_W-1:0] k_mark,
+    input logic                              ev_norm_stall
 );
 
   localparam TAIL = 9;
@@ -123,6 +126,26 @@ module tjw_normalizer_back_cover #(
     end
   endgenerate
 
+  // Check markers with bytes held behind them, in either half or both
+  logic k_check;
+
+  always_comb begin
+    k_check = 1'b0;
+    for (int m = 0; m < `TJW_MARKERS; m++) begin
+      if (k_mark_valid[m] && k_mark[m*`TJW_MK_W+`TJW_MK_CHECK]) k_check = 1'b1;
+    end
+  end
+
+  c_check_front_tail :
+  cover property (@(posedge clk) disable iff (!rst_n) k_move && k_check && k_hold);
+
+  c_check_back_tail :
+  cover property (@(posedge clk) disable iff (!rst_n) k_move && k_check && next_length != 0);
+
+  c_check_both_tails :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      k_move && k_check && k_hold && next_length != 0);
+
   c_stall :
   cover property (@(posedge clk) disable iff (!rst_n) ev_norm_stall);
 
@@ -161,5 +184,8 @@ bind tjw_normalizer_back tjw_normalizer_back_cover #(
     .k_hold        (k_hold_reg),
     .k_hold_section(k_hold_section_reg),
     .state_length  (state_reg[75:72]),
+    .next_length   (state_next[75:72]),
+    .k_mark_valid  (k_mark_valid_reg),
+    .k_mark        (k_mark_reg),
     .ev_norm_stall (ev_norm_stall)
 );

@@ -28,12 +28,17 @@ module tjw_normalizer_checker #(
     input logic                              front_move,
     input logic [                       3:0] front_tail_in,
     input logic [                       3:0] front_tail_out,
+    input logic [                       3:0] front_pending,
+    input logic [            `TJW_POS_W-1:0] front_count,
+    input logic                              front_close,
+    input logic [          `TJW_MARKERS-1:0] front_mark_valid,
+    input logic [`TJW_MARKERS*`TJW_MK_W-1:0] front_mark,
     input logic                              chunk_valid,
     input logic                              chunk_ready,
     input logic [            `TJW_POS_W-1:0] chunk_count,
     input logic [          `TJW_MARKERS-1:0] chunk_mark_valid,
     input logic [`TJW_MARKERS*`TJW_MK_W-1:0] chunk_mark,
-    input logic [                   40*8-1:0] chunk_data
+    input logic [                  40*8-1:0] chunk_data
 );
 
   localparam MARKERS = `TJW_MARKERS;
@@ -49,7 +54,7 @@ module tjw_normalizer_checker #(
   always_comb begin
     encoded_bits = '0;
     for (int m = 0; m < MARKERS; m++) begin
-      encoded_bits[m*MK_W+MK_W-`TJW_FLAG_W+`TJW_FLAG_ENCODED] = 1'b1;
+      encoded_bits[m*MK_W+`TJW_MK_FLAGS_LSB+`TJW_FLAG_ENCODED] = 1'b1;
     end
   end
 
@@ -106,6 +111,23 @@ module tjw_normalizer_checker #(
   a_front_tail_out_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) front_move |-> front_tail_out <= 4'd8);
 
+  // A beat whose markers are all checks ends no run, so it leaves the tail
+  // that the same beat would leave with no marker: the old one behind an empty
+  // beat, else the undecided bytes at its end
+  logic front_only_checks;
+
+  always_comb begin
+    front_only_checks = front_mark_valid != '0;
+    for (int m = 0; m < MARKERS; m++) begin
+      if (front_mark_valid[m] && !front_mark[m*MK_W+`TJW_MK_CHECK]) front_only_checks = 1'b0;
+    end
+  end
+
+  a_check_never_flushes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    front_move && front_only_checks && !front_close |->
+      front_tail_out == ((front_count == '0) ? front_tail_in : front_pending));
+
   // Chunks into the back half
   logic chunk_marks_ordered;
   always_comb begin
@@ -129,8 +151,15 @@ module tjw_normalizer_checker #(
 
   a_chunk_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chunk_valid && !chunk_ready |=> chunk_valid && $stable(chunk_count) && $stable(chunk_data) &&
-      $stable(chunk_mark_valid) && $stable(chunk_mark));
+    chunk_valid && !chunk_ready |=> chunk_valid && $stable(
+      chunk_count
+  ) && $stable(
+      chunk_data
+  ) && $stable(
+      chunk_mark_valid
+  ) && $stable(
+      chunk_mark
+  ));
 
   // Input framing
   logic in_open_reg;
@@ -182,6 +211,11 @@ bind tjw_normalizer tjw_normalizer_checker #(
     .front_move       (h_move),
     .front_tail_in    (hold_in[67:64]),
     .front_tail_out   (hold_out[67:64]),
+    .front_pending    (u_decode.pending_length),
+    .front_count      (h_count_reg),
+    .front_close      (h_last_reg && h_close_reg),
+    .front_mark_valid (h_mark_valid_reg),
+    .front_mark       (h_mark_reg),
     .chunk_valid      (p_valid_reg),
     .chunk_ready      (chunk_ready),
     .chunk_count      (p_count_reg),

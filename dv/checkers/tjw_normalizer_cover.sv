@@ -119,7 +119,7 @@ module tjw_normalizer_cover #(
       for (int position = 0; position <= BYTES; position++) begin
         for (int slot = 0; slot < MARKERS; slot++) begin
           mark = s_byte_mark[slot*MK_W+:MK_W];
-          if (s_byte_mark_valid[slot] && mark[`TJW_MK_POS] == position) begin
+          if (s_byte_mark_valid[slot] && !mark[`TJW_MK_CHECK] && mark[`TJW_MK_POS] == position) begin
             if (current.digits != 0) cut_by_request_end_reg = 1'b1;
             current = '0;
           end
@@ -229,7 +229,7 @@ module tjw_normalizer_cover #(
   always_comb begin
     encoded_marker = 1'b0;
     for (int m = 0; m < MARKERS; m++) begin
-      if (chunk_mark_valid[m] && chunk_mark[m*MK_W+MK_W-`TJW_FLAG_W+`TJW_FLAG_ENCODED]) begin
+      if (chunk_mark_valid[m] && chunk_mark[m*MK_W+`TJW_MK_FLAGS_LSB+`TJW_FLAG_ENCODED]) begin
         encoded_marker = 1'b1;
       end
     end
@@ -273,21 +273,21 @@ endmodule
 bind tjw_normalizer tjw_normalizer_cover #(
     .FLOW_ID_WIDTH(FLOW_ID_WIDTH)
 ) u_normalizer_cover (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .s_byte_valid     (s_byte_valid),
-    .s_byte_ready     (s_byte_ready),
-    .s_byte_data      (s_byte_data),
-    .s_byte_keep      (s_byte_keep),
-    .s_byte_section   (s_byte_section),
-    .s_byte_plus      (s_byte_plus),
-    .s_byte_mark_valid(s_byte_mark_valid),
-    .s_byte_mark      (s_byte_mark),
-    .s_byte_flow      (s_byte_flow),
-    .s_byte_first     (s_byte_first),
-    .s_byte_last      (s_byte_last),
-    .s_byte_init      (s_byte_init),
-    .s_byte_close     (s_byte_close),
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .s_byte_valid       (s_byte_valid),
+    .s_byte_ready       (s_byte_ready),
+    .s_byte_data        (s_byte_data),
+    .s_byte_keep        (s_byte_keep),
+    .s_byte_section     (s_byte_section),
+    .s_byte_plus        (s_byte_plus),
+    .s_byte_mark_valid  (s_byte_mark_valid),
+    .s_byte_mark        (s_byte_mark),
+    .s_byte_flow        (s_byte_flow),
+    .s_byte_first       (s_byte_first),
+    .s_byte_last        (s_byte_last),
+    .s_byte_init        (s_byte_init),
+    .s_byte_close       (s_byte_close),
     .front_move         (h_move),
     .front_keep         (u_decode.keep),
     .front_tail         (hold_in[67:64]),

@@ -265,6 +265,9 @@ module tjw_normalizer_back_proof #(
     if (started && rst_n) begin
 `ifndef CONSERVATION
       assert (dut.state_reg[75:72] <= TAIL);
+      if (s_chunk_mark_valid != {MARKERS{1'b0}} && dut.in_mark_end == {MARKERS{1'b0}}) begin
+        assert (!dut.in_end_marked && !dut.in_mark_zero);
+      end
       if (dut.k_valid_reg) begin
         assert (tail_in <= TAIL);
       end

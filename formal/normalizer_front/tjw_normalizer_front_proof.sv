@@ -127,6 +127,29 @@ module tjw_normalizer_front_proof #(
   wire [3:0] tail_in = dut.hold_in[HOLD_LENGTH+:4];
   wire [3:0] tail_out = dut.hold_out[HOLD_LENGTH+:4];
 
+  // A beat whose markers are all checks leaves the tail it would leave with
+  // no marker: the old one behind an empty beat, else its undecided bytes
+  integer m;
+  reg only_checks;
+  reg any_check;
+
+  always @* begin
+    only_checks = dut.h_mark_valid_reg != {`TJW_MARKERS{1'b0}};
+    any_check   = 1'b0;
+    for (m = 0; m < `TJW_MARKERS; m = m + 1) begin
+      if (dut.h_mark_valid_reg[m]) begin
+        if (dut.h_mark_reg[m*`TJW_MK_W+`TJW_MK_CHECK]) begin
+          any_check = 1'b1;
+        end else begin
+          only_checks = 1'b0;
+        end
+      end
+    end
+  end
+
+  wire tail_unflushed = (dut.h_count_reg == {`TJW_POS_W{1'b0}}) ? tail_in :
+      dut.u_decode.pending_length;
+
   always @(posedge clk) begin
     if (rst_n) begin
 `ifndef COVER
@@ -136,9 +159,14 @@ module tjw_normalizer_front_proof #(
       if (dut.h_move) begin
         assert (tail_out <= 4'd8);
       end
+      if (dut.h_move && only_checks && !(dut.h_last_reg && dut.h_close_reg)) begin
+        assert (tail_out == tail_unflushed);
+      end
 `else
       cover (dut.h_move && (tail_out == 4'd8));
       cover (dut.h_move && (tail_in == 4'd8) && (dut.h_count_reg != 0));
+      cover (dut.h_move && any_check && (tail_out != 0) && (dut.h_count_reg != 0));
+      cover (dut.h_move && any_check && (tail_out != 0) && (dut.h_count_reg == 0));
 `endif
     end
   end
