@@ -2,13 +2,16 @@
 
 import itertools
 
-from tjw_normalize import decode_step3, fold, normalize_run
+from tjw_normalize import RunDecoder, Step3Stage, decode_step3, fold, normalize_run
 
 BEAT_BYTES = 32
 MARKERS = 4
 SECTION_BITS = 3
 MARK_BITS = 34
 POSITION_MASK = 0x3F
+MARK_FLAGS = 0x3FF
+MARK_CHECK = 1 << 33
+FLAG_NO_DICT = 1 << 8
 FLAG_ENCODED = 1 << 9
 SEP = 0
 DROP = 1
@@ -24,6 +27,10 @@ CONTINUATIONS = [bytes(word) for size in range(4)
 ]
 
 
+def mark_word(position, reqnum, image, flags, check=False):
+    return position | reqnum << 6 | image << 22 | flags << 23 | (MARK_CHECK if check else 0)
+
+
 def front_decoder(norm_ctrl):
     return lambda raw: normalize_run(raw, False, norm_ctrl)
 
@@ -36,6 +43,30 @@ def back_decoder(norm_ctrl):
         out, decoded = decode_step3(data, overlong, entity)
         return fold(out), decoded
     return decode
+
+
+def front_streamer(norm_ctrl):
+    return lambda: RunDecoder(norm_ctrl)
+
+
+class Step3Run:
+    """Step 3 and case folding of a run that arrives byte by byte, as the back half sees it."""
+
+    def __init__(self, norm_ctrl):
+        self.stage = Step3Stage(bool(norm_ctrl & 2), bool(norm_ctrl & 4))
+
+    @property
+    def encoded(self):
+        return self.stage.decoded
+
+    def push(self, value):
+        out = bytearray()
+        self.stage.push(value, out)
+        return fold(out)
+
+
+def back_streamer(norm_ctrl):
+    return lambda: Step3Run(norm_ctrl)
 
 
 def common_length(first, second):
@@ -66,19 +97,28 @@ def decided(decode, raw):
 
 
 class Stream:
-    """Expected items of one flow from its init on: ("byte", value, section, image, no_dict)
-    and ("end", reqnum, image, flags). An item ("choice", [items, ...]) stands for any one of
-    several item lists."""
+    """Expected items of one flow from its init on: ("byte", value, section, image, no_dict),
+    ("end", reqnum, image, flags) and ("check", reqnum, image, flags). An item ("choice",
+    [items, ...]) stands for any one of several item lists.
 
-    def __init__(self, decode, slack):
+    The open run is also fed byte by byte to the streaming decoder that streamer makes, which
+    sends a byte as soon as nothing later in the run can change it. A check marker goes where
+    that decoder stands when the check is made, so its place is exact."""
+
+    def __init__(self, decode, slack, streamer=None):
         self.decode = decode
         self.slack = slack
+        self.streamer = streamer
         self.items = []
         self.raw = bytearray()
         self.section = None
         self.image = 0
         self.no_dict = 0
         self.encoded = False
+        self.run_decoder = None
+        self.run_sent = bytearray()
+        self.checks = []
+        self.check_place = None
 
     def byte(self, value, section, image, no_dict):
         if section == DROP:
@@ -88,24 +128,56 @@ class Stream:
         self.section = section
         self.image = image
         self.no_dict = no_dict
+        self.check_place = None
         if section == SEP:
             self.items.append(("byte", value, SEP, image, no_dict))
         else:
             self.raw.append(value)
+            if self.streamer is not None:
+                if self.run_decoder is None:
+                    self.run_decoder = self.streamer()
+                self.run_sent += self.run_decoder.push(value)
 
     def run_items(self, values):
         return [("byte", value, self.section, self.image, self.no_dict) for value in values]
+
+    def place_checks(self, values):
+        """The open run's output bytes with its checks in their places."""
+        items = self.run_items(values)
+        sent = bytes(self.run_sent)
+        if self.checks and values[:len(sent)] != sent:
+            raise AssertionError(f"streaming decoder sent {sent!r} of run {bytes(self.raw)!r}, "
+                                 f"which decodes to {values!r}")
+        for count, (offset, item) in enumerate(self.checks):
+            items.insert(min(offset, len(values)) + count, item)
+        return items
 
     def end_run(self):
         if self.raw:
             out, encoded = self.decode(bytes(self.raw))
             self.encoded |= encoded
-            self.items += self.run_items(out)
+            self.items += self.place_checks(out)
         self.raw = bytearray()
         self.section = None
+        self.run_decoder = None
+        self.run_sent = bytearray()
+        self.checks = []
+
+    def check(self, reqnum, image, flags):
+        """A check marker at a segment end: after the bytes sent so far, with ENCODED when a
+        sequence of the request was decoded among them."""
+        encoded = self.encoded or (self.run_decoder is not None and self.run_decoder.encoded)
+        item = ("check", reqnum, image, flags | (FLAG_ENCODED if encoded else 0))
+        if self.raw:
+            self.check_place = len(self.items) + len(self.run_sent) + len(self.checks) + 1
+            self.checks.append((len(self.run_sent), item))
+        else:
+            self.items.append(item)
+            self.check_place = len(self.items)
 
     def end(self, reqnum, image, flags):
         self.end_run()
+        self.check_place = None
         if self.encoded:
             flags |= FLAG_ENCODED
         self.items.append(("end", reqnum, image, flags))
@@ -115,9 +187,12 @@ class Stream:
         """End the stream with its open run cut short: only the decided bytes ever leave."""
         if self.raw:
             raw = bytes(self.raw)
-            self.items += self.run_items(self.decode(raw)[0][:decided(self.decode, raw)])
+            self.items += self.place_checks(self.decode(raw)[0][:decided(self.decode, raw)])
         self.raw = bytearray()
         self.section = None
+        self.run_decoder = None
+        self.run_sent = bytearray()
+        self.checks = []
 
     def held(self):
         """Output bytes of the open run that are still undecided."""
@@ -127,7 +202,7 @@ class Stream:
 
     def cut(self):
         """The stream's state at a segment end, for Expected."""
-        return len(self.items), bytes(self.raw), self.section
+        return len(self.items), bytes(self.raw), self.section, len(self.checks), self.check_place
 
 
 def render(items):
@@ -138,6 +213,8 @@ def render(items):
             text.append("<none>")
         elif item[0] == "byte":
             text.append(repr(bytes([item[1]]))[2:-1])
+        elif item[0] == "check":
+            text.append(f"<{item[1]}:{item[3]:#x}>")
         else:
             text.append(f"|{item[1]}:{item[3]:#x}|")
     return "".join(text)
@@ -168,27 +245,33 @@ class Expected:
         self.init = init
         self.close = close
         self.stream = stream
-        self.done, self.raw, self.section = stream.cut()
+        self.done, self.raw, self.section, self.checks, self.check_place = stream.cut()
         self.run_ended = False
 
     def bounds(self):
         """Lowest and highest stream position that the segment's end may leave. Called once
         the whole stream is built, so the run's real continuation counts as one of those
-        that must leave the sent bytes unchanged."""
+        that must leave the sent bytes unchanged. A segment that ends with a check ends
+        right behind it."""
+        if self.check_place is not None:
+            return self.check_place, self.check_place
         if not self.raw:
             return self.done, self.done
         stream = self.stream
         decoded = stream.decode(self.raw)[0]
+        start = self.done + self.checks
         if self.run_ended:
-            return self.done + len(decoded), self.done + len(decoded)
+            return start + len(decoded), start + len(decoded)
         sure = decided(stream.decode, self.raw)
         actual = []
-        for item in stream.items[self.done:self.done + len(decoded)]:
-            if item[0] != "byte" or item[2] != self.section:
+        for item in stream.items[self.done:]:
+            if item[0] == "check":
+                continue
+            if item[0] != "byte" or item[2] != self.section or len(actual) == len(decoded):
                 break
             actual.append(item[1])
         sure = min(sure, common_length(decoded, actual))
-        return self.done + max(0, sure - stream.slack), self.done + sure
+        return start + max(0, sure - stream.slack), start + sure
 
 
 class Segment:
@@ -237,6 +320,13 @@ class FlowSource:
         self.stream.end(self.reqnum, self.image, flags)
         self.reqnum = (self.reqnum + 1) & 0xFFFF
         self.new_request()
+
+    def check(self, marks, position):
+        """Judge the open request with a check marker at position, flagged as the framer
+        flags it: NO_DICT alone, as the request has it."""
+        flags = FLAG_NO_DICT if self.no_dict else 0
+        marks.append((position, self.reqnum, self.image, flags, True))
+        self.stream.check(self.reqnum, self.image, flags)
 
     def segment(self, beats, close=False):
         """Turn built beats into a segment with the expected output at its end."""
@@ -303,8 +393,9 @@ class Checker:
         for slot in range(MARKERS):
             if beat["mark_valid"] >> slot & 1:
                 word = beat["mark"] >> (MARK_BITS * slot) & ((1 << MARK_BITS) - 1)
-                marks.append((word & POSITION_MASK,
-                              ("end", word >> 6 & 0xFFFF, word >> 22 & 1, word >> 23)))
+                kind = "check" if word & MARK_CHECK else "end"
+                marks.append((word & POSITION_MASK, (kind, word >> 6 & 0xFFFF, word >> 22 & 1,
+                                                     word >> 23 & MARK_FLAGS)))
         if beat["mark_valid"] != (1 << len(marks)) - 1:
             self.error(f"{where}: marker valid bits {beat['mark_valid']:#x}")
         positions = [position for position, _ in marks]

@@ -10,7 +10,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from tjw_framing import BODY, DROP, HDR, LINE, QUERY, SEP, URI
 from tjw_norm_stream import (BEAT_BYTES, FLAG_ENCODED, MARK_BITS, MARKERS, SECTION_BITS, Checker,
                              Expected, FlowSource, Segment, Stream, escape_piece, front_decoder,
-                             numeric_reference, sample, step3_piece)
+                             front_streamer, mark_word, numeric_reference, sample, step3_piece)
 from tjw_normalize import normalize_run
 
 HEX = b"0123456789abcdefABCDEF"
@@ -40,9 +40,8 @@ class Beat:
             fields["plus"] |= plus << lane
             fields["image"] |= image << lane
             fields["no_dict"] |= no_dict << lane
-        for slot, (position, reqnum, image, flags) in enumerate(self.marks):
-            word = position | reqnum << 6 | image << 22 | flags << 23
-            fields["mark"] |= word << (MARK_BITS * slot)
+        for slot, mark in enumerate(self.marks):
+            fields["mark"] |= mark_word(*mark) << (MARK_BITS * slot)
             fields["mark_valid"] |= 1 << slot
         return fields
 
@@ -52,7 +51,7 @@ class ByteSource(FlowSource):
 
     def new_stream(self):
         slack = FRONT_TAIL + BACK_TAIL if self.norm_ctrl else 0
-        return Stream(front_decoder(self.norm_ctrl), slack)
+        return Stream(front_decoder(self.norm_ctrl), slack, front_streamer(self.norm_ctrl))
 
     def new_request(self):
         self.open = False
@@ -933,3 +932,80 @@ async def test_pause_inside_segment(dut):
                 checker.collect(sample(dut))
             await RisingEdge(dut.clk)
         harness.check()
+
+
+# Check markers
+
+# Tails a check can find at a segment end, in the front half, the back half or both, and the
+# bytes that finish them in the flow's next segment
+CHECK_TAILS = [(b"", b"z"), (b"%", b"41"), (b"%4", b"1"), (b"%25%3", b"41"), (b"&", b"lt;"),
+               (b"&#6", b"5;"), (b"\xE0\x80", b"\x81"), (b"&%6", b"Ct;"), (b"\xE0%8", b"0\x81"),
+               (b"&#00%25%33%3", b"5;"), (b"%25%34%3", b"1")]
+CHECK_LEADS = [b"", b"%2541", b"&lt;", b"\xC1\x81", b"ab"]
+
+
+def add_check(source, beats):
+    """Check marker behind everything of the segment's last beat, or in a beat of its own when
+    that one has four markers already."""
+    if len(beats[-1].marks) == MARKERS:
+        beats.append(Beat(source.rng))
+    source.check(beats[-1].marks, BEAT_BYTES)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_check_at_segment_end(dut):
+    """A check marker at the end of a segment that leaves each kind of tail, or none. It must
+    come out right behind the bytes that the streaming decoder has sent, with ENCODED as far as
+    they go, and the held bytes must follow in the flow's next segment. Some checks sit in an
+    empty beat of their own, as a repair or an expire beat brings them."""
+    for norm_ctrl in (0, ALL_ON):
+        harness = await start(dut, cocotb.RANDOM_SEED + 90 + norm_ctrl, clock=norm_ctrl == 0,
+                              norm_ctrl=norm_ctrl)
+        rng = harness.rng
+        for round_index in range(160):
+            source = harness.source(0xE00 + round_index % 4)
+            tail, completion = CHECK_TAILS[round_index % len(CHECK_TAILS)]
+            section = rng.choice(TEXT_SECTIONS)
+            beats = place_tail(harness, source, rng.choice(CHECK_LEADS) + tail, section)
+            if rng.random() < 0.3:
+                beats.append(Beat(rng))
+            add_check(source, beats)
+            harness.add(source.segment(beats))
+            harness.add_filler(rng.randint(0, 2))
+            if rng.random() < 0.3:
+                beat = Beat(rng)
+                source.check(beat.marks, BEAT_BYTES)
+                harness.add(source.segment([beat]))
+            beat = Beat(rng)
+            lane = source.put_bytes(beat, 0, completion + b"z", section)
+            source.mark(beat, lane)
+            if rng.random() < 0.5:
+                source.put_bytes(beat, lane, b"q" + rng.choice(CHECK_TAILS)[0], section)
+                source.check(beat.marks, BEAT_BYTES)
+            harness.add(source.segment([beat]))
+        await harness.run()
+        harness.check()
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_checks_in_traffic(dut):
+    """Random traffic at each setting with a check at the end of every segment that leaves a
+    request open, with random backpressure."""
+    failures = []
+    for norm_ctrl in range(8):
+        harness = await start(dut, cocotb.RANDOM_SEED + 100 + norm_ctrl, clock=norm_ctrl == 0,
+                              norm_ctrl=norm_ctrl)
+        rng = harness.rng
+        for _ in range(120):
+            source = harness.source(rng.choice([0x0C0, 0x0C1, 0x0C2]))
+            profile = PROFILES[rng.choice(list(PROFILES))]
+            beats = [source.random_beat(profile) for _ in range(rng.randint(1, 4))]
+            if source.open:
+                add_check(source, beats)
+            harness.add(source.segment(beats))
+        await harness.run()
+        try:
+            harness.check()
+        except AssertionError as error:
+            failures.append(f"NORM_CTRL {norm_ctrl}: {error}")
+    assert not failures, "; ".join(failures)

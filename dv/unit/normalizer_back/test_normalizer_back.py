@@ -8,8 +8,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from tjw_framing import BODY, HDR, LINE, QUERY, SEP, URI
 from tjw_norm_stream import (FLAG_ENCODED, LETTERS, MARK_BITS, MARKERS, NAMED, SECTION_BITS,
-                             Checker, FlowSource, Stream, back_decoder, near_overlong,
-                             numeric_reference, overlong, sample, step3_piece)
+                             Checker, FlowSource, Stream, back_decoder, back_streamer, mark_word,
+                             near_overlong, numeric_reference, overlong, sample, step3_piece)
 
 IN_LANES = 40
 TEXT_SECTIONS = (LINE, URI, QUERY, HDR, BODY)
@@ -40,9 +40,8 @@ class Chunk:
             fields["section"] |= section << (SECTION_BITS * lane)
             fields["image"] |= image << lane
             fields["no_dict"] |= no_dict << lane
-        for slot, (position, reqnum, image, flags) in enumerate(self.marks):
-            word = position | reqnum << 6 | image << 22 | flags << 23
-            fields["mark"] |= word << (MARK_BITS * slot)
+        for slot, mark in enumerate(self.marks):
+            fields["mark"] |= mark_word(*mark) << (MARK_BITS * slot)
             fields["mark_valid"] |= 1 << slot
         for slot in range(len(self.marks), MARKERS):
             fields["mark"] |= rng.getrandbits(MARK_BITS) << (MARK_BITS * slot)
@@ -50,6 +49,10 @@ class Chunk:
         fields["hold"] = int(self.hold is not None)
         fields["hold_section"] = rng.randrange(8) if self.hold is None else self.hold
         return fields
+
+
+def request_ends(chunk):
+    return [mark for mark in chunk.marks if len(mark) == 4]
 
 
 class Source(FlowSource):
@@ -60,7 +63,8 @@ class Source(FlowSource):
         super().__init__(rng, flow, norm_ctrl)
 
     def new_stream(self):
-        return Stream(back_decoder(self.norm_ctrl), TAIL if self.norm_ctrl & 6 else 0)
+        return Stream(back_decoder(self.norm_ctrl), TAIL if self.norm_ctrl & 6 else 0,
+                      back_streamer(self.norm_ctrl))
 
     def new_request(self):
         self.open = False
@@ -165,18 +169,23 @@ class Harness:
             for place, (segment, index) in enumerate(chunks):
                 chunk = segment.beats[index]
                 section = None
-                if not chunk.marks or chunk.marks[-1][0] < len(chunk.lanes):
+                ends = request_ends(chunk)
+                if not ends or ends[-1][0] < len(chunk.lanes):
                     for later, later_index in chunks[place + 1:]:
                         following = later.beats[later_index]
-                        if following.marks and following.marks[0][0] == 0:
+                        if request_ends(following) and request_ends(following)[0][0] == 0:
                             break
                         if following.lanes:
                             section = following.lanes[0][1]
                             break
                 if section in (None, SEP) or rng.random() < 0.5:
                     continue
-                chunk.hold = section
                 expected = segment.expected
+                # Bytes of a new section held behind a check would end the run ahead of it,
+                # which the stream only sees with the next byte
+                if len(ends) < len(chunk.marks) and section != expected.section:
+                    continue
+                chunk.hold = section
                 if index == len(segment.beats) - 1 and expected.raw and \
                         section != expected.section:
                     expected.run_ended = True
@@ -553,3 +562,77 @@ async def test_reset_mid_traffic(dut):
     harness.add_random([0x030, 0x031], 60, end_chance=0.03)
     await harness.run()
     harness.check()
+
+
+# Check markers
+
+# Tails a check can find at a segment end and the bytes that finish them in the next segment
+CHECK_TAILS = [(b"", b"z"), (b"&", b"lt;"), (b"&#6", b"5;"), (b"\xE0\x80", b"\x81"),
+               (b"&#x00004", b"1;"), (b"\xF0\x80\x81", b"\x81"), (b"&am", b"p;"),
+               (b"&#0000006", b"5")]
+CHECK_LEADS = [b"", b"&lt;", b"\xC1\x81", b"&#65;", b"ab"]
+
+
+def add_check(source, chunks):
+    if len(chunks[-1].marks) == MARKERS:
+        chunks.append(Chunk())
+    source.check(chunks[-1].marks, len(chunks[-1].lanes))
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_check_at_segment_end(dut):
+    """A check marker at the end of a segment that leaves each kind of tail, or none, with the
+    front half holding bytes of the run behind it or not. It must come out right behind the
+    bytes that the streaming decoder has sent, with ENCODED as far as they go, and the held
+    bytes must follow in the flow's next segment."""
+    for norm_ctrl in (0, 6):
+        harness = await start(dut, cocotb.RANDOM_SEED + 60 + norm_ctrl, norm_ctrl,
+                              clock=norm_ctrl == 0)
+        rng = harness.rng
+        for round_index in range(160):
+            source = harness.source(0xE00 + round_index % 4)
+            tail, completion = CHECK_TAILS[round_index % len(CHECK_TAILS)]
+            chunks = [Chunk()]
+            source.put(chunks[0], filler(rng, rng.randint(0, 20)) + rng.choice(CHECK_LEADS) + tail)
+            if rng.random() < 0.3:
+                chunks.append(Chunk())
+            add_check(source, chunks)
+            harness.add(source.segment(chunks))
+            harness.add_filler(rng.randint(0, 2))
+            if rng.random() < 0.3:
+                empty = Chunk()
+                source.check(empty.marks, 0)
+                harness.add(source.segment([empty]))
+            chunk = Chunk()
+            source.put(chunk, completion + b"z")
+            source.mark(chunk)
+            if rng.random() < 0.5:
+                source.put(chunk, b"q" + rng.choice(CHECK_TAILS)[0])
+                source.check(chunk.marks, len(chunk.lanes))
+            harness.add(source.segment([chunk]))
+        await harness.run()
+        harness.check()
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_checks_in_traffic(dut):
+    """Random chunks at each setting of step 3 with a check at the end of every segment that
+    leaves a request open, with random valid and output ready."""
+    failures = []
+    for norm_ctrl in SETTINGS:
+        harness = await start(dut, cocotb.RANDOM_SEED + 70 + norm_ctrl, norm_ctrl,
+                              clock=norm_ctrl == SETTINGS[0], valid_chance=0.85,
+                              ready_chance=0.7)
+        rng = harness.rng
+        for _ in range(200):
+            source = harness.source(rng.choice([0x0C0, 0x0C1, 0x7FF]))
+            chunks = [source.random_chunk(0.03) for _ in range(rng.randint(1, 3))]
+            if source.open:
+                add_check(source, chunks)
+            harness.add(source.segment(chunks))
+        await harness.run()
+        try:
+            harness.check()
+        except AssertionError as failure:
+            failures.append(f"NORM_CTRL {norm_ctrl}: {failure}")
+    assert not failures, "; ".join(failures)
