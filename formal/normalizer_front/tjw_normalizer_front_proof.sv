@@ -128,7 +128,7 @@ module tjw_normalizer_front_proof #(
   wire [3:0] tail_out = dut.hold_out[HOLD_LENGTH+:4];
 
   // A beat whose markers are all checks leaves the tail it would leave with
-  // no marker: the old one behind an empty beat, else its undecided bytes
+  // no marker. A second decoder sees the same beat without its markers.
   integer m;
   reg only_checks;
   reg any_check;
@@ -147,8 +147,42 @@ module tjw_normalizer_front_proof #(
     end
   end
 
-  wire tail_unflushed = (dut.h_count_reg == {`TJW_POS_W{1'b0}}) ? tail_in :
-      dut.u_decode.pending_length;
+  wire [3:0] unmarked_length;
+
+  tjw_normalizer_decode #(
+      .HOLD_W(HOLD_LENGTH + 4 + `TJW_SEC_W + 3)
+  ) unmarked (
+      .hold_in         (dut.hold_in),
+      .nested          (dut.h_nested_reg),
+      .flush           (dut.h_last_reg && dut.h_close_reg),
+      .in_count        (dut.h_count_reg),
+      .in_data         (dut.h_first_data_reg),
+      .in_tag          (dut.h_first_tag_reg),
+      .in_first_section(dut.h_section_reg[`TJW_SEC_W-1:0]),
+      .in_run_break    (dut.h_first_break_reg),
+      .in_escape_one   (dut.h_first_one_reg),
+      .in_level_one_hex(dut.h_first_hex_reg),
+      .in_value        (dut.h_first_value_reg),
+      .in_window_data  (dut.h_window_data_reg),
+      .in_window_tag   (dut.h_window_tag_reg),
+      .in_window_break (dut.h_window_break_reg),
+      .in_last_section (dut.h_last_section_reg),
+      .in_last_image   (dut.h_last_image_reg),
+      .in_last_no_dict (dut.h_last_no_dict_reg),
+      .in_mark_end     ({`TJW_MARKERS{1'b0}}),
+      .in_mark_encoded ({`TJW_MARKERS{1'b0}}),
+      .in_encoded_after(1'b0),
+      .tail_data       (),
+      .tail_alive      (),
+      .tail_section    (),
+      .tail_image      (),
+      .tail_no_dict    (),
+      .tail_shift      (),
+      .held_length     (unmarked_length),
+      .held_in_tail    (),
+      .out_mark_encoded(),
+      .hold_out        ()
+  );
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -159,8 +193,8 @@ module tjw_normalizer_front_proof #(
       if (dut.h_move) begin
         assert (tail_out <= 4'd8);
       end
-      if (dut.h_move && only_checks && !(dut.h_last_reg && dut.h_close_reg)) begin
-        assert (tail_out == tail_unflushed);
+      if (dut.h_move && only_checks) begin
+        assert (tail_out == unmarked_length);
       end
 `else
       cover (dut.h_move && (tail_out == 4'd8));
