@@ -536,9 +536,8 @@ module tjw_score #(
   // Behind a check in the same segment it carries on the check's request.
   wire second_is_head = after_switch3_reg[1] && !after_switch3_reg[0];
   wire [STATE_W-1:0] state0 = after_switch3_reg[0] ? second_total : first_total;
-  wire [STATE_W-1:0] state1 = second_is_head ? second_total : (check3[0] ? extra_total : fresh(
-      extra3_reg
-  ));
+  wire [STATE_W-1:0] extra_state = check3[0] ? extra_total : fresh(extra3_reg);
+  wire [STATE_W-1:0] state1 = second_is_head ? second_total : extra_state;
   wire [FLOW_ID_WIDTH-1:0] flow0 = after_switch3_reg[0] ? switch_flow3_reg : flow3_reg;
   wire [FLOW_ID_WIDTH-1:0] flow1 = after_switch3_reg[1] ? switch_flow3_reg : flow3_reg;
 
