@@ -596,15 +596,15 @@ def window_traffic(env, flows, requests=3):
     return segments
 
 
-async def changed_under_traffic(env, address, old, new, hold=40):
-    """The register goes from old to new after hold beats of the traffic went in."""
+async def changed_under_traffic(env, address, old, new):
+    """The register goes from old to new once a third of the traffic went in."""
     await env.drain()
     await env.reg_write(address, old)
     await env.reg_write(regs.CONTROL, regs.CONTROL_COUNTER_CLEAR)
     segments = window_traffic(env, pick_flows(env, 10))
-    reach = max(sum(len(piece) for piece in pieces) for pieces in segments.values())
-    window = SettingWindow(env, address, old, new, reach)
-    target = env.accepted_beats + hold
+    beats = [sum(len(piece) for piece in pieces) for pieces in segments.values()]
+    window = SettingWindow(env, address, old, new, max(beats))
+    target = env.accepted_beats + sum(beats) // 3
     env.send(traffic.interleave(segments, env.rng, repeat=0.3))
     while env.accepted_beats < target:
         await env.wait_cycles(1)
