@@ -509,6 +509,53 @@ async def test_enabled_classes_only(dut):
         assert early(verdicts[0]) == fires, f"class {winner}, EARLY_CTRL {mask:#x}: early {early(verdicts[0])}"
 
 
+@cocotb.test()
+async def test_flags_kept_by_checks_that_do_not_fire(dut):
+    """Checks that send nothing leave the request's ENCODED and DICT_ERROR to a later check or to
+    its end: with only class 3 enabled while class 2 wins, with class 2 under its threshold at
+    the first check and over it at the second, and on an image whose every word is uncorrectable."""
+    env = TjwEnv(dut, seed=412)
+    await start_uniform(env, early=1 << 3, norm=regs.NORM_ALL)
+    heads = [b"GET /p?v=&#65;b HTTP/1.1\r\n", b"GET /p?v=%2541&w=", b"GET /p?v=\xc1\x81b", b"GET /p?v=ab&#x4"]
+    rest = b"x&y=1 HTTP/1.1\r\nHost: h\r\n\r\n"
+    flows = pick_flows(env, 3 * len(heads))
+    for head, flow in zip(heads, flows):
+        env.send(segment(flow, head, open=True))
+        env.send(segment(flow, rest, close=True))
+    await env.drain()
+
+    # Class 2 reaches its threshold in the second segment, whose check sends the verdict
+    await env.reg_write(regs.EARLY_CTRL, 1 << 2)
+    await env.reg_write(regs.thresh(2), 20 * CLASS_WEIGHTS[2])
+    more = b"X-More: " + b" ".join(b"t%d" % number for number in range(24)) + b"\r\n"
+    for head, flow in zip(heads, flows[len(heads):]):
+        env.send(segment(flow, head, open=True))
+        env.send(segment(flow, rest[:-2] + more))
+        env.send(segment(flow, b"\r\n", close=True))
+    await env.drain()
+
+    # Every word stored with a double error: every lookup flags DICT_ERROR and scores nothing
+    await env.reg_write(regs.ECC_INJECT, regs.ecc_inject(3, 40, double=True))
+    await env.load_image(1, uniform(env))
+    await env.poll(regs.STATUS, regs.STATUS_LOADER_BUSY, 0)
+    await env.reg_write(regs.ECC_INJECT, 0)
+    await env.commit(1)
+    await env.reg_write(regs.thresh(2), 0)
+    for head, flow in zip(heads, flows[2 * len(heads):]):
+        env.send(segment(flow, head, open=True))
+        env.send(segment(flow, rest, close=True))
+    await finish(env)
+
+    first, second, third = (flows[number * len(heads):(number + 1) * len(heads)] for number in range(3))
+    for flow in first:
+        assert [verdict.flags for verdict in env.verdicts(flow)] == [regs.ENCODED], f"flow {flow:#x}"
+    for flow in second:
+        assert [verdict.flags for verdict in env.verdicts(flow)] == [regs.ENCODED | regs.EARLY], f"flow {flow:#x}"
+    for flow in third:
+        flags = [verdict.flags for verdict in env.verdicts(flow)]
+        assert len(flags) == 1 and flags[0] & regs.DICT_ERROR, f"flow {flow:#x}: {flags}"
+
+
 class SettingWindow:
     """Stands in for the env's model while one register changes under traffic.
 
