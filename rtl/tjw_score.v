@@ -672,7 +672,17 @@ module tjw_score #(
   end
 
   // Stage 5: judge. Its registers are the decision unit's FIFO and output
-  // buffer, so this stage costs the verdict path no cycle.
+  // buffer, so this stage costs the verdict path no cycle. THRESH and
+  // EARLY_CTRL are registered here first, which keeps the control unit's
+  // wires out of the judge path. Class 0 is never final before the end.
+  reg [SCORES_W-1:0] thresh_reg;
+  reg [ CLASSES-1:0] enabled_reg;
+
+  always @(posedge clk) begin
+    thresh_reg  <= cfg_thresh;
+    enabled_reg <= cfg_early & {{(CLASSES - 1) {1'b1}}, 1'b0};
+  end
+
   wire [CLASSES-1:0] winner0;
   wire [CLASSES-1:0] winner1;
   wire [2:0] class0;
@@ -680,27 +690,24 @@ module tjw_score #(
 
   tjw_winner u_winner0 (
       .scores      (record0_reg[`TJW_SR_SCORES(FLOW_ID_WIDTH)]),
-      .thresh      (cfg_thresh),
+      .thresh      (thresh_reg),
       .winner      (winner0),
       .winner_class(class0)
   );
 
   tjw_winner u_winner1 (
       .scores      (record1_reg[`TJW_SR_SCORES(FLOW_ID_WIDTH)]),
-      .thresh      (cfg_thresh),
+      .thresh      (thresh_reg),
       .winner      (winner1),
       .winner_class(class1)
   );
-
-  // Class 0 is never final before the request ends
-  wire [CLASSES-1:0] enabled = cfg_early & {{(CLASSES - 1) {1'b1}}, 1'b0};
 
   // A check fires on a request without an early verdict whose winner is
   // enabled. Record 1 sees a fire of record 0 when it follows it.
   wire sent1 = early_reg[1] || follows_check_reg && fire[0];
 
-  assign fire[0] = record_valid_reg[0] && check_reg[0] && !early_reg[0] && |(winner0 & enabled);
-  assign fire[1] = record_valid_reg[1] && check_reg[1] && !sent1 && |(winner1 & enabled);
+  assign fire[0] = record_valid_reg[0] && check_reg[0] && !early_reg[0] && |(winner0 & enabled_reg);
+  assign fire[1] = record_valid_reg[1] && check_reg[1] && !sent1 && |(winner1 & enabled_reg);
 
   wire [MARKERS-1:0] skip = {
     check_reg[1] ? !fire[1] : sent1, check_reg[0] ? !fire[0] : early_reg[0]
