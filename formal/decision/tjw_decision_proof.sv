@@ -166,6 +166,9 @@ module tjw_decision_proof (
       // come back in one cycle
       cover (dut.fall_through && valid == 2'b11 && verdicts == 2'b10);
       cover (credit_return == 2'd3);
+
+      // Two skipped ends and a verdict release their images in one cycle
+      cover (dut.img_release == 3'b111);
     end
   end
 
