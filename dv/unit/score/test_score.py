@@ -72,6 +72,7 @@ class ScoreBench:
         self.next_token = 0
         self.segment_last = False
         self.error_rate = 0.05
+        self.no_dict_rate = 0.1
         self.corrected_rate = 0.3
         self.expected = []
         self.seen = []
@@ -123,11 +124,11 @@ class ScoreBench:
         for image in self.model.images:
             image.codebook = [[0] * LEVELS for _ in range(VECTORS)]
 
-    async def load_codebooks(self):
+    async def load_codebooks(self, low=0):
         dut = self.dut
         for image in range(2):
             for vector in range(VECTORS):
-                levels = [self.rng.randrange(256) for _ in range(LEVELS)]
+                levels = [self.rng.randrange(low, 256) for _ in range(LEVELS)]
                 self.model.images[image].codebook[vector] = levels
                 dut.cb_wr_valid.value = 1
                 dut.cb_wr_image.value = image
@@ -165,7 +166,7 @@ class ScoreBench:
     def request(self):
         request = self.open.get(self.flow)
         if request is None:
-            request = tjw_model.RequestScore(self.rng.getrandbits(1), self.rng.random() < 0.1)
+            request = tjw_model.RequestScore(self.rng.getrandbits(1), self.rng.random() < self.no_dict_rate)
             request.reqnum = self.rng.getrandbits(16)
             request.early_sent = False
             self.open[self.flow] = request
@@ -453,8 +454,10 @@ async def test_check_cases(dut):
     and that do not."""
     bench = ScoreBench(dut, cocotb.RANDOM_SEED + 4)
     bench.error_rate = 0.0
+    bench.no_dict_rate = 0.0
     await bench.start()
-    await bench.load_codebooks()
+    # No zero weights, so a token of one class always gives that class a score
+    await bench.load_codebooks(low=1)
     # SQL injection only, so a request fires exactly when class 2 wins
     bench.configure([0] * CLASSES, 1 << 2)
     attack = [2]
