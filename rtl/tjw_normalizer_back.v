@@ -268,6 +268,7 @@ module tjw_normalizer_back #(
   reg  [               2:0] m_mark_count_reg;
   reg  [       MARKERS-1:0] m_mark_valid_reg;
   reg  [  MARKERS*MK_W-1:0] m_mark_reg;
+  reg  [       MARKERS-1:0] m_check_zero_reg;
   reg  [ FLOW_ID_WIDTH-1:0] m_flow_reg;
   reg                       m_first_reg;
   reg                       m_last_reg;
@@ -515,13 +516,15 @@ module tjw_normalizer_back #(
   // check marker leaves its request open and goes after the last byte sent,
   // so the bytes of a held tail come after it, in the flow's next segment.
   // Held chunk lanes are not survivors, so only a tail that is still pending,
-  // behind which nothing is sent, can put a check past the last byte.
+  // behind which nothing is sent, can put a check past the last byte. Such a
+  // check is moved to 0 behind the stage M register, because the pending
+  // flag comes late and the positions sit on the stage's worst paths.
   reg [MARKERS*MK_W-1:0] join_mark;
+  reg [MARKERS-1:0] join_check_zero;
   reg [2:0] join_mark_count;
   reg [POS_W-1:0] mark_place;
   reg [POS_W-1:0] mark_from;
   reg [POS_W-1:0] mark_alive;
-  reg [POS_W-1:0] mark_position;
   reg mark_check;
   reg request_encoded;
   reg rest_encoded;
@@ -532,11 +535,11 @@ module tjw_normalizer_back #(
     join_mark_count = 3'd0;
     mark_alive = {POS_W{1'b0}};
     mark_from = {POS_W{1'b0}};
-    mark_position = {POS_W{1'b0}};
     any_end = 1'b0;
     for (m = 0; m < MARKERS; m = m + 1) begin
       mark_place = k_mark_reg[m*MK_W+:POS_W];
       mark_check = k_mark_reg[m*MK_W+`TJW_MK_CHECK];
+      join_check_zero[m] = mark_check && tail_still_pending;
       if (mark_place > k_count_reg) begin
         mark_place = k_count_reg;
       end
@@ -557,11 +560,7 @@ module tjw_normalizer_back #(
             mark_alive = alive_before[c*POS_W+:POS_W];
           end
         end
-        mark_position = tail_count + mark_alive - taken_count;
-        if (mark_check && tail_still_pending) begin
-          mark_position = {POS_W{1'b0}};
-        end
-        join_mark[m*MK_W+:POS_W] = mark_position;
+        join_mark[m*MK_W+:POS_W] = tail_count + mark_alive - taken_count;
         join_mark[m*MK_W+ENCODED_BIT] = k_mark_reg[m*MK_W+ENCODED_BIT] || request_encoded;
         if (!mark_check) begin
           mark_from = mark_place;
@@ -635,6 +634,7 @@ module tjw_normalizer_back #(
       m_mark_count_reg <= join_mark_count;
       m_mark_valid_reg <= k_mark_valid_reg;
       m_mark_reg       <= join_mark;
+      m_check_zero_reg <= join_check_zero;
       m_flow_reg       <= k_flow_reg;
       m_first_reg      <= k_first_reg;
       m_last_reg       <= k_last_reg;
@@ -644,6 +644,17 @@ module tjw_normalizer_back #(
   end
 
   // Repacking and output
+  reg [MARKERS*MK_W-1:0] m_mark_placed;
+
+  always @* begin
+    m_mark_placed = m_mark_reg;
+    for (m = 0; m < MARKERS; m = m + 1) begin
+      if (m_check_zero_reg[m]) begin
+        m_mark_placed[m*MK_W+:POS_W] = {POS_W{1'b0}};
+      end
+    end
+  end
+
   tjw_normalizer_repack #(
       .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
       .IN_LANES     (LANES)
@@ -661,7 +672,7 @@ module tjw_normalizer_back #(
       .s_count     (m_count_reg),
       .s_mark_count(m_mark_count_reg),
       .s_mark_valid(m_mark_valid_reg),
-      .s_mark      (m_mark_reg),
+      .s_mark      (m_mark_placed),
       .s_flow      (m_flow_reg),
       .s_first     (m_first_reg),
       .s_last      (m_last_reg),
