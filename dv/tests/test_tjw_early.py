@@ -435,7 +435,8 @@ def held_cases():
         (b"GET /p?v=", b"%25%32%3", b"7 HTTP/1.1\r\n\r\n"),
     ]
     forms = [(b"q=1&user=", b"admin", b"&x=1"), (b"id=", b"x%2", b"7or+1=1"), (b"name=", b"joe&", b"x=1"),
-             (b"v=", b"ab&am", b"p;cd"), (b"v=", b"\xC0", b"\xA6lt;")]
+             (b"v=", b"ab&am", b"p;cd"), (b"v=", b"\xC0", b"\xA6lt;"), (b"id=", b"x%252", b"0onclick&w=1"),
+             (b"id=", b"x%25", b"20onclick&w=1")]
     for decided, held, rest in forms:
         head = body_head(len(decided + held + rest), True)
         cases.append((head + decided, held, rest))
@@ -473,6 +474,30 @@ async def test_check_with_held_tails(dut):
             assert early(verdict), f"case {number}: no early verdict"
             assert verdict.tokens == tokens, f"NORM_CTRL {setting}, case {number}: {verdict.tokens} tokens, {tokens} expected"
             assert verdict.scores == [tokens * weight for weight in CLASS_WEIGHTS], f"case {number}: scores {verdict.scores}"
+
+
+@cocotb.test()
+async def test_held_tails_across_checks_that_send_nothing(dut):
+    """Every held-tail case once with no checks and once with checks that never fire: the
+    request's verdict at its end is the same either way."""
+    env = TjwEnv(dut, seed=413)
+    await start_uniform(env, early=0, norm=regs.NORM_ALL)
+    cases = held_cases()
+    flows = pick_flows(env, 2 * len(cases))
+    for early_ctrl, offset in ((0, 0), (1 << 3, len(cases))):
+        await env.drain()
+        await env.reg_write(regs.EARLY_CTRL, early_ctrl)
+        for number, (decided, held, rest) in enumerate(cases):
+            flow = flows[offset + number]
+            env.send(segment(flow, decided + held, open=True))
+            env.send(segment(flow, rest, close=True))
+    await finish(env)
+    for number in range(len(cases)):
+        plain, checked = (env.verdicts(flows[offset + number]) for offset in (0, len(cases)))
+        assert len(plain) == len(checked) == 1, f"case {number}: {plain} {checked}"
+        assert (checked[0].tokens, checked[0].flags, checked[0].scores) == (plain[0].tokens, plain[0].flags,
+                                                                           plain[0].scores), \
+            f"case {number}: {checked[0]} with checks, {plain[0]} without"
 
 
 # Classes and settings
