@@ -223,7 +223,7 @@ async def test_one_flow_at_full_rate(dut):
 
 # Credits
 
-def pipelined_stream(env, requests):
+def pipelined_stream(requests):
     """Small GETs, each segment holding the end of one and the open start of the next."""
     pieces = []
     carry = b""
@@ -247,7 +247,7 @@ async def test_stalled_port_uses_every_credit(dut):
     env.watchdog_limit = 8000
     segments = {}
     for flow in pick_flows(env, 48):
-        pieces, head = pipelined_stream(env, 24)
+        pieces, head = pipelined_stream(24)
         beats = [segment(flow, head, open=True)] + [segment(flow, piece) for piece in pieces]
         beats[-1][-1].close = True
         segments[flow] = beats
@@ -266,8 +266,8 @@ async def test_stalled_port_uses_every_credit(dut):
 
 # Ends after an early verdict
 
-def end_cases(env):
-    """(name, segments) of requests whose first segment's check fires, each ended in a different way."""
+def end_cases():
+    """(name, segments, options) of requests whose first segment's check fires, each ended in a different way."""
     request, cut = sql_form(b"v=abc", b"&w=1")
     whole = http.get(b"/next?x=y")
     head = b"GET /x?q=1%27+union+select+password HTTP/1.1\r\nHost: h\r\n"
@@ -293,7 +293,7 @@ async def test_every_end_after_an_early_verdict(dut):
     env = TjwEnv(dut, seed=405)
     await start_uniform(env)
     await env.reg_write(regs.IRQ_ENABLE, regs.IRQ_ALL)
-    cases = end_cases(env)
+    cases = end_cases()
     flows = pick_flows(env, len(cases) + 1)
     for (name, pieces, options), flow in zip(cases, flows):
         env.send(segment(flow, pieces[0], open=True))
@@ -380,9 +380,10 @@ async def test_expire_right_after_a_check(dut):
 
 @cocotb.test()
 async def test_commit_and_sweep_with_every_flow_open(dut):
-    """Every flow holds an open request on image 0, a third of them early-verdicted, while image
-    1 is committed. A quarter go on with a segment and the rest wait; the sweep ends them all,
-    image 0 drains and is reloaded and committed, and flows run on it again."""
+    """Every flow holds an open request on image 0, two thirds of them early-verdicted, while
+    image 1 is committed. A quarter go on with a segment, which sends the early verdict of some,
+    and the rest wait; the sweep ends them all, image 0 drains and is reloaded and committed, and
+    flows run on it again."""
     env = TjwEnv(dut, seed=406)
     await start_uniform(env)
     flows = list(range(env.flows))

@@ -256,7 +256,7 @@ async def early_load(env, window):
     verdicts up to its end."""
     await early_all(env)
     pool = corpus_requests(env)
-    long = [data for _, data in multi_segment_requests(env)
+    long = [data for _, data in multi_segment_requests()
             if http.token_ends_per_window(data) <= MAX_TOKEN_ENDS - 1]
     streams = FlowStreams(env, lambda: env.rng.choice(long if env.rng.random() < 0.5 else pool))
     env.send(loaded_traffic(env, streams, window + 1000))
@@ -304,7 +304,7 @@ async def test_one_character_tokens_early(dut):
                                regs.MODEL_COUNTERS + EARLY_COUNTERS)
 
 
-def multi_segment_requests(env):
+def multi_segment_requests():
     """One round of the multi-segment corpus: long bodies and header blocks with the attack string
     early, late or absent, with its encoded variants."""
     from tjw_corpus import generate_multi_segment
