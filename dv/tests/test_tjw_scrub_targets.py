@@ -80,11 +80,11 @@ async def test_accept_rate_and_latency_early_short_interval(dut):
     env = TjwEnv(dut, seed=75)
     await start_scrubbed(env, SHORT_INTERVAL)
     probe = ScrubProbe(env)
-    rate, ends, earlies = await early_load(env, EARLY_WINDOW)
+    rate, ends, earlies, streams = await early_load(env, EARLY_WINDOW)
     label = f"scrub interval {SHORT_INTERVAL}, early verdicts on"
     worst_end, worst_early = report_early_load(dut, label, rate, EARLY_WINDOW, ends, earlies)
     dut._log.info("%s: %d hold cycles, %d passes", label, probe.holds, probe.passes)
-    early_differences(env, dut, label)
+    early_differences(env, dut, label, streams)
     await env.check_counters(UNTIMED_COUNTERS + [regs.CNT_FLAG_ENCODED] + EARLY_COUNTERS)
     env.check()
     check_early_load(rate, worst_end, worst_early)

@@ -250,23 +250,44 @@ async def early_all(env):
     await env.reg_write(regs.EARLY_CTRL, regs.EARLY_ALL)
 
 
+class RecordedStreams(FlowStreams):
+    """Flow streams that keep each flow's requests in order, so that a request number gives its bytes."""
+
+    def __init__(self, env, make_request):
+        super().__init__(env, self.record)
+        self.source = make_request
+        self.requests = {}
+        self.flow = None
+
+    def record(self):
+        data = self.source()
+        self.requests.setdefault(self.flow, []).append(data)
+        return data
+
+    def segment(self, flow, size):
+        self.flow = flow
+        return super().segment(flow, size)
+
+
 async def early_load(env, window):
     """The corpus and the multi-segment requests under the first target's load with every attack
-    class enabled: the accept rate over the window and the latencies of request ends and early
-    verdicts up to its end."""
+    class enabled: the accept rate over the window, the latencies of request ends and early
+    verdicts up to its end, and the streams."""
     await early_all(env)
     pool = corpus_requests(env)
     long = [data for _, data in multi_segment_requests()
             if http.token_ends_per_window(data) <= MAX_TOKEN_ENDS - 1]
-    streams = FlowStreams(env, lambda: env.rng.choice(long if env.rng.random() < 0.5 else pool))
+    streams = RecordedStreams(env, lambda: env.rng.choice(long if env.rng.random() < 0.5 else pool))
     env.send(loaded_traffic(env, streams, window + 1000))
     accepted, _ = await measure_window(env, window)
     ends = list(env.scoreboard.end_latencies)
     earlies = list(env.scoreboard.early_latencies)
+
+    # The long requests still open are closed rather than sent to their end, to keep the run short
     for flow in list(streams.opened):
-        env.send(streams.finish(flow))
+        env.send(traffic.segment_beats(flow, b"", close=True))
     await env.drain(limit=200000)
-    return accepted / window, ends, earlies
+    return accepted / window, ends, earlies, streams
 
 
 def report_early_load(dut, label, rate, window, ends, earlies):
@@ -290,9 +311,9 @@ def check_early_load(rate, worst_end, worst_early):
 async def test_accept_rate_and_latency_early(dut):
     env = TjwEnv(dut, seed=75)
     await start_encoded(env)
-    rate, ends, earlies = await early_load(env, EARLY_WINDOW)
+    rate, ends, earlies, streams = await early_load(env, EARLY_WINDOW)
     worst_end, worst_early = report_early_load(dut, "early verdicts on", rate, EARLY_WINDOW, ends, earlies)
-    early_differences(env, dut, "early verdicts on")
+    early_differences(env, dut, "early verdicts on", streams)
     await env.check_counters(regs.MODEL_COUNTERS + [regs.CNT_FLAG_ENCODED] + EARLY_COUNTERS)
     env.check()
     check_early_load(rate, worst_end, worst_early)
@@ -311,16 +332,27 @@ def multi_segment_requests():
     return [(request.label, request.data) for request in generate_multi_segment(1, encoded=True)]
 
 
-def early_differences(env, dut, label):
-    """Log every early verdict whose class differs from the class its request had as a whole."""
+def early_differences(env, dut, label, streams):
+    """Log every early verdict whose class differs from the model's class of its whole request. The
+    run closes the requests still open at its end, so each request is judged again on its own."""
     from tjw_dict import CLASS_NAMES
+    from tjw_model import Model
 
-    outcomes = env.model.early_outcomes
-    differ = [outcome for outcome in outcomes if outcome.early.cls != outcome.final.cls]
-    dut._log.info("%s: %d early verdicts, %d of them differ from the whole request's class", label, len(outcomes),
+    _, _, image, _ = encoded_corpus(env.dict_addr_width)
+    model = Model(flow_id_width=env.flow_id_width, dict_addr_width=env.dict_addr_width)
+    model.load_image(0, image)
+    model.reg_write(regs.DICT_COMMIT, 0)
+    model.reg_write(regs.NORM_CTRL, NORM)
+    early = [verdict for _, verdict in env.scoreboard.received if verdict.flags & regs.EARLY]
+    differ = []
+    for verdict in early:
+        data = streams.requests[verdict.flow][verdict.request]
+        whole = model.beat(0, data, True, True, open=True, close=True)[0]
+        if whole.cls != verdict.cls:
+            differ.append((verdict, whole))
+    dut._log.info("%s: %d early verdicts, %d of them differ from the whole request's class", label, len(early),
                   len(differ))
-    for outcome in differ:
-        early, final = outcome.early, outcome.final
+    for verdict, whole in differ:
         dut._log.info("early class differs: flow %#x request %d early %s after %d tokens, whole request %s after %d",
-                      early.flow, early.request, CLASS_NAMES[early.cls], early.tokens, CLASS_NAMES[final.cls],
-                      final.tokens)
+                      verdict.flow, verdict.request, CLASS_NAMES[verdict.cls], verdict.tokens, CLASS_NAMES[whole.cls],
+                      whole.tokens)
