@@ -223,7 +223,7 @@ async def test_one_flow_at_full_rate(dut):
 
 # Credits
 
-def pipelined_stream(env, requests):
+def pipelined_stream(requests):
     """Small GETs, each segment holding the end of one and the open start of the next."""
     pieces = []
     carry = b""
@@ -247,7 +247,7 @@ async def test_stalled_port_uses_every_credit(dut):
     env.watchdog_limit = 8000
     segments = {}
     for flow in pick_flows(env, 48):
-        pieces, head = pipelined_stream(env, 24)
+        pieces, head = pipelined_stream(24)
         beats = [segment(flow, head, open=True)] + [segment(flow, piece) for piece in pieces]
         beats[-1][-1].close = True
         segments[flow] = beats
@@ -266,8 +266,8 @@ async def test_stalled_port_uses_every_credit(dut):
 
 # Ends after an early verdict
 
-def end_cases(env):
-    """(name, segments) of requests whose first segment's check fires, each ended in a different way."""
+def end_cases():
+    """(name, segments, options) of requests whose first segment's check fires, each ended in a different way."""
     request, cut = sql_form(b"v=abc", b"&w=1")
     whole = http.get(b"/next?x=y")
     head = b"GET /x?q=1%27+union+select+password HTTP/1.1\r\nHost: h\r\n"
@@ -293,7 +293,7 @@ async def test_every_end_after_an_early_verdict(dut):
     env = TjwEnv(dut, seed=405)
     await start_uniform(env)
     await env.reg_write(regs.IRQ_ENABLE, regs.IRQ_ALL)
-    cases = end_cases(env)
+    cases = end_cases()
     flows = pick_flows(env, len(cases) + 1)
     for (name, pieces, options), flow in zip(cases, flows):
         env.send(segment(flow, pieces[0], open=True))
@@ -380,9 +380,10 @@ async def test_expire_right_after_a_check(dut):
 
 @cocotb.test()
 async def test_commit_and_sweep_with_every_flow_open(dut):
-    """Every flow holds an open request on image 0, a third of them early-verdicted, while image
-    1 is committed. A quarter go on with a segment and the rest wait; the sweep ends them all,
-    image 0 drains and is reloaded and committed, and flows run on it again."""
+    """Every flow holds an open request on image 0, two thirds of them early-verdicted, while
+    image 1 is committed. A quarter go on with a segment, which sends the early verdict of some,
+    and the rest wait; the sweep ends them all, image 0 drains and is reloaded and committed, and
+    flows run on it again."""
     env = TjwEnv(dut, seed=406)
     await start_uniform(env)
     flows = list(range(env.flows))
@@ -435,7 +436,8 @@ def held_cases():
         (b"GET /p?v=", b"%25%32%3", b"7 HTTP/1.1\r\n\r\n"),
     ]
     forms = [(b"q=1&user=", b"admin", b"&x=1"), (b"id=", b"x%2", b"7or+1=1"), (b"name=", b"joe&", b"x=1"),
-             (b"v=", b"ab&am", b"p;cd"), (b"v=", b"\xC0", b"\xA6lt;")]
+             (b"v=", b"ab&am", b"p;cd"), (b"v=", b"\xC0", b"\xA6lt;"), (b"id=", b"x%252", b"0onclick&w=1"),
+             (b"id=", b"x%25", b"20onclick&w=1")]
     for decided, held, rest in forms:
         head = body_head(len(decided + held + rest), True)
         cases.append((head + decided, held, rest))
@@ -473,6 +475,30 @@ async def test_check_with_held_tails(dut):
             assert early(verdict), f"case {number}: no early verdict"
             assert verdict.tokens == tokens, f"NORM_CTRL {setting}, case {number}: {verdict.tokens} tokens, {tokens} expected"
             assert verdict.scores == [tokens * weight for weight in CLASS_WEIGHTS], f"case {number}: scores {verdict.scores}"
+
+
+@cocotb.test()
+async def test_held_tails_across_checks_that_send_nothing(dut):
+    """Every held-tail case once with no checks and once with checks that never fire: the
+    request's verdict at its end is the same either way."""
+    env = TjwEnv(dut, seed=413)
+    await start_uniform(env, early=0, norm=regs.NORM_ALL)
+    cases = held_cases()
+    flows = pick_flows(env, 2 * len(cases))
+    for early_ctrl, offset in ((0, 0), (1 << 3, len(cases))):
+        await env.drain()
+        await env.reg_write(regs.EARLY_CTRL, early_ctrl)
+        for number, (decided, held, rest) in enumerate(cases):
+            flow = flows[offset + number]
+            env.send(segment(flow, decided + held, open=True))
+            env.send(segment(flow, rest, close=True))
+    await finish(env)
+    for number in range(len(cases)):
+        plain, checked = (env.verdicts(flows[offset + number]) for offset in (0, len(cases)))
+        assert len(plain) == len(checked) == 1, f"case {number}: {plain} {checked}"
+        assert (checked[0].tokens, checked[0].flags, checked[0].scores) == (plain[0].tokens, plain[0].flags,
+                                                                           plain[0].scores), \
+            f"case {number}: {checked[0]} with checks, {plain[0]} without"
 
 
 # Classes and settings
