@@ -268,31 +268,56 @@ endmodule
 
 // EARLY_CTRL changes against check markers in flight, seen on the streams
 // between the units of the top
-module tjw_ctrl_early_cover (
+module tjw_ctrl_early_cover #(
+    parameter FLOW_ID_WIDTH = 12
+) (
     input logic                                    clk,
     input logic                                    rst_n,
     input logic [                `TJW_EARLY_W-1:0] cfg_early,
     input logic                                    byte_valid,
+    input logic                                    byte_ready,
     input logic [                `TJW_MARKERS-1:0] byte_mark_valid,
     input logic [      `TJW_MARKERS*`TJW_MK_W-1:0] byte_mark,
     input logic                                    hit_valid,
     input logic [          `TJW_GROUP_MARKERS-1:0] hit_mark_valid,
-    input logic [`TJW_GROUP_MARKERS*`TJW_MK_W-1:0] hit_mark
+    input logic [`TJW_GROUP_MARKERS*`TJW_MK_W-1:0] hit_mark,
+    input logic [                             1:0] sr_valid,
+    input logic [    `TJW_SR_W(FLOW_ID_WIDTH)-1:0] sr0,
+    input logic [    `TJW_SR_W(FLOW_ID_WIDTH)-1:0] sr1
 );
 
   logic framer_check;
   logic score_check;
+  int   framer_checks;
 
   always_comb begin
-    framer_check = 1'b0;
+    framer_check  = 1'b0;
+    framer_checks = 0;
     for (int marker = 0; marker < `TJW_MARKERS; marker++) begin
-      framer_check |= byte_valid && byte_mark_valid[marker] &&
-          byte_mark[marker*`TJW_MK_W+`TJW_MK_CHECK];
+      if (byte_valid && byte_mark_valid[marker] && byte_mark[marker*`TJW_MK_W+`TJW_MK_CHECK]) begin
+        framer_check = 1'b1;
+        framer_checks++;
+      end
     end
     score_check = 1'b0;
     for (int marker = 0; marker < `TJW_GROUP_MARKERS; marker++) begin
       score_check |= hit_valid && hit_mark_valid[marker] &&
           hit_mark[marker*`TJW_MK_W+`TJW_MK_CHECK];
+    end
+  end
+
+  // Checks from the framer's output until their judged records leave
+  // scoring. A check record is the one kind with END clear.
+  wire [1:0] check_records = {
+    sr_valid[1] && !sr1[`TJW_SR_END(FLOW_ID_WIDTH)], sr_valid[0] && !sr0[`TJW_SR_END(FLOW_ID_WIDTH)]
+  };
+  int in_flight_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight_reg <= 0;
+    end else begin
+      in_flight_reg <= in_flight_reg + (byte_ready ? framer_checks : 0) - $countones(check_records);
     end
   end
 
@@ -302,6 +327,9 @@ module tjw_ctrl_early_cover (
   always_ff @(posedge clk) early_last_reg <= cfg_early;
 
   wire early_changed = cfg_early != early_last_reg;
+
+  c_early_change_checks_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) early_changed && in_flight_reg != 0);
 
   c_early_change_check_at_framer :
   cover property (@(posedge clk) disable iff (!rst_n) early_changed && framer_check);
@@ -317,14 +345,20 @@ module tjw_ctrl_early_cover (
 
 endmodule
 
-bind tjw_waf tjw_ctrl_early_cover u_ctrl_early_cover (
+bind tjw_waf tjw_ctrl_early_cover #(
+    .FLOW_ID_WIDTH(FLOW_ID_WIDTH)
+) u_ctrl_early_cover (
     .clk            (clk),
     .rst_n          (rst_n),
     .cfg_early      (cfg_early),
     .byte_valid     (byte_valid),
+    .byte_ready     (byte_ready),
     .byte_mark_valid(byte_mark_valid),
     .byte_mark      (byte_mark),
     .hit_valid      (hit_valid),
     .hit_mark_valid (hit_mark_valid),
-    .hit_mark       (hit_mark)
+    .hit_mark       (hit_mark),
+    .sr_valid       (sr_valid),
+    .sr0            (sr0),
+    .sr1            (sr1)
 );
