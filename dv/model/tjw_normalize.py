@@ -261,6 +261,12 @@ class RunDecoder:
             level2 = bytearray()
             for value in data:
                 self.level2.push(value, level2)
+            # A held escape %X with X other than 3, 4 or 6 can only give a byte that is
+            # no hex digit, so what the second level holds is settled and leaves now
+            held = self.level1.held
+            if first and self.level2.held and len(held) == 2 and held[1] not in b"346":
+                level2 += self.level2.held
+                self.level2.held.clear()
             if not first:
                 self.level2.finish(level2)
             data = level2
