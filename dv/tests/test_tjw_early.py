@@ -142,6 +142,60 @@ async def test_check_then_end(dut):
     dut._log.info("%d of %d verdicts early", fired, total)
 
 
+@cocotb.test()
+async def test_specification_examples(dut):
+    """The early verdict examples of the specification, with EARLY_CTRL = 0x04, default delimiters
+    and the reset NORM_CTRL except where HTML_ENTITY is named."""
+    env = TjwEnv(dut, seed=414)
+    await start_uniform(env)
+
+    # Request 7 of flow 0x2A1: a 1,500-byte form body in segments of 1,460 and 40 bytes
+    flow = 0x2A1 % env.flows
+    for number in range(7):
+        env.send(segment(flow, http.get(b"/r%d" % number), open=number == 0))
+    body = b"q=1%27+union+select+password&" + b"&".join(b"k%d=%s" % (number, b"v" * 20) for number in range(60))
+    request = body_head(1500, True) + body[:1500]
+    cut = len(request) - 40
+    env.send(segment(flow, request[:cut]))
+    env.send(segment(flow, request[cut:] + http.get(b"/r8"), close=True))
+    await env.drain()
+    assert [(verdict.request, early(verdict)) for verdict in env.verdicts(flow)][7:] == [(7, True), (8, False)]
+    assert await env.read_counter(regs.CNT_EARLY_ENDED) == 1
+
+    # An open token, an escape and an ampersand at the segment end
+    cases = [(b"q=1&user=", b"admin", b"&x=1", 0), (b"id=", b"x%2", b"7or+1=1", 0),
+             (b"name=", b"joe&", b"x=1", regs.NORM_HTML_ENTITY), (b"name=", b"joe&", b"x=1", 0)]
+    flows = pick_flows(env, len(cases) + 2, exclude=(flow,))
+    wrong = []
+    for (decided, held, rest, norm), case_flow in zip(cases, flows):
+        await env.reg_write(regs.NORM_CTRL, norm)
+        first = body_head(len(decided + held + rest), True) + decided + held
+        env.send(segment(case_flow, first, open=True))
+        env.send(segment(case_flow, rest, close=True))
+        await env.drain()
+        counted = first if held == b"joe&" and not norm else first[:-len(held)]
+        verdict = env.verdicts(case_flow)[0]
+        if not early(verdict) or verdict.tokens != len(request_tokens(counted, norm_ctrl=norm)):
+            wrong.append(f"{held!r} with NORM_CTRL {norm}: {verdict}")
+    await env.reg_write(regs.NORM_CTRL, 0)
+
+    # Class 5 wins with its bit clear: no early verdict, the end sends one
+    await select_winner(env, 5)
+    request, cut = sql_form(b"v=abc", b"&w=1")
+    env.send(segment(flows[-2], request[:cut], open=True))
+    env.send(segment(flows[-2], request[cut:], close=True))
+    await env.drain()
+    await select_winner(env, 2)
+
+    # The check fires, then the flow is closed with an empty beat
+    env.send(segment(flows[-1], request[:cut], open=True))
+    env.send(segment(flows[-1], b"", close=True))
+    await finish(env)
+    assert not wrong, "; ".join(wrong)
+    assert [(verdict.cls, early(verdict)) for verdict in env.verdicts(flows[-2])] == [(5, False)]
+    assert [verdict.flags for verdict in env.verdicts(flows[-1])] == [regs.EARLY]
+
+
 # Injected and repaired beats right after a check
 
 def injected_cases(flow, kind, other):
