@@ -126,7 +126,8 @@ def draw(args):
     for kind in ("control", "data"):
         short = args.count // 2 - sum(1 for k, _ in picks if k == kind)
         picks += [(kind, entry) for entry in shuf(leftovers[kind], args.seed)[:max(short, 0)]]
-    next_id = len(rows) + 1
+    # Number after the highest row, because removed rows leave gaps in the table
+    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
     new_rows = []
     for kind, entry in picks:
         unit, rel, number = entry.split("\t")
