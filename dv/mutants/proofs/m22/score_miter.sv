@@ -21,7 +21,9 @@ module score_miter #(
     input wire                                    cb_wr_valid,
     input wire                                    cb_wr_image,
     input wire [                             3:0] cb_wr_vector,
-    input wire [                   `TJW_CB_W-1:0] cb_wr_data
+    input wire [                   `TJW_CB_W-1:0] cb_wr_data,
+    input wire [               `TJW_SCORES_W-1:0] cfg_thresh,
+    input wire [                `TJW_EARLY_W-1:0] cfg_early
 );
 
   localparam SR_W = `TJW_SR_W(FLOW_ID_WIDTH);

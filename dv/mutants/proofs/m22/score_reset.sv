@@ -23,7 +23,9 @@ module score_reset #(
     input wire                                    cb_wr_valid,
     input wire                                    cb_wr_image,
     input wire [                             3:0] cb_wr_vector,
-    input wire [                   `TJW_CB_W-1:0] cb_wr_data
+    input wire [                   `TJW_CB_W-1:0] cb_wr_data,
+    input wire [               `TJW_SCORES_W-1:0] cfg_thresh,
+    input wire [                `TJW_EARLY_W-1:0] cfg_early
 );
 
   localparam SR_W = `TJW_SR_W(FLOW_ID_WIDTH);
@@ -87,7 +89,10 @@ module score_reset #(
 
   // An accumulator written while no segment is open is stale until a group
   // overwrites it without reading it. No group, record or store reads it.
-  wire work_read = dut.valid3_reg && !dut.first_ctx3_reg && !dut.first_zero3_reg;
+  // A second marker behind a check in its own segment reads it through the
+  // extra base.
+  wire work_read = dut.valid3_reg && (!dut.first_ctx3_reg && !dut.first_zero3_reg ||
+      dut.mark_valid3_reg[1] && !dut.extra_ctx3_reg && !dut.extra_zero3_reg);
   reg  stale_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
