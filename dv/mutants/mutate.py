@@ -22,6 +22,7 @@ import re
 import shutil
 import subprocess
 import sys
+import xml.etree.ElementTree as ElementTree
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
@@ -31,6 +32,7 @@ WALL_LIMIT = 1500
 PROOF_LIMIT = 900
 PROOFS = ROOT / "dv/mutants/proofs"
 SHARED_PROOFS = PROOFS / "shared.txt"
+KNOWN_FAILURES = ROOT / "dv/known_failures.txt"
 
 # Fault operators, tried in this order on a drawn line; the first that applies is used
 OPERATORS = [
@@ -220,6 +222,33 @@ def prove_one(row, build):
     return row["id"], "proved"
 
 
+def new_failures(row, sim):
+    """Failing cases of the row's test that are not known failures, and checker errors.
+
+    The make target runs without the known-failures list, so a test with known failing cases
+    fails on every copy. Only a case that passes on the design can kill a fault.
+    """
+    module = "test_" + re.sub(r"^test_", "", pathlib.Path(row["test"]).name)
+    known = set()
+    if KNOWN_FAILURES.exists():
+        for line in KNOWN_FAILURES.read_text().splitlines():
+            name = line.split("#", 1)[0].strip()
+            if name:
+                known.add(name)
+    failed = []
+    results = sim / "results.xml"
+    if results.exists():
+        for case in ElementTree.parse(results).getroot().iter("testcase"):
+            if case.find("failure") is not None or case.find("error") is not None:
+                name = f"{module}.{case.get('name')}"
+                if name not in known:
+                    failed.append(name)
+    log = sim / "sim.log"
+    if log.exists():
+        failed += [line for line in log.read_text(errors="replace").splitlines() if line.startswith("ERROR:")]
+    return failed
+
+
 def run_one(row, build):
     work = build / row["id"]
     if not apply_row(row, work):
@@ -235,7 +264,9 @@ def run_one(row, build):
     log = result.stdout + result.stderr
     if "wrote no results" in log:
         return row["id"], "no build"
-    return row["id"], "killed" if result.returncode != 0 else "SURVIVED"
+    if result.returncode == 0 or not new_failures(row, work / "sim"):
+        return row["id"], "SURVIVED"
+    return row["id"], "killed"
 
 
 def run(args):
