@@ -7,7 +7,11 @@ copy of rtl/ under the build folder, never to the product.
   mutate.py draw --count N --seed S   add N rows (lines drawn with shuf)
             [--units U...] [--since REV] [--test T]
                                       only these units, only lines added since REV, caught by T
-  mutate.py run [--jobs J] [--only ID...]  run the rows of units whose tests pass
+  mutate.py run [--jobs J] [--only ID...]  run the rows of the enabled units
+
+Every test in use is first run on the design itself. A fault is killed only by a case that
+passes there, or by more checker errors than the design gives, so a failing case (known or
+not) never kills a fault.
 
 A row listed in proved.txt is not simulated. Its proofs, every .eqy, .sby and .ys (Yosys
 equivalence script) file in proofs/<id>/, or in the folder that proofs/shared.txt names for the
@@ -32,7 +36,6 @@ WALL_LIMIT = 1500
 PROOF_LIMIT = 900
 PROOFS = ROOT / "dv/mutants/proofs"
 SHARED_PROOFS = PROOFS / "shared.txt"
-KNOWN_FAILURES = ROOT / "dv/known_failures.txt"
 
 # Fault operators, tried in this order on a drawn line; the first that applies is used
 OPERATORS = [
@@ -222,51 +225,60 @@ def prove_one(row, build):
     return row["id"], "proved"
 
 
-def new_failures(row, sim):
-    """Failing cases of the row's test that are not known failures, and checker errors.
+def simulate(rtl, test, sim):
+    """Run one test on an rtl/ folder; None when it hits the wall-clock limit."""
+    try:
+        return subprocess.run(["make", "-s", "-C", str(ROOT), "mutant-test", f"MUTANT_RTL={rtl}",
+                               f"MUTANT_TEST={test}", f"MUTANT_BUILD={sim}"],
+                              capture_output=True, text=True, timeout=WALL_LIMIT)
+    except subprocess.TimeoutExpired:
+        return None
 
-    The make target runs without the known-failures list, so a test with known failing cases
-    fails on every copy. Only a case that passes on the design can kill a fault.
-    """
-    module = "test_" + re.sub(r"^test_", "", pathlib.Path(row["test"]).name)
-    known = set()
-    if KNOWN_FAILURES.exists():
-        for line in KNOWN_FAILURES.read_text().splitlines():
-            name = line.split("#", 1)[0].strip()
-            if name:
-                known.add(name)
-    failed = []
+
+def failures(sim):
+    """Names of the failing cases of one simulation, and its number of checker errors."""
+    failed = set()
     results = sim / "results.xml"
     if results.exists():
         for case in ElementTree.parse(results).getroot().iter("testcase"):
             if case.find("failure") is not None or case.find("error") is not None:
-                name = f"{module}.{case.get('name')}"
-                if name not in known:
-                    failed.append(name)
+                failed.add(case.get("name"))
     log = sim / "sim.log"
+    errors = 0
     if log.exists():
-        failed += [line for line in log.read_text(errors="replace").splitlines() if line.startswith("ERROR:")]
-    return failed
+        errors = sum(1 for line in log.read_text(errors="replace").splitlines() if line.startswith("ERROR:"))
+    return failed, errors
 
 
-def run_one(row, build):
+def baseline(test, build):
+    """The test's failures on the design itself, or None when it gives no results."""
+    sim = build / "baseline" / test.replace("/", "_")
+    result = simulate(ROOT / "rtl", test, sim)
+    if result is None or "wrote no results" in result.stdout + result.stderr:
+        return None
+    return failures(sim)
+
+
+def run_one(row, build, base):
     work = build / row["id"]
     if not apply_row(row, work):
         return row["id"], "line gone"
-    try:
-        result = subprocess.run(["make", "-s", "-C", str(ROOT), "mutant-test", f"MUTANT_RTL={work / 'rtl'}",
-                                 f"MUTANT_TEST={row['test']}", f"MUTANT_BUILD={work / 'sim'}"],
-                                capture_output=True, text=True, timeout=WALL_LIMIT)
-    except subprocess.TimeoutExpired:
+    if base is None:
+        return row["id"], "no baseline"
+    result = simulate(work / "rtl", row["test"], work / "sim")
+    if result is None:
         # A wall-clock time-out is no kill; only the testbench's own watchdog is
         return row["id"], "timed out"
-    (work / "log.txt").write_text(result.stdout + result.stderr)
     log = result.stdout + result.stderr
+    (work / "log.txt").write_text(log)
     if "wrote no results" in log:
         return row["id"], "no build"
-    if result.returncode == 0 or not new_failures(row, work / "sim"):
-        return row["id"], "SURVIVED"
-    return row["id"], "killed"
+
+    # A case that fails on the design too kills nothing, whether or not it is a known failure
+    failed, errors = failures(work / "sim")
+    if failed - base[0] or errors > base[1]:
+        return row["id"], "killed"
+    return row["id"], "SURVIVED"
 
 
 def run(args):
@@ -284,8 +296,15 @@ def run(args):
     if len(waived) > 2:
         print(f"mutants: {len(waived)} waived, at most two may be")
         return 1
+    tests = sorted({r["test"] for r in rows if r["id"] not in proved})
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(lambda r: prove_one(r, build) if r["id"] in proved else run_one(r, build), rows))
+        bases = dict(zip(tests, pool.map(lambda test: baseline(test, build), tests)))
+        for test in tests:
+            note = "no results" if bases[test] is None else \
+                f"{len(bases[test][0])} failing cases, {bases[test][1]} checker errors"
+            print(f"  design on {test}: {note}", flush=True)
+        results = list(pool.map(lambda r: prove_one(r, build) if r["id"] in proved
+                                else run_one(r, build, bases[r["test"]]), rows))
     bad = 0
     for mutant, state in results:
         if state == "proved":
