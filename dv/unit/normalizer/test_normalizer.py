@@ -1009,3 +1009,37 @@ async def test_checks_in_traffic(dut):
         except AssertionError as error:
             failures.append(f"NORM_CTRL {norm_ctrl}: {error}")
     assert not failures, "; ".join(failures)
+
+
+# Not hex digits, but each has a level-1 escape whose high digit is 4 or 6 or whose low digit
+# is 1 to 6, the digit ranges of the escapes of A to F and a to f
+NEAR_HEX = b"GgOo@`!&QqVv"
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_level2_escapes_of_near_hex_characters(dut):
+    """Level-2 escapes with a level-1 escape of a character that is not a hex digit in either
+    digit place, such as %25%47%31 and %%34%6f."""
+    first = True
+    for norm_ctrl in (1, ALL_ON):
+        harness = await start(dut, cocotb.RANDOM_SEED + 120 + norm_ctrl, clock=first,
+                              norm_ctrl=norm_ctrl)
+        first = False
+        rng = harness.rng
+        for character in NEAR_HEX:
+            for high_escaped in (False, True):
+                for lead in (b"%25", b"%"):
+                    source = harness.source(0x6C0 + character % 4)
+                    section = rng.choice(TEXT_SECTIONS)
+                    near = b"%" + hex_text(rng, character)
+                    digit = bytes([rng.choice(HEX)])
+                    sequence = lead + (near + digit if high_escaped else digit + near)
+                    beat = Beat(rng)
+                    lane = rng.randrange(8)
+                    fill(source, beat, 0, lane, section, rng)
+                    lane = source.put_bytes(beat, lane, sequence + bytes([rng.choice(NOT_HEX)]),
+                                            section)
+                    source.mark(beat, lane)
+                    harness.add(source.segment([beat]))
+        await harness.run()
+        harness.check()
