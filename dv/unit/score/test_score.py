@@ -531,3 +531,48 @@ async def test_check_cases(dut):
     await bench.drive(cycles)
     await bench.finish()
     assert bench.fired >= 5 and bench.held >= 8, f"{bench.fired} fired, {bench.held} held"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_end_then_check_across_a_switch(dut):
+    """A request end of one flow and a check that fires for the next flow in one group, across
+    the switch: the first flow's next request has sent no early verdict, so its own check fires."""
+    bench = ScoreBench(dut, cocotb.RANDOM_SEED + 5)
+    bench.error_rate = 0.0
+    bench.no_dict_rate = 0.0
+    await bench.start()
+    await bench.load_codebooks(low=1)
+    # SQL injection only, and every token of class 2, so every check fires
+    bench.configure([0] * CLASSES, 1 << 2)
+    attack = [2]
+    flow, other = 5, 9
+    cycles = []
+
+    for gap in (1, 2, 4):
+        bench.segment(flow, init=True)
+        first = bench.token(attack)
+        cycles += [group(start=(flow, 1), lanes=[first]), None]
+        second = bench.token(attack)
+        end = bench.marker()
+        bench.segment(other, init=True)
+        third = bench.token(attack)
+        check = bench.check()
+        cycles += [group(switch=(other, 1, 1), lanes=[second, third],
+                         marks=[(end, 1, 0), (check, 2, 1)])] + [None] * gap
+
+        bench.segment(flow)
+        fourth = bench.token(attack)
+        again = bench.check()
+        cycles += [group(start=(flow, 0), lanes=[fourth], marks=[(again, 1, 0)]), None]
+
+        # Both requests end
+        bench.segment(other)
+        end_other = bench.marker()
+        cycles += [group(start=(other, 0), marks=[(end_other, 0, 0)]), None]
+        bench.segment(flow)
+        end = bench.marker()
+        cycles += [group(start=(flow, 0), marks=[(end, 0, 0)]), None]
+
+    await bench.drive(cycles)
+    await bench.finish()
+    assert bench.fired == 6 and bench.held == 0, f"{bench.fired} fired, {bench.held} held"
