@@ -298,13 +298,14 @@ def run(args):
         return 1
     tests = sorted({r["test"] for r in rows if r["id"] not in proved})
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        bases = dict(zip(tests, pool.map(lambda test: baseline(test, build), tests)))
-        for test in tests:
-            note = "no results" if bases[test] is None else \
-                f"{len(bases[test][0])} failing cases, {bases[test][1]} checker errors"
-            print(f"  design on {test}: {note}", flush=True)
+        # The pool starts tasks in order, so every baseline is running before a row waits on it
+        bases = {test: pool.submit(baseline, test, build) for test in tests}
         results = list(pool.map(lambda r: prove_one(r, build) if r["id"] in proved
-                                else run_one(r, build, bases[r["test"]]), rows))
+                                else run_one(r, build, bases[r["test"]].result()), rows))
+    for test in tests:
+        base = bases[test].result()
+        note = "no results" if base is None else f"{len(base[0])} failing cases, {base[1]} checker errors"
+        print(f"  design on {test}: {note}")
     bad = 0
     for mutant, state in results:
         if state == "proved":
