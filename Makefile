@@ -12,10 +12,12 @@ PY_PATH := dv/tests:dv/tb:dv/model
 LAYOUT_F := rtl/tjw_waf_layout.f
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
-# The longest modules start first, so the pool ends sooner
-LONG_TESTS := test_tjw_targets test_tjw_encoded test_tjw_flows test_tjw_scrub test_tjw_load test_tjw_smoke
+# The longest modules start first, longest first, so the pool ends sooner
+LONG_TESTS := test_tjw_flows test_tjw_targets test_tjw_scrub_targets test_tjw_scrub test_tjw_load \
+  test_tjw_early_targets test_tjw_corners test_tjw_encoded test_tjw_early
 ALL_TOP_TESTS := $(sort $(basename $(notdir $(wildcard dv/tests/test_*.py))))
-TOP_TESTS := $(filter $(LONG_TESTS),$(ALL_TOP_TESTS)) $(filter-out $(LONG_TESTS),$(ALL_TOP_TESTS))
+TOP_LONG := $(filter $(ALL_TOP_TESTS),$(LONG_TESTS))
+TOP_TESTS := $(TOP_LONG) $(filter-out $(LONG_TESTS),$(ALL_TOP_TESTS))
 
 .PHONY: all lint test model-test unit-test top-test sim-pool elab formal coverage mutants mutant-test synth pnr clean
 all: lint test elab
@@ -34,7 +36,8 @@ lint:
 test:
 	@status=0; \
 	$(MAKE) -s model-test || status=1; \
-	$(MAKE) -s sim-pool POOL="$(addprefix unit/,$(UNIT_TESTS)) $(addprefix top/,$(TOP_TESTS))" || status=1; \
+	$(MAKE) -s sim-pool POOL="$(addprefix top/,$(TOP_LONG)) $(addprefix unit/,$(UNIT_TESTS)) \
+	  $(addprefix top/,$(filter-out $(TOP_LONG),$(TOP_TESTS)))" || status=1; \
 	python3 dv/results.py total $(BUILD)/test/summary.txt || status=1; \
 	exit $$status
 

@@ -4,10 +4,8 @@ import cocotb
 
 import tjw_regs as regs
 from test_tjw_scrub import SHORT_INTERVAL, UNTIMED_COUNTERS, ScrubProbe, preload, set_scrub
-from test_tjw_targets import (ACCEPT_TARGET, EARLY_COUNTERS, EARLY_ONE_CHAR_WINDOW, EARLY_WINDOW, LATENCY_TARGET, NORM,
-                              WINDOW, FlowStreams, accuracy, check_early_load, corpus_requests, early_all,
-                              early_differences, early_load, encoded_corpus, loaded_traffic, measure_window,
-                              one_character_tokens, report_early_load)
+from test_tjw_targets import (ACCEPT_TARGET, LATENCY_TARGET, NORM, WINDOW, FlowStreams, accuracy, corpus_requests,
+                              encoded_corpus, loaded_traffic, measure_window, one_character_tokens)
 from tjw_dict_ram import DictRam
 from tjw_env import TjwEnv
 
@@ -71,32 +69,3 @@ async def test_one_character_tokens_short_interval(dut):
 @cocotb.test()
 async def test_accuracy_short_interval(dut):
     await accuracy(dut, short_interval)
-
-
-# Early verdicts with every attack class enabled, at the shortest interval; test_tjw_targets runs them
-# at the default one
-@cocotb.test()
-async def test_accept_rate_and_latency_early_short_interval(dut):
-    env = TjwEnv(dut, seed=75)
-    await start_scrubbed(env, SHORT_INTERVAL)
-    probe = ScrubProbe(env)
-    rate, ends, earlies, streams = await early_load(env, EARLY_WINDOW)
-    label = f"scrub interval {SHORT_INTERVAL}, early verdicts on"
-    worst_end, worst_early = report_early_load(dut, label, rate, EARLY_WINDOW, ends, earlies)
-    dut._log.info("%s: %d hold cycles, %d passes", label, probe.holds, probe.passes)
-    early_differences(env, dut, label, streams)
-    await env.check_counters(UNTIMED_COUNTERS + [regs.CNT_FLAG_ENCODED] + EARLY_COUNTERS)
-    env.check()
-    check_early_load(rate, worst_end, worst_early)
-
-
-async def short_interval_early(env):
-    await short_interval(env)
-    await early_all(env)
-
-
-@cocotb.test()
-async def test_one_character_tokens_early_short_interval(dut):
-    await one_character_tokens(dut, short_interval_early, EARLY_ONE_CHAR_WINDOW,
-                               f"one-character tokens, scrub interval {SHORT_INTERVAL}, early verdicts on",
-                               regs.MODEL_COUNTERS + EARLY_COUNTERS)

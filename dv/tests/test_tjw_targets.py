@@ -307,24 +307,6 @@ def check_early_load(rate, worst_end, worst_early):
     assert worst_early is not None and worst_early <= LATENCY_TARGET, f"worst early latency {worst_early} cycles"
 
 
-@cocotb.test()
-async def test_accept_rate_and_latency_early(dut):
-    env = TjwEnv(dut, seed=75)
-    await start_encoded(env)
-    rate, ends, earlies, streams = await early_load(env, EARLY_WINDOW)
-    worst_end, worst_early = report_early_load(dut, "early verdicts on", rate, EARLY_WINDOW, ends, earlies)
-    early_differences(env, dut, "early verdicts on", streams)
-    await env.check_counters(regs.MODEL_COUNTERS + [regs.CNT_FLAG_ENCODED] + EARLY_COUNTERS)
-    env.check()
-    check_early_load(rate, worst_end, worst_early)
-
-
-@cocotb.test()
-async def test_one_character_tokens_early(dut):
-    await one_character_tokens(dut, early_all, EARLY_ONE_CHAR_WINDOW, "one-character tokens, early verdicts on",
-                               regs.MODEL_COUNTERS + EARLY_COUNTERS)
-
-
 def multi_segment_requests():
     """One round of the multi-segment corpus: long bodies and header blocks with the attack string
     early, late or absent, with its encoded variants."""
