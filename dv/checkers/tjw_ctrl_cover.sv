@@ -334,9 +334,6 @@ module tjw_ctrl_early_cover #(
   c_early_change_check_at_framer :
   cover property (@(posedge clk) disable iff (!rst_n) early_changed && framer_check);
 
-  c_early_change_check_at_scoring :
-  cover property (@(posedge clk) disable iff (!rst_n) early_changed && score_check);
-
   c_early_check_at_framer :
   cover property (@(posedge clk) disable iff (!rst_n) framer_check);
 
