@@ -1,0 +1,159 @@
+"""Directed early verdict cases for releases, credits and markers that meet in one cycle."""
+
+import cocotb
+
+import tjw_regs as regs
+import tjw_traffic as traffic
+from test_tjw_early import early, finish, pick_flows, segment, sql_form
+from test_tjw_encoded import body_head
+from tjw_env import TjwEnv
+
+# Class 2 wins every request with a counted token, and its score saturates after 66,052 tokens
+IMAGE_WEIGHTS = ([1, 2, 255, 3, 1, 2, 1, 3], [2, 1, 200, 1, 3, 1, 2, 1])
+SATURATING_TOKENS = 66100
+
+
+async def start(env, early_ctrl=1 << 2):
+    await env.start()
+    await env.load_and_commit(0, image(env, 0))
+    await env.reg_write(regs.EARLY_CTRL, early_ctrl)
+
+
+def image(env, number):
+    codebook = [[255] * 8] + [[weight] * 8 for weight in IMAGE_WEIGHTS[number]]
+    return traffic.uniform_image((1 << 72) - 1, codebook, env.dict_addr_width)
+
+
+def rest_tokens(count):
+    """A body's rest that ends the token before it and holds count one-character tokens."""
+    return b"&" + b"&".join(b"t" for _ in range(count))
+
+
+# Saturation
+
+@cocotb.test()
+async def test_saturated_early_verdict(dut):
+    """A class score saturates within one segment. Its check sends an early verdict with SATURATED
+    and raises IRQ_SATURATED, and the close behind it sends nothing."""
+    env = TjwEnv(dut, seed=501)
+    await start(env)
+    await env.reg_write(regs.IRQ_ENABLE, regs.IRQ_SATURATED)
+    flow = env.rng.randrange(env.flows)
+    body = b"a&" * SATURATING_TOKENS
+    env.send(segment(flow, body_head(len(body) + 4, True) + body, open=True))
+    await env.drain(limit=40000)
+    status, _ = await env.reg_read(regs.IRQ_STATUS)
+
+    env.send(segment(flow, b"", close=True))
+    await finish(env)
+    verdicts = env.verdicts(flow)
+    assert [verdict.flags for verdict in verdicts] == [regs.EARLY | regs.SATURATED], f"{verdicts}"
+    assert verdicts[0].tokens == 0xFFFF and verdicts[0].scores[2] == 0xFFFFFFFF, f"{verdicts[0]}"
+    assert status & regs.IRQ_SATURATED, f"IRQ_STATUS {status:#x}"
+    assert await env.read_counter(regs.CNT_EARLY_ENDED) == 1
+
+
+# Markers of one beat
+
+@cocotb.test()
+async def test_four_ends_and_a_check_in_one_beat(dut):
+    """Tiny pipelined requests: a beat holds four request ends and leaves a fifth request open at
+    the segment end, so the framer splits it. The first request of the beat starts in it or in the
+    flow's previous segment."""
+    env = TjwEnv(dut, seed=502)
+    await start(env)
+    await env.reg_write(regs.CONTROL, regs.CONTROL_COUNTER_CLEAR)
+    flows = pick_flows(env, 16)
+    for index, flow in enumerate(flows):
+        if index % 2:
+            env.send(segment(flow, b"GET /a", open=True))
+            env.send(segment(flow, b"\n\n" + b"B\n\n" * 3 + b"C"))
+        else:
+            env.send(segment(flow, b"D\n\n", open=True))
+            env.send(segment(flow, b"A\n\n" * 4 + b"C"))
+        env.send(segment(flow, b"\n\n", close=True))
+    await finish(env)
+    for index, flow in enumerate(flows):
+        assert len(env.verdicts(flow)) == (5 if index % 2 else 6), f"flow {flow:#x}: {env.verdicts(flow)}"
+    slow = await env.read_counter(regs.CNT_SLOW_FRAMER, check=False)
+    assert slow == len(flows), f"SLOW_FRAMER {slow}, {len(flows)} beats with four ends and a check"
+
+
+# Skipped records beside verdicts
+
+@cocotb.test()
+async def test_skipped_end_then_verdict(dut):
+    """A segment ends a request that had its early verdict and holds the whole next request, with
+    few tokens, so both records reach the decision unit in one cycle on an idle port."""
+    env = TjwEnv(dut, seed=503)
+    await start(env)
+    flows = pick_flows(env, 12)
+    for index, flow in enumerate(flows):
+        tokens = index % 4
+        request, cut = sql_form(b"v=1", rest_tokens(tokens))
+        env.send(segment(flow, request[:cut], open=True))
+        await env.drain()
+        rest = request[cut:] + (b"A\n\n" if index % 3 else b"GET / HTTP/1.1\r\n\r\n")
+        env.send(segment(flow, rest, close=True))
+        await env.drain()
+    await finish(env)
+    for flow in flows:
+        verdicts = env.verdicts(flow)
+        assert [(verdict.request, early(verdict)) for verdict in verdicts] == [(0, True), (1, False)], \
+            f"flow {flow:#x}: {verdicts}"
+
+
+def pair_rests(rng, count):
+    """Rests of the first and second flow of each pair: the first long enough that its end shares
+    a lane group with the second flow's segment."""
+    rests = []
+    for number in range(count):
+        rests.append((rest_tokens(8 + number % 24), rest_tokens(rng.randrange(4))))
+    return rests
+
+
+@cocotb.test()
+async def test_two_skipped_ends_beside_a_verdict(dut):
+    """Pairs of flows whose early-verdicted requests end in back-to-back segments, so that both
+    skipped ends share a lane group, behind tiny requests of other flows that keep the verdict FIFO
+    busy under backpressure. The pairs hold image 0, or image 0 and image 1, and the tiny requests
+    hold image 1."""
+    env = TjwEnv(dut, seed=504)
+    await start(env)
+    count = 32
+    rests = pair_rests(env.rng, count)
+    flows = pick_flows(env, 2 * count + 64)
+    pairs = [(flows[2 * number], flows[2 * number + 1]) for number in range(count)]
+    fillers = flows[2 * count:]
+    requests = {}
+    for (first, second), (first_rest, second_rest) in zip(pairs, rests):
+        requests[first] = sql_form(b"v=1", first_rest)
+        requests[second] = sql_form(b"w=2", second_rest)
+
+    # Early verdicts on image 0, then on image 1 for every other pair's second flow
+    late = {second for number, (_, second) in enumerate(pairs) if number % 2}
+    for flow, (request, cut) in requests.items():
+        if flow not in late:
+            env.send(segment(flow, request[:cut], open=True))
+    await env.drain()
+    await env.load_and_commit(1, image(env, 1))
+    for flow in late:
+        request, cut = requests[flow]
+        env.send(segment(flow, request[:cut], open=True))
+    await env.drain()
+
+    # Tiny requests ahead of every pair, with the port held back often
+    env.set_backpressure(0.6)
+    for number, (first, second) in enumerate(pairs):
+        for filler in env.rng.sample(fillers, 3):
+            env.send(segment(filler, b"A\n\n" * env.rng.randint(1, 3), open=True, close=True))
+        for flow in (first, second):
+            request, cut = requests[flow]
+            env.send(segment(flow, request[cut:]))
+    await finish(env)
+
+    for flow in requests:
+        assert [early(verdict) for verdict in env.verdicts(flow)] == [True], f"flow {flow:#x}: {env.verdicts(flow)}"
+    images = [env.verdicts(second)[0].image for _, second in pairs]
+    assert images == [number % 2 for number in range(count)], f"images {images}"
+    assert await env.read_counter(regs.CNT_EARLY_ENDED) == len(requests)
