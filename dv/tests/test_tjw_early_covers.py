@@ -4,7 +4,7 @@ import cocotb
 
 import tjw_regs as regs
 import tjw_traffic as traffic
-from test_tjw_early import early, finish, pick_flows, segment, sql_form
+from test_tjw_early import END_FLAGS, early, finish, pick_flows, segment, sql_form
 from test_tjw_encoded import body_head
 from tjw_env import TjwEnv
 
@@ -157,3 +157,60 @@ async def test_two_skipped_ends_beside_a_verdict(dut):
     images = [env.verdicts(second)[0].image for _, second in pairs]
     assert images == [number % 2 for number in range(count)], f"images {images}"
     assert await env.read_counter(regs.CNT_EARLY_ENDED) == len(requests)
+
+
+# Ends after an early verdict
+
+def cut_cases():
+    """(name, first segment, options of the second, second segment) of form requests whose first
+    segment's check fires with bytes held in both halves of the normalizer."""
+    held = b"v=ab&#6%25%3"
+    request, cut = sql_form(held, b"35;cd&w=1")
+    first, rest = request[:cut], request[cut:]
+    head = b"GET /x?q=1%27+union+select+password HTTP/1.1\r\nHost: h\r\nX-Held: " + b"ab&#x4%%3"
+    return [
+        ("last byte", first, {}, rest + b"A\n\n"),
+        ("close", first, dict(close=True), b""),
+        ("close in a token", first, dict(close=True), b"35;cd"),
+        ("abort", first, dict(abort=True), b""),
+        ("abort in a token", first, dict(abort=True), b"35;c"),
+        ("line cut", head, {}, b"41;" + b"a" * 9000 + b"\r\n\r\nA\n\n"),
+    ]
+
+
+@cocotb.test()
+async def test_ends_after_a_check_with_both_tails(dut):
+    """Requests whose check fires while both halves of the normalizer hold bytes, then end by
+    their last byte, a close, an abort, a line cut or the release sweep. No end sends a verdict or
+    counts a flag, and every one counts in EARLY_ENDED."""
+    env = TjwEnv(dut, seed=505)
+    await start(env)
+    await env.reg_write(regs.NORM_CTRL, regs.NORM_ALL)
+    await env.reg_write(regs.IRQ_ENABLE, regs.IRQ_ALL)
+    cases = cut_cases()
+    flows = pick_flows(env, len(cases) + 3)
+    swept = flows[len(cases):]
+    for (_, first, _, _), flow in zip(cases, flows):
+        env.send(segment(flow, first, open=True))
+    for flow in swept:
+        env.send(segment(flow, cases[0][1], open=True))
+    await env.drain()
+
+    for (_, _, options, second), flow in zip(cases, flows):
+        env.send(segment(flow, second, **options))
+    await env.drain()
+
+    # The sweep ends the requests still on image 0 once image 1 is active
+    await env.load_and_commit(1, image(env, 1))
+    await env.release()
+    await env.drain()
+    env.scoreboard.parking = False
+    await finish(env)
+
+    for (name, _, _, _), flow in zip(cases + [("sweep",) * 4] * len(swept), flows):
+        verdicts = env.verdicts(flow)
+        assert verdicts and early(verdicts[0]), f"{name}: {verdicts[:1]}"
+        assert not any(verdict.flags & END_FLAGS for verdict in verdicts), f"{name}: an end's flags in a verdict"
+    assert await env.read_counter(regs.CNT_EARLY_ENDED) == len(flows)
+    for flag in range(6):
+        assert await env.read_counter(regs.CNT_FLAG + flag) == 0, f"flag counter {flag} counted an end"
