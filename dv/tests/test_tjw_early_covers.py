@@ -182,7 +182,7 @@ def cut_cases():
 async def test_ends_after_a_check_with_both_tails(dut):
     """Requests whose check fires while both halves of the normalizer hold bytes, then end by
     their last byte, a close, an abort, a line cut or the release sweep. No end sends a verdict or
-    counts a flag, and every one counts in EARLY_ENDED."""
+    counts a flag or raises an interrupt, and every one counts in EARLY_ENDED."""
     env = TjwEnv(dut, seed=505)
     await start(env)
     await env.reg_write(regs.NORM_CTRL, regs.NORM_ALL)
@@ -214,3 +214,5 @@ async def test_ends_after_a_check_with_both_tails(dut):
     assert await env.read_counter(regs.CNT_EARLY_ENDED) == len(flows)
     for flag in range(6):
         assert await env.read_counter(regs.CNT_FLAG + flag) == 0, f"flag counter {flag} counted an end"
+    status, _ = await env.reg_read(regs.IRQ_STATUS)
+    assert not status & regs.IRQ_MALFORMED, f"IRQ_STATUS {status:#x}"
