@@ -4,7 +4,7 @@ import cocotb
 
 import tjw_regs as regs
 import tjw_traffic as traffic
-from test_tjw_early import END_FLAGS, early, finish, pick_flows, segment, sql_form
+from test_tjw_early import END_FLAGS, SQL, early, finish, pick_flows, segment, sql_form
 from test_tjw_encoded import body_head
 from tjw_env import TjwEnv
 
@@ -216,3 +216,60 @@ async def test_ends_after_a_check_with_both_tails(dut):
         assert await env.read_counter(regs.CNT_FLAG + flag) == 0, f"flag counter {flag} counted an end"
     status, _ = await env.reg_read(regs.IRQ_STATUS)
     assert not status & regs.IRQ_MALFORMED, f"IRQ_STATUS {status:#x}"
+
+
+# Checks of one request, and EARLY_CTRL writes among checks
+
+@cocotb.test()
+async def test_two_checks_of_one_request_in_one_group(dut):
+    """Two back-to-back segments of one flow leave the same request open, the first long enough
+    that its check shares a lane group with the second one's. Only class 3 is enabled, so no check
+    fires and each request gets its verdict at its end."""
+    env = TjwEnv(dut, seed=506)
+    await start(env, early_ctrl=1 << 3)
+    flows = pick_flows(env, 24)
+    bodies = {}
+    for index, flow in enumerate(flows):
+        pieces = [rest_tokens(8 + index), rest_tokens(index % 4), b"&end"]
+        bodies[flow] = pieces
+        head = body_head(len(SQL) + len(b"".join(pieces)), True) + SQL
+        env.send(segment(flow, head, open=True))
+    await env.drain()
+
+    for flow in flows:
+        first, second, _ = bodies[flow]
+        env.send(segment(flow, first))
+        env.send(segment(flow, second))
+    await env.drain()
+    for flow in flows:
+        env.send(segment(flow, bodies[flow][2], close=True))
+    await finish(env)
+    for flow in flows:
+        verdicts = env.verdicts(flow)
+        assert [(verdict.cls, early(verdict)) for verdict in verdicts] == [(2, False)], f"flow {flow:#x}: {verdicts}"
+
+
+@cocotb.test()
+async def test_early_ctrl_written_among_checks(dut):
+    """EARLY_CTRL is rewritten again and again while one-beat segments, each leaving its request
+    open, stream through the framer, so the setting changes while check markers leave it. Both
+    settings enable only classes that never win, so the verdicts do not depend on the timing."""
+    env = TjwEnv(dut, seed=507)
+    await start(env, early_ctrl=1 << 3)
+    segments = {}
+    for flow in pick_flows(env, 48):
+        lines = [b"GET /p?q=%d HTTP/1.1\r\n" % flow] + [b"X-H%d: v%d\r\n" % (number, flow) for number in range(12)]
+        lines.append(b"\r\n")
+        segments[flow] = [segment(flow, line, open=index == 0, close=index == len(lines) - 1)
+                          for index, line in enumerate(lines)]
+    env.send(traffic.interleave(segments, env.rng))
+
+    writes = 0
+    while not env.source.empty() or env.source.active:
+        await env.reg_write(regs.EARLY_CTRL, 1 << 3 | (writes % 2) << 7)
+        writes += 1
+    await finish(env)
+    dut._log.info("%d EARLY_CTRL writes under traffic", writes)
+    for flow in segments:
+        verdicts = env.verdicts(flow)
+        assert [(verdict.cls, early(verdict)) for verdict in verdicts] == [(2, False)], f"flow {flow:#x}: {verdicts}"
