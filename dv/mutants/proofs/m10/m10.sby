@@ -1,6 +1,10 @@
 # The tokenizer with the fault against the original, from reset, at four flows. Both start
 # from the same state, with every register that reset leaves alone and every context word at
 # zero, and take the same input. Every output must agree, the beat only while valid.
+# Markers keep their position, check bit and bit 6 (request number bit 0) free, and bits 32:7
+# are held at zero in both copies. The tokenizer reads none of bits 32:6 and moves them as one
+# field, so a free bit per marker shows any marker leaving with another's payload, and every
+# further bit would only repeat that logic. Carrying all of them kept the proof past its budget.
 [options]
 mode prove
 

@@ -26,6 +26,12 @@ module tokenizer_miter #(
     input wire                                  m_tok_ready
 );
 
+  // Markers with one payload bit
+  localparam MK_W = `TJW_MK_W;
+  localparam [MK_W-1:0] KEPT = {1'b1, {(MK_W - `TJW_POS_W - 2) {1'b0}}, 1'b1, {`TJW_POS_W{1'b1}}};
+
+  wire [`TJW_MARKERS*MK_W-1:0] mark_in = s_norm_mark & {`TJW_MARKERS{KEPT}};
+
   wire [                          1:0] ready;
   wire [                          1:0] valid;
   wire [                          1:0] slow;
@@ -45,6 +51,7 @@ module tokenizer_miter #(
       .FLOW_ID_WIDTH(FLOW_ID_WIDTH)
   ) u_gold (
       .*,
+      .s_norm_mark     (mark_in),
       .s_norm_ready    (ready[0]),
       .m_tok_valid     (valid[0]),
       .m_tok_data      (data[0]),
@@ -68,6 +75,7 @@ module tokenizer_miter #(
       .FLOW_ID_WIDTH(FLOW_ID_WIDTH)
   ) u_gate (
       .*,
+      .s_norm_mark     (mark_in),
       .s_norm_ready    (ready[1]),
       .m_tok_valid     (valid[1]),
       .m_tok_data      (data[1]),
