@@ -9,8 +9,10 @@
 mode prove
 
 [engines]
-# Latch correspondence first merges the registers that agree in both copies
-abc scorr -l; pdr
+# Latch correspondence first merges the registers that agree in both copies. It takes
+# induction over two cycles, because with check markers left out of the token ends one
+# cycle merges too few of them for the property engine to finish in time.
+abc scorr -l -F 2; pdr
 
 [script]
 read_verilog -I . tjw_skid.v tjw_ram_sp.v tjw_ctx_slice.v tjw_ctx_stage.v
