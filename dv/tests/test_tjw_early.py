@@ -142,6 +142,60 @@ async def test_check_then_end(dut):
     dut._log.info("%d of %d verdicts early", fired, total)
 
 
+@cocotb.test()
+async def test_specification_examples(dut):
+    """The early verdict examples of the specification, with EARLY_CTRL = 0x04, default delimiters
+    and the reset NORM_CTRL except where HTML_ENTITY is named."""
+    env = TjwEnv(dut, seed=414)
+    await start_uniform(env)
+
+    # Request 7 of flow 0x2A1: a 1,500-byte form body in segments of 1,460 and 40 bytes
+    flow = 0x2A1 % env.flows
+    for number in range(7):
+        env.send(segment(flow, http.get(b"/r%d" % number), open=number == 0))
+    body = b"q=1%27+union+select+password&" + b"&".join(b"k%d=%s" % (number, b"v" * 20) for number in range(60))
+    request = body_head(1500, True) + body[:1500]
+    cut = len(request) - 40
+    env.send(segment(flow, request[:cut]))
+    env.send(segment(flow, request[cut:] + http.get(b"/r8"), close=True))
+    await env.drain()
+    assert [(verdict.request, early(verdict)) for verdict in env.verdicts(flow)][7:] == [(7, True), (8, False)]
+    assert await env.read_counter(regs.CNT_EARLY_ENDED) == 1
+
+    # An open token, an escape and an ampersand at the segment end
+    cases = [(b"q=1&user=", b"admin", b"&x=1", 0), (b"id=", b"x%2", b"7or+1=1", 0),
+             (b"name=", b"joe&", b"x=1", regs.NORM_HTML_ENTITY), (b"name=", b"joe&", b"x=1", 0)]
+    flows = pick_flows(env, len(cases) + 2, exclude=(flow,))
+    wrong = []
+    for (decided, held, rest, norm), case_flow in zip(cases, flows):
+        await env.reg_write(regs.NORM_CTRL, norm)
+        first = body_head(len(decided + held + rest), True) + decided + held
+        env.send(segment(case_flow, first, open=True))
+        env.send(segment(case_flow, rest, close=True))
+        await env.drain()
+        counted = first if held == b"joe&" and not norm else first[:-len(held)]
+        verdict = env.verdicts(case_flow)[0]
+        if not early(verdict) or verdict.tokens != len(request_tokens(counted, norm_ctrl=norm)):
+            wrong.append(f"{held!r} with NORM_CTRL {norm}: {verdict}")
+    await env.reg_write(regs.NORM_CTRL, 0)
+
+    # Class 5 wins with its bit clear: no early verdict, the end sends one
+    await select_winner(env, 5)
+    request, cut = sql_form(b"v=abc", b"&w=1")
+    env.send(segment(flows[-2], request[:cut], open=True))
+    env.send(segment(flows[-2], request[cut:], close=True))
+    await env.drain()
+    await select_winner(env, 2)
+
+    # The check fires, then the flow is closed with an empty beat
+    env.send(segment(flows[-1], request[:cut], open=True))
+    env.send(segment(flows[-1], b"", close=True))
+    await finish(env)
+    assert not wrong, "; ".join(wrong)
+    assert [(verdict.cls, early(verdict)) for verdict in env.verdicts(flows[-2])] == [(5, False)]
+    assert [verdict.flags for verdict in env.verdicts(flows[-1])] == [regs.EARLY]
+
+
 # Injected and repaired beats right after a check
 
 def injected_cases(flow, kind, other):
@@ -223,7 +277,7 @@ async def test_one_flow_at_full_rate(dut):
 
 # Credits
 
-def pipelined_stream(env, requests):
+def pipelined_stream(requests):
     """Small GETs, each segment holding the end of one and the open start of the next."""
     pieces = []
     carry = b""
@@ -247,7 +301,7 @@ async def test_stalled_port_uses_every_credit(dut):
     env.watchdog_limit = 8000
     segments = {}
     for flow in pick_flows(env, 48):
-        pieces, head = pipelined_stream(env, 24)
+        pieces, head = pipelined_stream(24)
         beats = [segment(flow, head, open=True)] + [segment(flow, piece) for piece in pieces]
         beats[-1][-1].close = True
         segments[flow] = beats
@@ -266,8 +320,8 @@ async def test_stalled_port_uses_every_credit(dut):
 
 # Ends after an early verdict
 
-def end_cases(env):
-    """(name, segments) of requests whose first segment's check fires, each ended in a different way."""
+def end_cases():
+    """(name, segments, options) of requests whose first segment's check fires, each ended in a different way."""
     request, cut = sql_form(b"v=abc", b"&w=1")
     whole = http.get(b"/next?x=y")
     head = b"GET /x?q=1%27+union+select+password HTTP/1.1\r\nHost: h\r\n"
@@ -293,7 +347,7 @@ async def test_every_end_after_an_early_verdict(dut):
     env = TjwEnv(dut, seed=405)
     await start_uniform(env)
     await env.reg_write(regs.IRQ_ENABLE, regs.IRQ_ALL)
-    cases = end_cases(env)
+    cases = end_cases()
     flows = pick_flows(env, len(cases) + 1)
     for (name, pieces, options), flow in zip(cases, flows):
         env.send(segment(flow, pieces[0], open=True))
@@ -380,9 +434,10 @@ async def test_expire_right_after_a_check(dut):
 
 @cocotb.test()
 async def test_commit_and_sweep_with_every_flow_open(dut):
-    """Every flow holds an open request on image 0, a third of them early-verdicted, while image
-    1 is committed. A quarter go on with a segment and the rest wait; the sweep ends them all,
-    image 0 drains and is reloaded and committed, and flows run on it again."""
+    """Every flow holds an open request on image 0, two thirds of them early-verdicted, while
+    image 1 is committed. A quarter go on with a segment, which sends the early verdict of some,
+    and the rest wait; the sweep ends them all, image 0 drains and is reloaded and committed, and
+    flows run on it again."""
     env = TjwEnv(dut, seed=406)
     await start_uniform(env)
     flows = list(range(env.flows))
@@ -435,7 +490,8 @@ def held_cases():
         (b"GET /p?v=", b"%25%32%3", b"7 HTTP/1.1\r\n\r\n"),
     ]
     forms = [(b"q=1&user=", b"admin", b"&x=1"), (b"id=", b"x%2", b"7or+1=1"), (b"name=", b"joe&", b"x=1"),
-             (b"v=", b"ab&am", b"p;cd"), (b"v=", b"\xC0", b"\xA6lt;")]
+             (b"v=", b"ab&am", b"p;cd"), (b"v=", b"\xC0", b"\xA6lt;"), (b"id=", b"x%252", b"0onclick&w=1"),
+             (b"id=", b"x%25", b"20onclick&w=1")]
     for decided, held, rest in forms:
         head = body_head(len(decided + held + rest), True)
         cases.append((head + decided, held, rest))
@@ -475,6 +531,30 @@ async def test_check_with_held_tails(dut):
             assert verdict.scores == [tokens * weight for weight in CLASS_WEIGHTS], f"case {number}: scores {verdict.scores}"
 
 
+@cocotb.test()
+async def test_held_tails_across_checks_that_send_nothing(dut):
+    """Every held-tail case once with no checks and once with checks that never fire: the
+    request's verdict at its end is the same either way."""
+    env = TjwEnv(dut, seed=413)
+    await start_uniform(env, early=0, norm=regs.NORM_ALL)
+    cases = held_cases()
+    flows = pick_flows(env, 2 * len(cases))
+    for early_ctrl, offset in ((0, 0), (1 << 3, len(cases))):
+        await env.drain()
+        await env.reg_write(regs.EARLY_CTRL, early_ctrl)
+        for number, (decided, held, rest) in enumerate(cases):
+            flow = flows[offset + number]
+            env.send(segment(flow, decided + held, open=True))
+            env.send(segment(flow, rest, close=True))
+    await finish(env)
+    for number in range(len(cases)):
+        plain, checked = (env.verdicts(flows[offset + number]) for offset in (0, len(cases)))
+        assert len(plain) == len(checked) == 1, f"case {number}: {plain} {checked}"
+        assert (checked[0].tokens, checked[0].flags, checked[0].scores) == (plain[0].tokens, plain[0].flags,
+                                                                           plain[0].scores), \
+            f"case {number}: {checked[0]} with checks, {plain[0]} without"
+
+
 # Classes and settings
 
 async def select_winner(env, winner):
@@ -507,6 +587,53 @@ async def test_enabled_classes_only(dut):
         fires = winner != 0 and bool(mask >> winner & 1)
         assert len(verdicts) == 1 and verdicts[0].cls == winner, f"class {winner}, EARLY_CTRL {mask:#x}: {verdicts}"
         assert early(verdicts[0]) == fires, f"class {winner}, EARLY_CTRL {mask:#x}: early {early(verdicts[0])}"
+
+
+@cocotb.test()
+async def test_flags_kept_by_checks_that_do_not_fire(dut):
+    """Checks that send nothing leave the request's ENCODED and DICT_ERROR to a later check or to
+    its end: with only class 3 enabled while class 2 wins, with class 2 under its threshold at
+    the first check and over it at the second, and on an image whose every word is uncorrectable."""
+    env = TjwEnv(dut, seed=412)
+    await start_uniform(env, early=1 << 3, norm=regs.NORM_ALL)
+    heads = [b"GET /p?v=&#65;b HTTP/1.1\r\n", b"GET /p?v=%2541&w=", b"GET /p?v=\xc1\x81b", b"GET /p?v=ab&#x4"]
+    rest = b"x&y=1 HTTP/1.1\r\nHost: h\r\n\r\n"
+    flows = pick_flows(env, 3 * len(heads))
+    for head, flow in zip(heads, flows):
+        env.send(segment(flow, head, open=True))
+        env.send(segment(flow, rest, close=True))
+    await env.drain()
+
+    # Class 2 reaches its threshold in the second segment, whose check sends the verdict
+    await env.reg_write(regs.EARLY_CTRL, 1 << 2)
+    await env.reg_write(regs.thresh(2), 20 * CLASS_WEIGHTS[2])
+    more = b"X-More: " + b" ".join(b"t%d" % number for number in range(24)) + b"\r\n"
+    for head, flow in zip(heads, flows[len(heads):]):
+        env.send(segment(flow, head, open=True))
+        env.send(segment(flow, rest[:-2] + more))
+        env.send(segment(flow, b"\r\n", close=True))
+    await env.drain()
+
+    # Every word stored with a double error: every lookup flags DICT_ERROR and scores nothing
+    await env.reg_write(regs.ECC_INJECT, regs.ecc_inject(3, 40, double=True))
+    await env.load_image(1, uniform(env))
+    await env.poll(regs.STATUS, regs.STATUS_LOADER_BUSY, 0)
+    await env.reg_write(regs.ECC_INJECT, 0)
+    await env.commit(1)
+    await env.reg_write(regs.thresh(2), 0)
+    for head, flow in zip(heads, flows[2 * len(heads):]):
+        env.send(segment(flow, head, open=True))
+        env.send(segment(flow, rest, close=True))
+    await finish(env)
+
+    first, second, third = (flows[number * len(heads):(number + 1) * len(heads)] for number in range(3))
+    for flow in first:
+        assert [verdict.flags for verdict in env.verdicts(flow)] == [regs.ENCODED], f"flow {flow:#x}"
+    for flow in second:
+        assert [verdict.flags for verdict in env.verdicts(flow)] == [regs.ENCODED | regs.EARLY], f"flow {flow:#x}"
+    for flow in third:
+        flags = [verdict.flags for verdict in env.verdicts(flow)]
+        assert len(flags) == 1 and flags[0] & regs.DICT_ERROR, f"flow {flow:#x}: {flags}"
 
 
 class SettingWindow:
@@ -596,15 +723,15 @@ def window_traffic(env, flows, requests=3):
     return segments
 
 
-async def changed_under_traffic(env, address, old, new, hold=40):
-    """The register goes from old to new after hold beats of the traffic went in."""
+async def changed_under_traffic(env, address, old, new):
+    """The register goes from old to new once a third of the traffic went in."""
     await env.drain()
     await env.reg_write(address, old)
     await env.reg_write(regs.CONTROL, regs.CONTROL_COUNTER_CLEAR)
     segments = window_traffic(env, pick_flows(env, 10))
-    reach = max(sum(len(piece) for piece in pieces) for pieces in segments.values())
-    window = SettingWindow(env, address, old, new, reach)
-    target = env.accepted_beats + hold
+    beats = [sum(len(piece) for piece in pieces) for pieces in segments.values()]
+    window = SettingWindow(env, address, old, new, max(beats))
+    target = env.accepted_beats + sum(beats) // 3
     env.send(traffic.interleave(segments, env.rng, repeat=0.3))
     while env.accepted_beats < target:
         await env.wait_cycles(1)
