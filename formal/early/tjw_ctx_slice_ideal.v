@@ -19,14 +19,14 @@ module tjw_ctx_slice #(
 
   localparam FLOWS = 1 << FLOW_ID_WIDTH;
 
-  reg [   DATA_WIDTH-1:0] stored_reg[0:FLOWS-1];
-  reg [FLOW_ID_WIDTH-1:0] flow_reg;
-  reg                     fresh_reg;
-  reg [   DATA_WIDTH-1:0] held_reg;
+  reg  [   DATA_WIDTH-1:0] stored_reg                                         [0:FLOWS-1];
+  reg  [FLOW_ID_WIDTH-1:0] flow_reg;
+  reg                      fresh_reg;
+  reg  [   DATA_WIDTH-1:0] held_reg;
 
   // The last value stored for the flow, up to and including the cycle after
   // the lookup, then held until the next lookup
-  wire late_store = store_valid && store_flow == flow_reg;
+  wire                     late_store = store_valid && store_flow == flow_reg;
 
   assign ctx_data = !fresh_reg ? held_reg : (late_store ? store_data : stored_reg[flow_reg]);
   assign lookup_ready = 1'b1;

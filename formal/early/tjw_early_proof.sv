@@ -7,23 +7,23 @@ module tjw_early_proof (
     input wire clk,
     input wire rst_n,
 
-    input wire                                      group_valid,
-    input wire [                               1:0] lane_valid,
-    input wire [                 2*`TJW_HIT_W-1:0] lane,
-    input wire [                               1:0] mark_valid,
-    input wire [               `TJW_LANE_POS_W-1:0] mark_pos0,
-    input wire [               `TJW_LANE_POS_W-1:0] mark_pos1,
-    input wire [                               1:0] mark_after,
-    input wire [                               1:0] mark_check,
-    input wire [                               1:0] mark_image,
-    input wire [             2*`TJW_MK_FLAG_W-1:0] mark_flags,
-    input wire                                      start,
-    input wire [                               1:0] flow,
-    input wire                                      init,
-    input wire                                      switch,
-    input wire [               `TJW_LANE_POS_W-1:0] switch_pos,
-    input wire [                               1:0] switch_flow,
-    input wire                                      switch_init,
+    input wire                        group_valid,
+    input wire [                 1:0] lane_valid,
+    input wire [    2*`TJW_HIT_W-1:0] lane,
+    input wire [                 1:0] mark_valid,
+    input wire [ `TJW_LANE_POS_W-1:0] mark_pos0,
+    input wire [ `TJW_LANE_POS_W-1:0] mark_pos1,
+    input wire [                 1:0] mark_after,
+    input wire [                 1:0] mark_check,
+    input wire [                 1:0] mark_image,
+    input wire [2*`TJW_MK_FLAG_W-1:0] mark_flags,
+    input wire                        start,
+    input wire [                 1:0] flow,
+    input wire                        init,
+    input wire                        switch,
+    input wire [ `TJW_LANE_POS_W-1:0] switch_pos,
+    input wire [                 1:0] switch_flow,
+    input wire                        switch_init,
 
     input wire                 cb_wr_valid,
     input wire                 cb_wr_image,
@@ -290,7 +290,7 @@ module tjw_early_proof (
   );
 
   // Score record fields
-  wire [1:0] record_flow[0:1];
+  wire [1:0] record_flow  [0:1];
   wire [1:0] record_mine;
   wire [1:0] record_skip;
   wire [1:0] record_end;
@@ -327,7 +327,7 @@ module tjw_early_proof (
       for (int stage = 0; stage < DELAY; stage++) begin
         mark_valid_delay[stage] <= 2'b00;
       end
-      start_delay  <= {ACCUMULATE{1'b0}};
+      start_delay <= {ACCUMULATE{1'b0}};
       switch_delay <= {ACCUMULATE{1'b0}};
       open_switch_delay <= {DELAY{1'b0}};
     end else begin
@@ -336,7 +336,7 @@ module tjw_early_proof (
         mark_valid_delay[stage] <= mark_valid_delay[stage-1];
       end
       open_switch_delay <= {open_switch_delay[DELAY-2:0], group_valid && switch && switch_init};
-      start_delay  <= {start_delay[ACCUMULATE-2:0], group_valid && start};
+      start_delay <= {start_delay[ACCUMULATE-2:0], group_valid && start};
       switch_delay <= {switch_delay[ACCUMULATE-2:0], group_valid && switch && !merge};
     end
     mark_check_delay[0] <= mark_check;

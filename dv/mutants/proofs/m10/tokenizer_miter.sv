@@ -30,7 +30,9 @@ module tokenizer_miter #(
   localparam MK_W = `TJW_MK_W;
   localparam [MK_W-1:0] KEPT = {1'b1, {(MK_W - `TJW_POS_W - 2) {1'b0}}, 1'b1, {`TJW_POS_W{1'b1}}};
 
-  wire [`TJW_MARKERS*MK_W-1:0] mark_in = s_norm_mark & {`TJW_MARKERS{KEPT}};
+  wire [`TJW_MARKERS*MK_W-1:0] mark_in;
+
+  assign mark_in = s_norm_mark & {`TJW_MARKERS{KEPT}};
 
   wire [                          1:0] ready;
   wire [                          1:0] valid;
