@@ -11,7 +11,7 @@ cover default
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 15
+bmc: depth 17
 cover: mode cover
 cover: depth 16
 

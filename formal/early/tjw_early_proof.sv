@@ -524,6 +524,17 @@ module tjw_early_proof (
         end
       end
 
+      // Every flow: a record sends a verdict only while its request has had
+      // none, and an end is skipped only after an early verdict
+      for (int slot = 0; slot < 2; slot++) begin
+        if (sr_valid[slot] && !record_skip[slot]) begin
+          assert (!sent_before[slot][record_flow[slot]]);
+        end
+        if (sr_valid[slot] && record_skip[slot] && record_end[slot]) begin
+          assert (sent_before[slot][record_flow[slot]]);
+        end
+      end
+
       // The picked request: at most one record sends a verdict, its end
       // comes once and last, and a skipped end follows an early verdict
       if (sr_valid[0] && record_mine[0]) begin
