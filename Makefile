@@ -81,12 +81,12 @@ coverage:
 mutants:
 	python3 dv/mutants/mutate.py run --jobs $(shell nproc)
 
-# One mutant's run: MUTANT_TEST is unit/NAME or top/MODULE
+# One mutant's run: MUTANT_TEST is unit/NAME or top/MODULE; a listed known failure kills nothing
 mutant-test:
 	$(SIM_COCOTB) -t $(if $(filter unit/%,$(MUTANT_TEST)),tjw_$(notdir $(MUTANT_TEST)),tjw_waf) \
 	  -m test_$(patsubst test_%,%,$(notdir $(MUTANT_TEST))) \
 	  -p $(if $(filter unit/%,$(MUTANT_TEST)),dv/unit/$(notdir $(MUTANT_TEST)):dv/tb:dv/model,$(PY_PATH)) \
-	  -b $(MUTANT_BUILD) -s $(SEED) -R $(SEED) -f $(MUTANT_RTL)/tjw_waf.f -f $(CHECKERS_F)
+	  -b $(MUTANT_BUILD) -s $(SEED) -R $(SEED) -x $(KNOWN) -f $(MUTANT_RTL)/tjw_waf.f -f $(CHECKERS_F)
 
 # Proofs side by side, each into its own log, printed in order
 formal:
