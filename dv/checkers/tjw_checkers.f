@@ -3,6 +3,7 @@ tjw_ctrl_checker.sv
 tjw_ctx_slice_checker.sv
 tjw_decision_checker.sv
 tjw_decision_credit_checker.sv
+tjw_early_checker.sv
 tjw_dict_lookup_checker.sv
 tjw_dict_scrub_checker.sv
 tjw_framer_checker.sv
