@@ -7,7 +7,7 @@ second reading of the plan added five cases, and one more was found while the
 control unit was designed. The dictionary's error-correcting code and
 scrubber were planned later and reviewed the same way, which added five
 rows, and so was the nested percent, overlong UTF-8 and character-reference
-decoding, which added the last five. Each row below is a case that
+decoding, which added five more. The early verdict added the last two. Each row below is a case that
 broke the plan as it stood, with the change that was made and the run that
 now covers it. Test names are cocotb tests under ``dv/tests`` (run by
 ``make test``) unless a proof is named.
@@ -247,3 +247,43 @@ now covers it. Test names are cocotb tests under ``dv/tests`` (run by
        software sets both together.
      - Every release 1.1 test at the reset setting (``make test``), the
        model's ``urllib.parse`` checks, ``test_tjw_encoded.test_random_at_every_setting``
+   * - ``EARLY_CTRL`` = 0xFE. Request 7 of flow 0x2A1 is a form body in two
+       back-to-back segments, S1 (1,460 bytes with an SQL-injection string)
+       and S2 (40 bytes that end the request). The plan put the next segment
+       two cycles after the check, but that spacing runs from segment start
+       to segment start, so one lane group can hold S1's last tokens, the
+       check, a switch to S2, S2's tokens and the end. The end is scored
+       before the check's result is known, so request 7 gets a second
+       verdict, and if the late result lands after the end cleared the bit,
+       request 8 inherits it and gets none. An expire, close, abort, reopen
+       or repair beat right after S1 does the same.
+     - serious
+     - The check's result governs every later marker of its request from
+       the same group on. The scoring unit forwards it to a marker behind it
+       in the same group, to the next group and to the flow's working state,
+       and the flow's slice is written back with the judged bit, which joins
+       the store in the cycle it is judged.
+     - ``test_tjw_early.test_check_then_end`` (the end in the same group,
+       the next and the one after), ``test_tjw_early.test_beats_after_a_check``
+       (expire, close, abort, reopen and repair beats),
+       ``test_tjw_early.test_one_flow_at_full_rate``,
+       ``test_tjw_early.test_every_end_after_an_early_verdict``, unit/score
+       ``test_check_cases``, ``formal/early``
+   * - A no-verdict record must not enter the verdict FIFO, so a check's
+       result must be known before its record leaves the scoring unit.
+       Judging it there adds one or two stages to the scoring unit's
+       fixed-latency pipeline, so every request end gets later too (path 45
+       or 46, worst 48 or 49 at the shortest scrub interval), and the credit
+       round trip grows past the FIFO's cover.
+     - serious
+     - Every record is judged in the scoring unit right after the
+       accumulate (``tjw_winner``, one per record slot), and the decision
+       unit's threshold and compare stage is gone, so the path stays at 44
+       cycles. ``THRESH`` is sampled by the scoring unit. The judge stage's
+       result goes straight into the decision unit's FIFO and output
+       register, so the credit round trip keeps its length and 64 credits
+       still cover it.
+     - ``test_tjw_early.test_stalled_port_uses_every_credit``, the targets
+       with ``EARLY_CTRL`` = 0xFE at both scrub intervals
+       (``test_tjw_targets``, ``test_tjw_scrub_targets``), the decision
+       checker's credit assertion, ``formal/decision``
