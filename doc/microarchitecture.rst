@@ -36,23 +36,28 @@ Units
 5  ``tjw_hash``        CRC-32 and CRC-32C per token, three indices                  64 bits  6
 6  ``tjw_lane_sched``  Token queue, lane groups, credits                            none     3
 7  ``tjw_dict_lookup`` Dictionary memories, decoders, AND, level encoders, scrubber none     3
-8  ``tjw_score``       Codebooks, multipliers, adder trees, accumulators            274 bits 4
-9  ``tjw_decision``    Thresholds, arg-max, verdict FIFO                            none     1
+8  ``tjw_score``       Codebooks, multipliers, adder trees, accumulators, judging   275 bits 5
+                       (thresholds, arg-max, early verdicts)
+9  ``tjw_decision``    Verdict FIFO, verdict record, image releases, credits        none     0
 10 ``tjw_ctrl``        Registers, loader, commit, reference counts, counters, irq   none     --
 == =================== ============================================================ ======== =======
 
 The latencies add up to 44 cycles against the 48-cycle target, as in
-release 1.1: the normalizer's optional decoding took three cycles more, and
-the decision unit gave three back. The plan gave the framer 6 cycles, but a
+releases 1.1 and 1.2: the normalizer's optional decoding took three cycles
+more in release 1.2, and the decision unit gave three back. The early
+verdict moved the judging into the scoring unit without adding a cycle. The plan gave the framer 6 cycles, but a
 framer that meets 384 MHz needs 12 (see below), and the tokenizer takes one
 cycle more than planned to register its context data. The dictionary lookup and the decision unit
 give cycles back. The lookup decodes and ANDs the words and encodes the
 levels in the cycle after the read (the macros' read data arrives about
-0.2 ns after the clock). The decision unit applies the thresholds, compares
-every pair of classes and picks the winner in one cycle, straight into the
-output register of its skid buffer. A score record that finds the verdict
-FIFO empty skips it and returns its credit as if it had been popped, and
-only a record that waits behind another spends cycles in the FIFO. The
+0.2 ns after the clock). The scoring unit's last stage applies the
+thresholds, compares every pair of classes and picks the winner
+(``tjw_winner``, one per record slot) from its record registers, straight
+into the decision unit's FIFO and the output register of its skid buffer,
+so the judging stage has no register of its own and the decision unit adds
+none. A score record that finds the verdict FIFO empty skips it and returns
+its credit as if it had been popped, and only a record that waits behind
+another spends cycles in the FIFO. The
 normalizer sends a beat as soon as it holds a request end and fits one beat,
 so a request end never waits behind beats whose bytes were all removed.
 
@@ -186,8 +191,10 @@ Segment beat (ingress to framer)
 Byte beat (framer to normalizer)
     Per byte: ``keep`` (the byte belongs to a request, including DROP
     bytes), a 3-bit section (``TJW_SEC_*``), ``plus`` (plus-to-space applies),
-    ``image`` and ``no_dict`` (the request's image). Up to four request-end
-    markers, valid bits dense from 0, sorted. A marker's ``TJW_MK_POS`` p
+    ``image`` and ``no_dict`` (the request's image). Up to four markers,
+    valid bits dense from 0, sorted. A marker is a request end, or, with
+    ``TJW_MK_CHECK`` set, a check of the request that a segment end leaves
+    open (see Early verdict). A marker's ``TJW_MK_POS`` p
     means "after the first p byte positions" (0 to 32, counting every
     position of the beat, kept or not), and it carries the request number,
     image and flags (TRUNCATED, ABORTED, EXPIRED, the three MALFORMED and
@@ -226,8 +233,10 @@ Lane group (lane scheduler to lookup to scoring)
     the first ``TJW_MK_POS[3:0]`` lanes; ``TJW_MK_AFTER_SWITCH`` says it
     belongs to the switched-to segment. At one position, the first
     segment's markers come before the switch and the second's after it. A
-    marker ends the open request of its segment's flow, and every token of
-    that flow since the flow's previous marker belongs to it. Segment starts
+    request-end marker ends the open request of its segment's flow, and
+    every token of that flow since the flow's previous request-end marker
+    belongs to it. A check marker judges that request on the tokens before
+    it and ends nothing. Segment starts
     (a ``start`` or a ``switch``) are at least two cycles apart. Every
     segment appears, even with no tokens.
 
@@ -242,9 +251,12 @@ Lookup result (lookup to scoring)
     and the corrected bits change nothing in the scores.
 
 Score records (scoring to decision)
-    Up to two per cycle, ``sr_valid`` dense, ``sr0`` before ``sr1``. Layout
-    ``TJW_SR_*``: flow, request number, eight scores, token count, image,
-    flags (framer flags plus DICT_ERROR and SATURATED).
+    Up to two per cycle, ``sr_valid`` dense (a register), ``sr0`` before
+    ``sr1`` (judged in the same cycle from the scoring unit's record
+    registers). Layout ``TJW_SR_*``: flow, request number, eight scores,
+    token count, image, flags (framer flags plus ENCODED, DICT_ERROR,
+    SATURATED and EARLY), the winning class, ``SKIP`` (the record sends no
+    verdict) and ``END`` (the record ended its request).
 
 Per-flow context
 ----------------
@@ -312,8 +324,14 @@ Flow control and credits
 
 The lane scheduler holds ``TJW_CREDITS`` credits, one per score record that
 the decision unit's input FIFO can hold. A group with m markers needs m
-credits, and a group without markers needs none. The decision unit pulses
-``credit_return`` once for each record it pops. When ``m_axis_verdict``
+credits, and a group without markers needs none. The decision unit returns
+one credit for each record it pops and one for each record that sends no
+verdict, which never enters the FIFO, so ``credit_return`` is a count of up
+to three a cycle. The round trip is 10 cycles (the cut at t, the group
+register, the lookup, scoring's five stages with the judge closing in the
+decision unit's registers at t + 8, the returned count at t + 9 and the
+credit spendable at t + 10), the same as in release 1.2, so at two records a
+cycle it needs 20 credits and the 64 of ``TJW_CREDITS`` cover it. When ``m_axis_verdict``
 backs up, the FIFO fills, credits run out, the lane scheduler's token queue
 fills, and the stall walks back through the registered readies to
 ``s_axis_seg_tready``.
@@ -327,10 +345,16 @@ Signal                           From, to     Meaning
 ``cfg_delim``                    ctrl, tok    ``DELIM_CLASS[b]`` in bits 5b+4:5b
 ``cfg_section_mask``             ctrl, tok    ``SECTION_MASK``
 ``cfg_min_len``                  ctrl, tok    ``MIN_TOKEN_LEN``
-``cfg_thresh``                   ctrl, dec    ``THRESH[c]`` in bits 32c+31:32c
+``cfg_thresh``                   ctrl, score  ``THRESH[c]`` in bits 32c+31:32c, registered in
+                                              scoring ahead of the judge
+``cfg_early``                    ctrl, framer ``EARLY_CTRL`` (bit 0 always 0); the framer makes
+                                 and score    checks while it is nonzero, scoring judges by it
 ``dict_active_valid/image``      ctrl, framer Active image, sampled at each request's first byte
 ``img_acquire[5:0]``, ``_image`` framer, ctrl Requests that took a reference this cycle
-``img_release``, ``_image``      dec, ctrl    A verdict holding an image left
+``img_release[2:0]``, ``_image`` dec, ctrl    Slots 0 and 1: a skipped end of ``sr0``, ``sr1``
+                                              releases its image; slot 2: a verdict holding
+                                              an image left (not an early one)
+``credit_return[1:0]``           dec, lanes   Credits returned this cycle, 0 to 3
 ``release_start``, ``_busy``     ctrl, ingr   Start of a release sweep, sweep running
 ``dict_wr_*``                    ctrl, lookup See Dictionary ECC and scrubbing
 ``cb_wr_*``                      ctrl, score  One codebook vector (eight levels, level l in
@@ -346,6 +370,84 @@ active nor referenced, so a lookup memory is never read and written in the
 same cycle and single-port macros suffice. A request that sampled the old
 image in the cycle of a commit reaches the reference count two cycles later,
 so the control unit holds new bursts off for three cycles after the switch.
+
+Early verdict
+-------------
+
+A check rides the marker path. The framer makes it, every unit up to the
+scoring unit passes it like a request-end marker but lets it end nothing,
+and the scoring unit judges the request at it.
+
+Framer. The state step decides the check from the state after the step:
+the beat is the segment's last, ``cfg_early`` is nonzero, and a request is
+open and neither muted nor in a discarded flow. A close or an abort leaves
+the state idle or discarding, so a beat with a close never has a check.
+The decision travels as one bit beside the walk, and the packing stage
+puts the check in the close marker's slot at position 32, behind every
+request end of the beat, with the open request's number, image and
+NO_DICT. It counts toward the beat's four markers, so a fifth marker takes
+the packing stage's extra cycle as before. The framer keeps its 12 cycles.
+
+Normalizer. Only request-end markers break runs, flush tails and start a
+new ENCODED count. In the front half, a check's position is limited to the
+chunk's byte count, so the bytes held in the tail come after it in the
+flow's next segment, and the request's held ENCODED bit is ORed into every
+marker up to the first request end without being cleared. In the back half
+a check behind a pending tail moves to position 0 behind the stage M
+register. The normalizer keeps its 9 cycles.
+
+Tokenizer, hash engine and lane scheduler. Only a request-end marker ends
+the open token, so a token open at a check stays in the flow's slice and
+is charged later. The hash engine passes markers unchanged. The lane
+scheduler counts a check as one of a group's two marker places and one
+credit. Its credit counter adds the returned count of up to three, and the
+three possible next values (no, one or two markers spent) are formed beside
+the cut, so only a select follows it.
+
+Scoring. A marker splits a segment's lanes into pieces, and each piece is
+now a mask of the group's regions built from the marker kinds, because a
+check ends no piece: the piece after a check still belongs to the check's
+request. Stage 4 forms five sums (the two heads, the piece after a segment's
+second marker, and the piece each segment leaves open) and makes the
+records. Each record carries the EARLY_SENT bit known in stage 4 and which
+record slots of the group in the judge stage it still depends on. The
+judge stage runs two ``tjw_winner`` instances on the record registers with
+registered copies of ``THRESH`` and ``EARLY_CTRL``. A check fires when its
+winner is enabled and its request had no early verdict, and the record of
+a marker behind a check of its own request in the same group sees that
+fire in the same stage. Each fire is also ORed into the working state and
+into a store on its way to the slice, so the result reaches every later
+marker of the request:
+
+==================================================== ===========================================
+Where the request's next marker is                   Where it sees the check's result
+==================================================== ===========================================
+Same group, behind the check (a merged switch)       The judge stage, from the first record
+Next group, same segment or the flow's next segment  Stage 4, from the working state's pending
+                                                     slots and the judge stage's fires
+The group after                                      The working state, which took the fire
+Behind another flow's segment, at the shortest       The store, which took the fire on its way
+spacing                                              into the slice, and the slice's forwarding
+Later                                                The slice's write buffer or memory
+==================================================== ===========================================
+
+A request-end marker clears EARLY_SENT for the flow's next request, and so
+does ``init``. The slice holds 275 bits per flow, EARLY_SENT on top of the
+274 of release 1.2.
+
+Decision. The unit formats the judged record. A record with ``SKIP``
+never enters the FIFO and returns its credit at once. When it also has
+``END`` and holds an image, it releases that image in its own slot of
+``img_release`` and counts in ``EARLY_ENDED``. A verdict that leaves
+releases its image unless it is an early verdict, so up to three releases
+reach the control unit in one cycle. The judge stage's outputs feed the
+FIFO's write enables and the output register directly, which is the
+decision unit's worst path in ``make synth`` (see the README).
+
+Control. ``EARLY_CTRL`` keeps bits 7:1, ``cfg_early`` is the register with a
+zero below it, and the reference counts add up to three releases a cycle
+per image. Counter 41 counts verdicts with EARLY and counter 42 the
+``ev_early_ended`` count.
 
 Dictionary ECC and scrubbing
 ----------------------------
@@ -454,7 +556,7 @@ RAM                  Words x bits (full size) Instances Macros at full size
 ==================== ======================== ========= =========================
 Dictionary partition 2,048 x 80               48        3 x fakeram7_2048x39 each
 Framer slice         2 banks of 2,048 x 189   1         2 x 5
-Score slice          2 banks of 2,048 x 274   1         2 x 8
+Score slice          2 banks of 2,048 x 275   1         2 x 8
 Hash and tokenizer   2 banks of 2,048 x 64    1 each    2 x 2 and 2 x 1
 slices               and 22
 Normalizer front and 2 banks of 2,048 x 74    1 each    2 x 2 and 2 x 3
@@ -468,7 +570,7 @@ the dictionary partitions, with three macros each (144 in all), do not.
 Counters
 --------
 
-The 41 event counters are 64 bits wide, held as a low and a high 32-bit
+The 43 event counters are 64 bits wide, held as a low and a high 32-bit
 register. Each counter adds in four 16-bit pieces. A piece's carry reaches
 the next piece one cycle later through a carry register, so no carry chain
 is longer than 16 bits. The value of a counter is therefore its two words
@@ -485,7 +587,7 @@ than others and the population count stays off the counter's add path.
 
 A counter read captures both words and the pending carries of the counter
 in one cycle. The counter is picked by a one-hot register that is set when
-the read address is taken, so the 39-way select is plain AND-OR logic with
+the read address is taken, so the 43-way select is plain AND-OR logic with
 no address decode in front of it. The low word is returned with the carry
 into bit 16 added. A low word read also loads the high word latch, with the
 other carries and the low word's wrap added. The latch finishes its upper half one cycle
