@@ -208,6 +208,60 @@ in, with a full beat among them, samples the ``over_four`` or
      - A counter's high word reads non-zero
    * - ``tjw_ctrl_cover.c_dict_burst_refused``
      - A dictionary burst is answered with SLVERR
+   * - ``tjw_framer_cover.c_check_marker``
+     - A byte beat leaves the framer with a check marker
+   * - ``tjw_framer_cover.c_check_on_empty_segment``
+     - A check on an empty segment (a repair or expire beat)
+   * - ``tjw_framer_cover.c_check_fifth_marker``
+     - Four request ends and a check in one beat, so the check takes the extra cycle
+   * - ``tjw_normalizer_back_cover.c_check_front_tail``
+     - A check leaves the normalizer while the front half holds a tail of its flow
+   * - ``tjw_normalizer_back_cover.c_check_back_tail``
+     - A check leaves while the back half holds a tail of its flow
+   * - ``tjw_normalizer_back_cover.c_check_both_tails``
+     - A check leaves while both halves hold tails of its flow
+   * - ``tjw_tokenizer_cover.c_check_at_zero``
+     - A check at position 0 of a beat (an empty segment end)
+   * - ``tjw_tokenizer_cover.c_check_at_beat_end``
+     - A check at the end of a full beat
+   * - ``tjw_tokenizer_cover.c_token_open_across_check``
+     - A token is open across a check
+   * - ``tjw_tokenizer_cover.c_token_ends_at_next_segment_start``
+     - A token open across a check ends at position 0 of the flow's next segment
+   * - ``tjw_lane_sched_cover.c_check_in_group``
+     - A lane group carries a check
+   * - ``tjw_lane_sched_cover.c_check_and_request_end_in_group``
+     - A lane group carries a check and a request end
+   * - ``tjw_lane_sched_cover.c_check_then_request_end_across_switch``
+     - A check, a switch and a request end in one group
+   * - ``tjw_lane_sched_cover.c_two_credits_returned``, ``c_three_credits_returned``
+     - Two and three credits come back in one cycle
+   * - ``tjw_score_cover.c_check_fires``, ``c_check_held``
+     - A check fires, and a check sends nothing
+   * - ``tjw_score_cover.c_check_end_same_group``, ``c_check_end_next_group``, ``c_check_end_group_after``
+     - A fired check and its request's end in one group, in the next group and in the group after
+   * - ``tjw_score_cover.c_skipped_end_after_fire_same_group``
+     - A skipped end right behind its fired check in one group
+   * - ``tjw_score_cover.c_two_checks_one_group``
+     - Two checks in one lane group
+   * - ``tjw_decision_cover.c_skipped_end_truncated``, ``_aborted``, ``_expired``, ``_malformed_line``, ``_plain``
+     - A skipped end with each end kind (close, abort, sweep, line cut, last byte)
+   * - ``tjw_decision_cover.c_two_skipped``, ``c_skip_then_fall_through``
+     - Two skipped records in one cycle, and a skipped record beside a verdict that falls through
+   * - ``tjw_decision_cover.c_three_credits``, ``c_three_releases``, ``c_two_early_ended``
+     - Three credits, three image releases and two early ends in one cycle
+   * - ``tjw_ctrl_cover.c_release_three``, ``c_release_both_images``, ``c_release_skipped_end``
+     - Three releases in one cycle, releases of both images in one cycle, a release by a skipped end
+   * - ``tjw_ctrl_cover.c_early_verdict``, ``c_early_ended_two``, ``c_irq_saturated_early``
+     - An early verdict counted, two early ends in one cycle, IRQ_SATURATED from an early verdict
+   * - ``tjw_ctrl_cover.c_early_write_class0``, ``c_early_disabled``
+     - ``EARLY_CTRL`` written with bit 0 set, and turned off
+   * - ``tjw_ctrl_cover.c_early_check_at_framer``, ``c_early_check_at_scoring``
+     - A check at the framer's output and at the scoring input
+   * - ``tjw_ctrl_cover.c_early_change_checks_in_flight``, ``c_early_change_check_at_framer``
+     - ``EARLY_CTRL`` changes while checks are between the framer and the judge, and in the cycle a check leaves the framer
+   * - ``tjw_waf_cover.c_flag_early``, ``c_flag_early_saturated``
+     - An early verdict, and one with SATURATED, at the port
 
 The 14 section changes are LINE to SEP and back, SEP to URI and back, SEP to
 QUERY and back, SEP to HDR and back, SEP to BODY, SEP to DROP (a chunk-size
@@ -226,7 +280,11 @@ against a full write buffer (``tjw_ctx_slice_checker``), a hit with an
 uncorrectable word (``tjw_dict_lookup_checker``), two records in a cycle and a saturated
 score (``tjw_score_checker``), a segment end followed at once by the next
 segment (``tjw_normalizer_checker``) and two beats of one segment back to
-back (``tjw_tokenizer_checker``).
+back (``tjw_tokenizer_checker``). Two checkers added with the early verdict keep
+theirs too: a check marker through the hash engine
+(``tjw_hash_checker.c_check_marker_passes``), and three credits returned in
+one cycle and none held (``tjw_decision_credit_checker.c_three_returned``,
+``c_none_held``).
 
 Features
 --------
@@ -394,6 +452,9 @@ Features
    * - Throughput targets
      - ``test_tjw_targets.test_accept_rate_and_latency``, ``test_tjw_targets.test_one_character_tokens``
      - ``tjw_score_cover.c_segment_start_spacing``, ``tjw_lane_sched_cover.c_switch_inside_group``
+   * - Early verdict: checks at segment ends, per-class enables, EARLY, ``EARLY_ENDED``, the reference kept to the end
+     - ``test_tjw_early`` (every test), ``test_tjw_early_covers``, ``test_tjw_early_targets``
+     - ``tjw_score_cover.c_check_fires``, ``tjw_waf_cover.c_flag_early``, ``tjw_decision_cover.c_skipped_end_plain``
 
 Error table
 -----------
@@ -467,6 +528,27 @@ Where operations meet
    * - Errors in several lanes and all three partitions of one address, read by one request's eight lookups of one token
      - ``test_tjw_ecc.test_errors_in_several_lanes``
      - ``tjw_ctrl_cover.c_count_ecc_corrected_several``, ``tjw_dict_lookup_checker.c_log_multiple``
+   * - A check that fires and the request's end in the flow's next segment, back to back at full rate
+     - ``test_tjw_early.test_check_then_end``, ``test_tjw_early.test_one_flow_at_full_rate``
+     - ``tjw_score_cover.c_check_end_same_group``, ``c_check_end_next_group``, ``c_check_end_group_after``
+   * - An expire, close, abort, reopen or repair right after a segment whose check fires
+     - ``test_tjw_early.test_beats_after_a_check``, ``test_tjw_early.test_expire_right_after_a_check``, ``test_tjw_early_covers.test_ends_after_a_check_with_both_tails``
+     - ``tjw_decision_cover.c_skipped_end_truncated``, ``_aborted``, ``_expired``, ``_malformed_line``
+   * - Two checks of one request in a row
+     - ``test_tjw_early_covers.test_two_checks_of_one_request_in_one_group``, unit/score ``test_check_cases``
+     - ``tjw_score_cover.c_two_checks_one_group``
+   * - ``EARLY_CTRL`` or ``THRESH`` written with checks and ends in flight
+     - ``test_tjw_early.test_settings_written_under_traffic``, ``test_tjw_early_covers.test_early_ctrl_written_among_checks``
+     - ``tjw_ctrl_cover.c_early_change_checks_in_flight``, ``c_early_change_check_at_framer``
+   * - Commit and release sweep with early-verdicted requests holding the inactive image
+     - ``test_tjw_early.test_commit_and_sweep_with_every_flow_open``
+     - ``tjw_decision_cover.c_skipped_end_expired``
+   * - A check with both normalizer tails held and a token open across the segment end
+     - ``test_tjw_early.test_check_with_held_tails``, ``test_tjw_early_covers.test_ends_after_a_check_with_both_tails``
+     - ``tjw_normalizer_back_cover.c_check_both_tails``, ``tjw_tokenizer_cover.c_token_open_across_check``
+   * - Two skipped ends and a verdict releasing images in one cycle
+     - ``test_tjw_early_covers.test_two_skipped_ends_beside_a_verdict``
+     - ``tjw_ctrl_cover.c_release_three``, ``tjw_decision_cover.c_three_releases``
 
 Corner cases
 ------------
@@ -564,6 +646,12 @@ cover point.
    * - ``NORM_CTRL`` resets to the release 1.1 behaviour
      - every release 1.1 test, unchanged, ``test_tjw_control.test_norm_ctrl_id_and_new_counters``
      - (register test)
+   * - A check and its request's end in one lane group, the next or the one after, and an expire, close, abort, reopen or repair right after a check that fires
+     - ``test_tjw_early.test_check_then_end``, ``test_beats_after_a_check``, ``test_one_flow_at_full_rate``, ``test_every_end_after_an_early_verdict``, unit/score ``test_check_cases``, ``formal/early``
+     - ``tjw_score_cover`` check-then-end points, ``tjw_decision_cover.c_skipped_end_*``
+   * - No-verdict records, the judge moved into the scoring unit, credits under a stalled port with two records a cycle
+     - ``test_tjw_early.test_stalled_port_uses_every_credit``, ``test_tjw_early_targets``, ``formal/decision``, ``tjw_decision_checker.a_skip_not_written0/1``, ``tjw_decision_credit_checker.a_credits_conserved``
+     - ``tjw_decision_cover.c_three_credits``, ``c_two_skipped``
 
 Load, reset and boundary tests
 ------------------------------
@@ -762,6 +850,85 @@ overlong forms) and an image built under the same setting. The other
 release 1.1 tests run at the reset setting, unchanged, and so check that
 the reset setting keeps the earlier behaviour.
 
+Early verdict at the top level
+------------------------------
+
+``test_tjw_early`` drives checks and early verdicts through the whole
+block from a random start state, and compares every verdict and the
+model's counters (``FLAG_EARLY`` and ``EARLY_ENDED`` included) with the
+model, which places each check from the specification: at every segment
+end that leaves a request open, on the tokens whose end its streaming
+decoder and tokenizer have already seen. Most tests use a uniform image in
+which every word hits every vector at its top level, so that each token
+adds a known weight to every class and a class wins after a chosen number
+of tokens.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_check_then_end``
+     - A segment whose check fires, then the flow's next segment back to back, or behind other flows' segments, ending the request after 0 to 16 tokens, so the end falls in the check's lane group, the next one or the one after. The flow's next request gets its own verdict
+   * - ``test_specification_examples``
+     - The examples of the specification's Early verdict section, each typed from the text
+   * - ``test_beats_after_a_check``
+     - A close, an abort, a reopen and the three kinds of framing repair right after a segment whose check fires
+   * - ``test_one_flow_at_full_rate``
+     - Back-to-back segments of one flow at full rate, with checks that fire and checks that don't
+   * - ``test_stalled_port_uses_every_credit``
+     - The verdict port held for 6,000 cycles under two markers per beat (checks and ends mixed) until the credits run out and the input stalls, then released with random stalls: nothing lost, no hang
+   * - ``test_every_end_after_an_early_verdict``
+     - Last byte, close, abort, reopen, expire and MALFORMED_LINE after an early verdict: no verdict, ``EARLY_ENDED`` counted, ``DICT_REFCOUNT`` back to zero
+   * - ``test_expire_right_after_a_check``
+     - A release sweep right after a segment whose check fires, on requests of the inactive image (expired, no verdict) and of the active image (a check that sends nothing)
+   * - ``test_commit_and_sweep_with_every_flow_open``
+     - All 4,096 flows hold open requests, 3,072 of them with early verdicts. A commit, a release sweep, a reload of the old image and new traffic on every flow
+   * - ``test_check_with_held_tails``
+     - Checks with the front and back tails held (``NORM_CTRL`` = 7) and a token open across the segment end; the early scores exclude them, with the token counts also worked out apart from the model
+   * - ``test_held_tails_across_checks_that_send_nothing``
+     - The same traffic with checks that never fire gives the same end verdicts as with no checks
+   * - ``test_enabled_classes_only``
+     - Each class enabled alone, and bit 0 written and ignored
+   * - ``test_flags_kept_by_checks_that_do_not_fire``
+     - ENCODED and DICT_ERROR of the bytes before a check that sends nothing reach the request's later verdict
+   * - ``test_settings_written_under_traffic``
+     - ``EARLY_CTRL`` and ``THRESH`` written under traffic: every request gets exactly one verdict, equal to that of a model run that switches the setting at one of its flow's beats. Then writes between requests, checked exactly
+   * - ``test_early_registers``
+     - ``EARLY_CTRL`` reset value, bit 0 reading 0, read-back, the ID and counters 41 and 42
+
+``test_tjw_early_targets`` measures the targets with ``EARLY_CTRL`` = 0xFE
+and ``NORM_CTRL`` = 7 on a load of half the encoded corpus and half one
+round of the multi-segment corpus (long form and plain bodies and long
+header blocks with the attack string early, late or absent), at the
+default and at the shortest scrub interval. Its windows are 8,000 cycles
+for the accept rate and 4,000 for one-character tokens, against 20,000 and
+8,000 in the runs at the reset setting, to keep the test time down. It
+logs every early verdict whose class differs from the model's class of the
+whole request. The label agreement is measured at the reset setting only.
+``test_tjw_early_covers`` reaches the cover points that the other tests
+leave, and ``test_tjw_control.test_early_ctrl_register`` checks the
+register from the control unit's side.
+
+The release 1.2 tests run unchanged at the reset setting of ``EARLY_CTRL``.
+
+Unit testbenches with checks: the framer's ``test_early_checks`` (checks
+mid-header and mid-body, none between requests, after a close, an abort, a
+discard or a MALFORMED_LINE cut, checks on repair and expire beats),
+``test_early_fifth_marker``, ``test_early_off`` and ``test_early_mixed``;
+the normalizer's and its back half's ``test_check_at_segment_end`` (every
+kind of held tail, both halves at once, a check behind a request end) and
+``test_checks_in_traffic``, placed and flagged by the streaming decoder;
+the tokenizer's ``test_token_open_across_check``; the hash engine's and the
+lane scheduler's ``test_check_markers`` and
+``test_credit_returns_of_two_and_three``; the lookup's
+``test_markers_pass``; and the scoring unit's ``test_check_cases`` (a check
+and its request's end in one group, in the next and the one after, a check,
+a switch to another flow and back at the shortest spacing, two checks of
+one request) and ``test_random_checks``, against the unit test's own
+reference of the judging rule.
+
 Scrubber
 --------
 
@@ -958,29 +1125,29 @@ Bound checkers
    * - ``tjw_ingress_checker``
      - Reset values, held handshakes, segment framing of the output, abort closes the flow, expire beats alone and between segments, sweep start
    * - ``tjw_framer_checker``
-     - Held output, one first and one last per segment, markers dense, sorted and within the beat, sections of kept bytes, the state step against the byte walk
+     - Held output, one first and one last per segment, markers dense, sorted and within the beat, sections of kept bytes, the state step against the byte walk, a check marker only on a segment's last beat, last of its beat at position 32, with the open request's number
    * - ``tjw_normalizer_checker``
      - Held output, thermometer keep, markers dense and placed, segment framing, no invented segment, marker order, the front tail at most 8 bytes, the chunk's format and that it is held while not taken
    * - ``tjw_normalizer_back_checker``
      - The back tail at most 9 bytes and starting a sequence, bytes conserved per chunk and per segment, the repacker's residual under 32 bytes, a stall only for a third beat or a full FIFO with surplus beats
    * - ``tjw_tokenizer_checker``
-     - Held output, token beat format, ends and markers in order, one flow per segment, markers passed unchanged
+     - Held output, token beat format, ends and markers in order, one flow per segment, markers passed unchanged, a check ends no token and sits after its segment's last byte
    * - ``tjw_hash_checker``
      - Held output, keep and starts, ends dense, buffer bounds, slice lookup and store order
    * - ``tjw_lane_sched_checker``
-     - Group shape, segment spacing, credits, items conserved, queue bounds, progress
+     - Group shape, segment spacing, credits (exact against markers issued and up to three returned a cycle), items conserved, queue bounds, progress
    * - ``tjw_ctx_slice_checker``
      - Write buffer order and retirement, ``lookup_ready`` and ``wait_event``, the newest stored value is read
    * - ``tjw_dict_lookup_checker``
      - No read and write of one memory in a cycle, ``dict_wr_wait`` never high in two cycles in a row, group delay, idle lanes zero
    * - ``tjw_score_checker``
-     - Segment start spacing, group shape, score records dense, delayed and known
+     - Segment start spacing, group shape, score records dense, delayed and known, exactly one verdict per request followed per flow, a skipped end only after an early verdict, EARLY only on a check that sends a verdict, no end flags on an early verdict
    * - ``tjw_decision_checker``
-     - FIFO room, one credit per record taken (popped or fallen through), the exact credit count, a fall-through only into an empty FIFO, held verdicts, reserved bits zero, events, verdict order against the records
+     - FIFO room, no skipped record written into the FIFO, credits returned equal to records taken plus records skipped, the exact credit count, a fall-through only into an empty FIFO, held verdicts, reserved bits zero, releases of skipped ends and none for an early verdict, the early-ended count, events, verdict order against the records. ``tjw_decision_credit_checker`` adds that credits held, markers in flight, FIFO entries and credits on their way back make ``TJW_CREDITS``
    * - ``tjw_ctrl_checker``
-     - AXI rules on both slaves, reference counts, no write to a referenced or active image
+     - AXI rules on both slaves, reference counts never below zero with up to three releases a cycle, no write to a referenced or active image, ``EARLY_CTRL`` bit 0 never set and changed only by a write, the steps of counters 41 and 42
    * - ``tjw_waf_checker``
-     - Ports quiet in reset, known handshakes, held verdicts and responses, verdict fields, responses only for taken transfers
+     - Ports quiet in reset, known handshakes, held verdicts and responses, verdict fields (an early verdict has ATTACK and no end flag), per flow the request numbers of the verdicts consecutive with none twice (``verdict_request_order``), responses only for taken transfers
    * - ``tjw_*_cover``
      - The cover points of this plan, no assertions
 
@@ -1001,14 +1168,17 @@ Formal proofs
      - Nothing created or lost, credits never negative, segment starts two cycles apart, waiting items leave, a group without a start keeps its flow; items leave in order with their payload
      - abc pdr, unbounded (counts); induction at depth 2, unbounded (order); four flows, two lanes
    * - ``formal/decision``
-     - Verdicts leave in record order through the FIFO, its fall-through and the output path, and the credits upstream, in the FIFO and on their way back always add up to the FIFO depth. The cover task reaches a fall-through beside a written second record
+     - Verdicts leave in record order through the FIFO, its fall-through and the output path, no skipped record enters the FIFO, and the credits upstream, in the FIFO and on their way back (up to three a cycle) always add up to the FIFO depth. The cover task reaches a fall-through beside a written second record
      - abc pdr, unbounded, four flows, four-record FIFO
+   * - ``formal/early``
+     - The scoring and decision units together, with free lane groups that keep the lane group rules (a check the last marker of its segment, only a request end ends a request), free winners, thresholds, ``EARLY_CTRL`` and verdict ready. One record per marker, four cycles after its group. For every flow, a record sends a verdict only while its request has had none, and an end is skipped only after an early verdict. For one freely picked request, at most one verdict, its end once and last, and its verdict in order. EARLY_SENT at a segment start (after a start and behind a switch) equals what the flow's previous segment left, including a check judged in the cycle of the store, and never two slice lookups or stores in consecutive cycles
+     - ``bmc``: abc bmc3, bounded at 17 cycles from reset, with the real slice. ``cover``: five covers reached. Four flows, two lanes, four credits. The unbounded task ``prove`` (run only by name, on a slice stand-in that ``formal/ctx_slice`` justifies under the asserted spacing) proved 28 of its 40 assertions, all but the picked request's own and the verdict port's, and did not finish in 17 minutes
    * - ``formal/normalizer_repack``
      - The repacker's residual always holds fewer than 32 bytes, with every input free, for 49-lane chunks with survivor flags and distances. Its cover task reaches a stall
      - abc pdr, unbounded, four flows
    * - ``formal/normalizer_front``
      - The front half's held tail never exceeds eight bytes, going into the decoder or coming out of it, with every data input and the back half free. Segments are framed, and a flow's first segment after reset has ``init``. PDR did not finish in 25 minutes
-     - smtbmc, bounded at depth 16 (a tail through the slice's write buffer and memory and back), four flows
+     - smtbmc, bounded at depth 16 (a tail through the slice's write buffer and memory and back), four flows. A beat of check markers alone is also compared with a second decoder that gets the same beat without markers, so a check never flushes
    * - ``formal/normalizer_back``
      - The back half's held tail never exceeds nine bytes (task ``tail``), assuming that a tail read back from the slice keeps the bound that every stored tail keeps, and each chunk's and each segment's bytes out, held and removed add up to its bytes in (task ``conserve``)
      - ``tail``: abc pdr, unbounded, 40-lane chunks. ``conserve``: abc bmc3, bounded at 6 cycles from reset, 8-lane chunks. Four flows
@@ -1019,7 +1189,7 @@ Formal proofs
 Planted faults
 --------------
 
-``dv/mutants/mutants.tsv`` holds 41 planted faults, deliberate test bugs,
+``dv/mutants/mutants.tsv`` holds 47 planted faults, deliberate test bugs,
 each a change of one RTL line, with the test that should catch it. The first
 30 were drawn over the whole design. m31 to m36 were drawn with the same
 script over the lines that the dictionary code and scrubber added
@@ -1032,10 +1202,23 @@ them in control logic. Before the table was committed and before any run,
 the four normalizer rows were given unit/normalizer in place of the units'
 default ``test_tjw_flows``, which runs only at the reset setting. m09 left
 the table because its line, the escape count loop of the release 1.1
-decoder, is gone. m24 names ``test_tjw_review``, because a score record now
+decoder, is gone. m43 to m48 were drawn over the lines that the early
+verdict added (``mutate.py draw --count 6 --seed 13 --since`` release
+1.2's last commit ``--test top/test_tjw_early --units framer normalizer
+tokenizer lane_sched score decision ctrl``), three of them in control
+logic, and the table was committed before any run. m46 and m48 survived
+``test_tjw_early``: m46 is caught by unit/score
+``test_end_then_check_across_a_switch``, written for it, and m48 by
+unit/normalizer, so both now name those tests. m47 sets the scoring unit's
+store valid during reset and is proved equal by the two scripts in its
+folder. m23, m25 and m39 moved with the winner logic into
+``rtl/tjw_winner.v``, which the scoring unit's file list holds, so their
+unit is now scoring. m24 names ``test_tjw_review``, because a score record now
 passes the empty verdict FIFO unless the verdict port stalls or two records
 arrive together, which ``test_tjw_control`` never makes.
-``make mutants`` applies each one to a copy of ``rtl/`` and runs that test.
+``make mutants`` applies each one to a copy of ``rtl/`` and runs that test
+with the known-failures list, so a case listed as failing on the design
+kills nothing.
 ``dv/mutants/proved.txt`` lists the faults proved equal to the design by
 the scripts in ``dv/mutants/proofs``, which ``make mutants`` runs in place
 of a simulation. ``dv/mutants/survivors.txt`` lists the faults that no test
@@ -1050,10 +1233,11 @@ once by another beat, and only a change of section at nearly every lane
 gives that many ends. The framer makes no such beat. The m10 proof cuts the
 delimiter lookup, so that both copies take the same arbitrary token flag for
 every lane, and starts the registers that reset leaves alone at zero in
-both copies. It passed at release 1.1, but since the request-end markers
-grew to 33 bits it no longer finishes within the runner's 900 s budget, so
-m10 is listed in ``survivors.txt`` and simulated against unit/tokenizer,
-which it survives. The m34 proof assumes that ``dict_wr_wait`` is never high in
+both copies. Its markers carry the position, the check bit and request
+number bit 0 as free inputs and hold the rest of the payload at zero,
+because the tokenizer moves bits 32:6 as one field, and latch
+correspondence runs over two cycles. It finishes in 222 to 339 s, inside
+the runner's 900 s, so m10 is back in ``proved.txt``. The m34 proof assumes that ``dict_wr_wait`` is never high in
 two cycles in a row, which a second script in its folder proves of the
 lookup at the design's sizes, and starts both copies of the loader in the
 same arbitrary state. That script runs the ``formal/dict_scrub`` harness
@@ -1078,11 +1262,11 @@ first scrub read after reset on an idle lookup.
      - m04 to m06, m29, m30
      - unit/framer
    * - normalizer
-     - m07, m08, m37, m38, m41, m42
-     - ``test_tjw_flows`` (m07), unit/normalizer (the others)
+     - m07, m08, m37, m38, m41, m42, m44, m45, m48
+     - ``test_tjw_flows`` (m07), ``test_tjw_early`` (m44, m45), unit/normalizer (the others)
    * - tokenizer
-     - m10 to m12
-     - unit/tokenizer (m11), ``test_tjw_targets`` (m12), m10 a listed survivor
+     - m10 to m12, m43
+     - unit/tokenizer (m11), ``test_tjw_targets`` (m12), ``test_tjw_early`` (m43), m10 a proof
    * - hash engine
      - m13 to m15
      - unit/hash
@@ -1092,12 +1276,12 @@ first scrub read after reset on an idle lookup.
    * - dictionary lookup and scrubber
      - m19, m31 to m33
      - ``test_tjw_edges`` (m19), ``test_tjw_scrub`` (m31, m32), unit/dict_lookup (m33)
-   * - scoring
-     - m20 to m22
-     - ``test_tjw_control``, ``test_tjw_smoke``
+   * - scoring and ``tjw_winner``
+     - m20 to m23, m25, m39, m46, m47
+     - ``test_tjw_control`` (m20, m23, m25, m39), ``test_tjw_smoke`` (m21, m22 waived), unit/score (m46), a proof (m47)
    * - decision
-     - m23 to m25, m39
-     - ``test_tjw_control`` (m23, m25, m39), ``test_tjw_review`` (m24)
+     - m24
+     - ``test_tjw_review``
    * - control
      - m26 to m28, m34 to m36, m40
      - ``test_tjw_control`` (m26), proofs (m27, m28, m34 to m36, m40)
