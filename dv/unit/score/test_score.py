@@ -441,6 +441,19 @@ async def test_random_checks(dut):
     assert all(counts.values()), f"case not reached: {counts}"
 
 
+async def sql_only_bench(dut, seed_offset):
+    """A bench without errors or NO_DICT tokens, codebooks without zero weights (a token of one
+    class always gives that class a score) and only SQL injection enabled, so a request fires
+    exactly when class 2 wins."""
+    bench = ScoreBench(dut, cocotb.RANDOM_SEED + seed_offset)
+    bench.error_rate = 0.0
+    bench.no_dict_rate = 0.0
+    await bench.start()
+    await bench.load_codebooks(low=1)
+    bench.configure([0] * CLASSES, 1 << 2)
+    return bench
+
+
 def group(start=None, switch=None, lanes=(), marks=()):
     """A lane group: start (flow, init), switch (flow, init, position), markers (item, position, after)."""
     return {"start": start, "switch": switch, "lanes": [item[1] for item in lanes],
@@ -452,14 +465,7 @@ async def test_check_cases(dut):
     """A check and the next marker of its request in one group, in the next and in the one after,
     across a switch to another flow and back, two checks of one request, and checks that fire
     and that do not."""
-    bench = ScoreBench(dut, cocotb.RANDOM_SEED + 4)
-    bench.error_rate = 0.0
-    bench.no_dict_rate = 0.0
-    await bench.start()
-    # No zero weights, so a token of one class always gives that class a score
-    await bench.load_codebooks(low=1)
-    # SQL injection only, so a request fires exactly when class 2 wins
-    bench.configure([0] * CLASSES, 1 << 2)
+    bench = await sql_only_bench(dut, 4)
     attack = [2]
     valid = [0]
     flow, other = 5, 9
@@ -537,13 +543,8 @@ async def test_check_cases(dut):
 async def test_end_then_check_across_a_switch(dut):
     """A request end of one flow and a check that fires for the next flow in one group, across
     the switch: the first flow's next request has sent no early verdict, so its own check fires."""
-    bench = ScoreBench(dut, cocotb.RANDOM_SEED + 5)
-    bench.error_rate = 0.0
-    bench.no_dict_rate = 0.0
-    await bench.start()
-    await bench.load_codebooks(low=1)
-    # SQL injection only, and every token of class 2, so every check fires
-    bench.configure([0] * CLASSES, 1 << 2)
+    # Every token of class 2, so every check fires
+    bench = await sql_only_bench(dut, 5)
     attack = [2]
     flow, other = 5, 9
     cycles = []
