@@ -8,7 +8,9 @@ and tokenizes every request, hashes each token, looks the token up in a
 Bloom-filter dictionary and adds its weight to eight class scores. When a
 request ends, one 384-bit verdict leaves on ``m_axis_verdict``. Software can
 also ask for an early verdict on a long request, sent at a segment end as
-soon as the request scores as an enabled attack class. Software
+soon as the request scores as an enabled attack class. A dictionary image
+can also hold term bigrams, pairs of neighbouring tokens that are scored like
+single tokens. Software
 loads dictionaries through ``s_axi_dict`` and drives registers and counters
 through ``s_axil``.
 
@@ -246,9 +248,11 @@ Dictionary address map
 ~~~~~~~~~~~~~~~~~~~~~~
 
 ``s_axi_dict`` addresses are byte addresses. Image i occupies
-``0x20000 * i`` to ``0x20000 * i + 0x18047`` (``DICT_IMG0 = 0x00000``,
-``DICT_IMG1 = 0x20000``). A dictionary image file is exactly the byte
-content of that range, so ``axi_write(DICT_IMG1, dict.img)`` loads it.
+``0x20000 * i`` to ``0x20000 * i + 0x1804F`` (``DICT_IMG0 = 0x00000``,
+``DICT_IMG1 = 0x20000``). A dictionary image file is the byte content of
+that range, so ``axi_write(DICT_IMG1, dict.img)`` loads it. A file in the
+release 1.3 format ends at 0x18047, without the option word, and loads with
+bigrams off (see Term bigrams).
 
 =================== ==========================================================
 Offset in the image Content
@@ -257,6 +261,9 @@ Offset in the image Content
 + 16 w + 0          Word bits 63:0
 + 16 w + 8          Word bits 71:64 in byte 0, bytes 1 to 7 ignored
 0x18000 + 8 v       Codebook vector v (0 to 8), byte l is the value of level l
+0x18048             Option word: bits 4:0 bigram section mask (LINE 0, URI 1,
+                    QUERY 2, HDR 3, BODY 4), bits 15:8 bigram minimum length,
+                    bits 63:16 ignored
 =================== ==========================================================
 
 The word index is the low DICT_ADDR_WIDTH bits of address bits 14:4, so at
@@ -266,7 +273,7 @@ together with the low half most recently written, so the low half must be
 written first (an incrementing burst over the image does this). The eight
 check bits are computed on the write, and the same codeword is written into
 every lane's copy, except where ``ECC_INJECT`` flips bits of it. A codebook
-beat is written as it arrives.
+beat and the option word are written as they arrive.
 
 Transfers. Bursts must be INCR with ``awsize`` 3 (8 bytes), start on an
 8-byte boundary and stay inside one image range. A burst that breaks any of
@@ -429,6 +436,108 @@ Otherwise, for each class c whose vector hits, the token adds
 ``cb[0][level0] * cb[1 + c][level(1 + c)]`` to class c's score, where cb is
 the request's image's codebook.
 
+Term bigrams
+------------
+
+A bigram is a term made of two kept tokens that follow each other in a
+request, such as ``union select`` or ``etc passwd``. Attack strings are
+phrases more often than single words, so an image can hold bigrams beside
+its tokens. The dictionary builder ranks both kinds together for the image's
+terms, and a bigram is looked up and scored exactly like a token, in the
+request's image.
+
+Options. Each image has an option word (offset 0x18048 of its range). Bits
+4:0 are the bigram section mask, in the order of ``SECTION_MASK``, and bits
+15:8 are the bigram minimum length, where any value below 2 counts as 2. A
+word of zero means no bigrams, which is the release 1.3 behaviour, so an
+image built without bigrams scores exactly as before. A request uses the
+option word of the image it holds, and a NO_DICT request forms no bigrams.
+
+Rule. Two kept tokens A then B of one request form the bigram (A, B) when
+all of these hold:
+
+- B is the next kept token after A,
+- both are in the same section and no SEP byte lies between them,
+- that section's bit is set in the bigram section mask, and
+- both are at least the bigram minimum length long (saturated lengths, as
+  for ``MIN_TOKEN_LEN``).
+
+A token that is not kept (its section's bit clear in ``SECTION_MASK``, or shorter
+than ``MIN_TOKEN_LEN``) neither forms a pair nor breaks one. A kept token
+shorter than the bigram minimum forms no pair, but it is still the next
+kept token after A, so it breaks the chain. The chain is also broken by a
+request end, a SEP byte, a change of section and the start of a flow. A
+check marker of the early verdict breaks nothing, and neither do segment
+ends, held normalizer tails or other flows' traffic. DROP bytes are removed
+before tokenizing, so a pair forms across a chunk boundary as it would
+without the chunking. Each token is A of at most one bigram and B of at
+most one, so a run of n paired tokens gives n - 1 bigrams.
+
+Hash. For A and B with hashes (h1A, h2A) and (h1B, h2B) as in Hashing and
+lookup, the bigram's hashes are::
+
+   h1 = zlib.crc32(h1A.to_bytes(4, "little") + h1B.to_bytes(4, "little") + b"\xff\xff")
+   h2 = crc32c(h2A.to_bytes(4, "little") + h2B.to_bytes(4, "little") + b"\xff\xff")
+
+with CRC-32C as for a token, and partition i is read at index
+``((h1 + i * h2) mod 2^32) mod 2^DICT_ADDR_WIDTH``.
+
+Charging. A bigram is charged once, to the request that holds B (which
+holds A too), and it scores by the rules of Hashing and lookup. An
+uncorrectable word read for it sets DICT_ERROR, and it takes part in
+saturation like a token. It is not counted in the verdict's ``tokens`` field
+nor in ``TOKENS``, and ``BIGRAMS`` counts it. At a check of the early
+verdict, a bigram counts when B's end was found before the segment's end,
+exactly as B does.
+
+Option word writes. The option word is written by the loader under the
+rules of any other image beat (Acceptance), so it cannot change while a
+request holds its image. It is cleared to zero by reset, and also when the
+first burst to its image after that image's last commit is accepted,
+before any beat of that burst is written. So a file in the release 1.3
+format loads with bigrams off whatever the image held before, and a file
+with the option word sets it. Until an image has been committed, bursts to
+it do not clear its option word. A commit switches bigrams on or off
+together with the image, so every request is scored wholly under the
+options of its own image.
+
+Examples, with the default delimiters, ``SECTION_MASK`` = 0x1F,
+``MIN_TOKEN_LEN`` = 1 and an image whose option word is 0x0214 (QUERY and
+BODY, minimum length 2):
+
+- ``GET /a?id=1+union+select+pass HTTP/1.1`` and a blank line: the QUERY
+  tokens are ``id``, ``1``, ``union``, ``select`` and ``pass``. ``1`` is
+  shorter than 2, so it forms no pair and breaks the chain after ``id``. The
+  bigrams are (``union``, ``select``) and (``select``, ``pass``). The URI
+  token ``a`` and the LINE tokens ``get``, ``http`` and ``1.1`` form none,
+  because their sections are not in the mask. The verdict counts 9 tokens,
+  and ``BIGRAMS`` counts 2.
+- A form body ``user=admin&pwd=secret`` split across two segments of one
+  flow after ``adm``, with other flows' segments in between: ``admin`` ends
+  in the second segment, and the bigrams are (``user``, ``admin``),
+  (``admin``, ``pwd``) and (``pwd``, ``secret``), as without the split.
+- With ``EARLY_CTRL`` nonzero, the first segment ends with ``user=admin&`` and
+  the second begins ``pwd=...``: the check at the first segment's end counts
+  (``user``, ``admin``), and (``admin``, ``pwd``) counts at the next check or
+  at the end.
+- ``GET /x?a=select HTTP/1.1`` followed by ``Host: union`` on the next line:
+  the SEP bytes between the request line and the header break the chain,
+  and ``select`` and ``union`` are in different sections anyway.
+- Two pipelined requests, the first's body ending ``...union`` and the
+  second's request line ``GET /?select``: the request end breaks the chain,
+  so no bigram joins them.
+- A chunked body ``5\r\nunion\r\n7\r\n select\r\n0\r\n\r\n`` with the space
+  as a BODY delimiter: the chunk lines are DROP, so the body is
+  ``union select`` and forms (``union``, ``select``).
+
+Throughput. A paired token costs two lookups against ``LANES`` lanes, so a
+load near the first throughput target's bound of 8 token ends per beat, all
+paired, needs two lane groups per beat and runs at about half the line rate
+under an image with bigrams. One-character tokens never pair, so the
+one-character target is not affected. The extra cycles are the tokenizer's
+and the lane scheduler's full-rate exceptions, counted in
+``SLOW_TOKENIZER`` and ``SLOW_LANES``.
+
 Dictionary ECC and scrubbing
 ----------------------------
 
@@ -458,10 +567,10 @@ data bit 0 and check bit 3 flipped has the syndrome ``0x07 ^ 0x08 = 0x0F``,
 which is no column, so it is uncorrectable.
 
 Lanes and copies. Each of the ``LANES`` lookup lanes holds a copy of both
-images, and a token is looked up in the copy of one lane. A lane group fills
-lanes from lane 0 upward in token order, so a request with one kept token,
-sent while the block is idle, is looked up in lane 0. Otherwise which lane
-reads a token is free. A lookup reads three words (one per partition) and
+images, and a token or bigram is looked up in the copy of one lane. A lane
+group fills lanes from lane 0 upward in stream order, a bigram right after
+its second token, so a request with one kept token, sent while the block is
+idle, is looked up in lane 0. Otherwise which lane reads a lookup is free. A lookup reads three words (one per partition) and
 each is decoded on its own.
 
 Injection. While ``ECC_INJECT.ENABLE`` is set, every partition word that the
@@ -775,7 +884,7 @@ against beats already accepted is free. Software changes ``DELIM_CLASS``,
 ======== ================== ====== ========== ==========================================
 Address  Name               Access Reset      Fields
 ======== ================== ====== ========== ==========================================
-0x000    ``ID``             RO     0x544A5704 Block identifier and version
+0x000    ``ID``             RO     0x544A5705 Block identifier and version
 0x004    ``CONTROL``        RW     0          Bit 1 COUNTER_CLEAR (write 1 to clear all
                                               counters, reads 0); bit 0 reserved
 0x008    ``STATUS``         RO     0          Bit 0 COMMIT_PENDING, bit 1 RELEASE_BUSY,
@@ -844,7 +953,7 @@ k    Counter             Counts
 21   ``REG_ERRORS``      Unmapped register accesses
 22   ``BYTES``           Payload bytes accepted (``tkeep`` bits set)
 23   ``REQUESTS``        Verdicts
-24   ``TOKENS``          Kept tokens sent to lookup
+24   ``TOKENS``          Kept tokens sent to lookup (bigrams not included)
 25   ``INPUT_STALLS``    Cycles with ``s_axis_seg_tvalid`` high and ready low
 26   ``SLOW_FRAMER``     Extra framer cycles (full-rate exceptions)
 27   ``SLOW_TOKENIZER``  Extra tokenizer cycles
@@ -866,6 +975,7 @@ k    Counter             Counts
 41   ``FLAG_EARLY``      Verdicts with flag 10, EARLY
 42   ``EARLY_ENDED``     Ends of requests that had an early verdict (no verdict
                          sent)
+43   ``BIGRAMS``         Bigrams sent to lookup
 ==== =================== =====================================================
 
 Where operations meet
@@ -942,4 +1052,16 @@ verdicted requests holding the inactive image    them in ``EARLY_ENDED``; the im
                                                  count drains to zero and it can be reloaded
 A check with normalizer tails held and a token   The check counts neither; both join the next
 open across the segment end                      segment and count there
+A commit between two requests of one flow,       Each request scored wholly under the options
+switching between an image with bigrams and one  of the image it holds; no bigram joins the two
+without                                          requests
+A release 1.3 file loaded into an image that     The first accepted burst after the image's
+held a bigram image, then committed              commit clears the option word, so the new
+                                                 image forms no bigrams
+A check between A and B of a bigram              The check counts neither B nor the bigram;
+                                                 both count at the next check or the end
+A close or abort with B open                     B ends and is charged to the truncated request,
+                                                 with its bigram
+Option word write and traffic                    Refused while the image is in use, like any
+                                                 image write
 ================================================ ================================================
