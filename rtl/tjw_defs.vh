@@ -47,6 +47,15 @@
 // EARLY_CTRL, one enable per class, bit 0 always clear
 `define TJW_EARLY_W 8
 
+// Image option word: bigram section mask and minimum length, which counts
+// as 2 below 2. Image i's word is in bits 16i+15:16i of cfg_bigram.
+`define TJW_BIGRAM_OPT_W 16
+`define TJW_BIGRAM_MASK 4:0
+`define TJW_BIGRAM_MIN_LEN 15:8
+`define TJW_BIGRAM_MIN_LEN_W 8
+`define TJW_BIGRAM_MIN_FLOOR 2
+`define TJW_BIGRAM_OPT_OFFSET 18'h18048
+
 // NORM_CTRL enables
 `define TJW_NORM_W 3
 `define TJW_NORM_PCT_NESTED 0
@@ -73,19 +82,24 @@
 `define TJW_MK_AFTER_SWITCH 5
 `define TJW_GROUP_MARKERS 2
 
-// Token end in the token beat
+// Lookup slot in the token beat: a token end, or with BIGRAM the bigram of
+// the token in the slot before it (slot 15 of the previous piece for slot 0).
+// A bigram slot carries its token's position, image and no-dictionary, and
+// KEEP when the pair formed.
 `define TJW_TOKEN_ENDS 16
-`define TJW_TE_W 25
+`define TJW_TE_W 26
 `define TJW_TE_POS 5:0
 `define TJW_TE_LEN 21:6
 `define TJW_TE_KEEP 22
 `define TJW_TE_IMAGE 23
 `define TJW_TE_NO_DICT 24
+`define TJW_TE_BIGRAM 25
 
-// Token record and lane: three indices, image, no-dictionary
-`define TJW_TR_W(daw) (3 * (daw) + 2)
+// Token record and lane: three indices, image, no-dictionary, bigram
+`define TJW_TR_W(daw) (3 * (daw) + 3)
 `define TJW_TR_IMAGE(daw) (3 * (daw))
 `define TJW_TR_NO_DICT(daw) (3 * (daw) + 1)
+`define TJW_TR_BIGRAM(daw) (3 * (daw) + 2)
 
 // Lane group position of a switch or marker: lanes before it
 `define TJW_LANE_POS_W 4
@@ -104,11 +118,12 @@
 `define TJW_SYNDROME_W 8
 
 // Hit record of one lane: per vector {hit, level}, then per partition
-// corrected and uncorrectable bits, then the image
-`define TJW_HIT_W 43
+// corrected and uncorrectable bits, then the image and the bigram bit
+`define TJW_HIT_W 44
 `define TJW_HIT_CORRECTED 38:36
 `define TJW_HIT_UNCORRECTABLE 41:39
 `define TJW_HIT_IMAGE 42
+`define TJW_HIT_BIGRAM 43
 
 // Loader write injection: flip pattern and the lanes it applies to
 `define TJW_INJECT_POS_W 7
@@ -171,7 +186,7 @@
 `define TJW_RELEASES 3
 
 // Performance and event counters, index into the counter block
-`define TJW_COUNTERS 43
+`define TJW_COUNTERS 44
 `define TJW_CNT_CLASS0 0
 `define TJW_CNT_FLAG0 8
 `define TJW_CNT_IMPLICIT_OPEN 17
@@ -200,6 +215,7 @@
 `define TJW_CNT_SLOW_NORMALIZER 40
 `define TJW_CNT_FLAG_EARLY 41
 `define TJW_CNT_EARLY_ENDED 42
+`define TJW_CNT_BIGRAMS 43
 
 // Interrupt causes
 `define TJW_IRQ_W 9

@@ -30,10 +30,10 @@
 
 #define TJW_CLASSES       8u
 #define TJW_DELIM_ENTRIES 256u
-#define TJW_COUNTERS      43u
+#define TJW_COUNTERS      44u
 
 /* ID */
-#define TJW_ID_VALUE 0x544A5704u
+#define TJW_ID_VALUE 0x544A5705u
 
 /* CONTROL, bit 0 reserved */
 #define TJW_CONTROL_COUNTER_CLEAR 0x2u
@@ -146,6 +146,7 @@
 #define TJW_CNT_SLOW_NORMALIZER    40u
 #define TJW_CNT_FLAG_EARLY         41u
 #define TJW_CNT_EARLY_ENDED        42u
+#define TJW_CNT_BIGRAMS            43u
 
 /* Classes */
 #define TJW_CLASS_VALID     0u
@@ -175,7 +176,7 @@
 #define TJW_DICT_IMG0       0x00000u
 #define TJW_DICT_IMG1       0x20000u
 #define TJW_DICT_IMG(i)     (0x20000u * (unsigned)(i))
-#define TJW_DICT_IMG_BYTES  0x18048u
+#define TJW_DICT_IMG_BYTES  0x18050u
 
 /* Offsets within an image. A word's low half must be written before its high half. */
 #define TJW_DICT_PARTITIONS        3u
@@ -183,6 +184,11 @@
 #define TJW_DICT_WORD(p, w)        (TJW_DICT_PARTITION(p) + 16u * (unsigned)(w))
 #define TJW_DICT_WORD_LO           0x0u
 #define TJW_DICT_WORD_HI           0x8u
+
+/* Image option word; a file without it (0x18048 bytes) loads with bigrams off */
+#define TJW_DICT_OPTIONS              0x18048u
+#define TJW_DICT_OPT_BIGRAM_MASK(m)   ((unsigned)(m) & 0x1Fu)
+#define TJW_DICT_OPT_BIGRAM_MIN_LEN(n) (((unsigned)(n) & 0xFFu) << 8)
 #define TJW_DICT_VECTORS           9u
 #define TJW_DICT_LEVELS            8u
 #define TJW_DICT_CODEBOOK          0x18000u
