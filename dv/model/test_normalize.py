@@ -485,7 +485,7 @@ def test_norm_ctrl_register():
     assert model.reg_read(NORM_CTRL) == (5, OKAY)
     model.reset()
     assert model.reg_read(NORM_CTRL) == (0, OKAY)
-    assert model.reg_read(0) == (0x544A5704, OKAY)
+    assert model.reg_read(0) == (0x544A5705, OKAY)
     assert CNT_FLAG_ENCODED == 39 and 40 in TIMING_COUNTERS
 
 

@@ -36,7 +36,7 @@ THRESH = 0x080
 DELIM_CLASS = 0x400
 COUNTER = 0x800
 
-ID_VALUE = 0x544A5704
+ID_VALUE = 0x544A5705
 NO_IMAGE = 0x80000000
 OKAY = 0
 SLVERR = 2
@@ -56,7 +56,10 @@ ECC_LOG_CLEAR = 1 << 0
 DICT_IMG0 = 0x00000
 DICT_IMG1 = 0x20000
 IMAGE_SPAN = 0x20000
+# A release 1.3 file ends before the option word, the range after it
 IMAGE_BYTES = 0x18048
+OPTION_OFFSET = 0x18048
+BIGRAM_IMAGE_BYTES = 0x18050
 PARTITION_SPAN = 0x8000
 CODEBOOK = 0x18000
 PARTITIONS = 3
@@ -99,7 +102,8 @@ CNT_FLAG_ENCODED = 39
 CNT_SLOW_NORMALIZER = 40
 CNT_FLAG_EARLY = 41
 CNT_EARLY_ENDED = 42
-COUNTERS = 43
+CNT_BIGRAMS = 43
+COUNTERS = 44
 
 # Cycle counters read 0 in the model, so testbenches skip them
 TIMING_COUNTERS = frozenset(range(25, 31)) | {CNT_SLOW_NORMALIZER}
@@ -114,6 +118,20 @@ MALFORMED = MALFORMED_LINE | MALFORMED_CHUNK | MALFORMED_LENGTH
 
 # Section mask bit of a section code
 MASK_BIT = {2: 0, 3: 1, 4: 2, 5: 3, 6: 4}
+
+# Option word fields
+OPTION_MASK = 0xFFFF
+BIGRAM_SECTIONS = 0x1F
+BIGRAM_MIN_FLOOR = 2
+
+
+def option_word(sections=0, min_len=BIGRAM_MIN_FLOOR):
+    return (sections & BIGRAM_SECTIONS) | (min_len & 0xFF) << 8
+
+
+def bigram_setting(options):
+    """Section mask and effective minimum length of an option word."""
+    return options & BIGRAM_SECTIONS, max(options >> 8 & 0xFF, BIGRAM_MIN_FLOOR)
 
 
 def default_delim_class():
@@ -133,10 +151,36 @@ def token_hashes(token):
     return zlib.crc32(message), crc32c.crc32c(message)
 
 
-def token_indices(token, dict_addr_width):
-    h1, h2 = token_hashes(token)
+def hash_indices(hashes, dict_addr_width):
+    h1, h2 = hashes
     mask = (1 << dict_addr_width) - 1
     return [((h1 + part * h2) & 0xFFFFFFFF) & mask for part in range(PARTITIONS)]
+
+
+def token_indices(token, dict_addr_width):
+    return hash_indices(token_hashes(token), dict_addr_width)
+
+
+def bigram_hashes(hashes_a, hashes_b):
+    """h1 and h2 of the bigram (A, B) from the (h1, h2) pairs of its two tokens."""
+    h1 = zlib.crc32(hashes_a[0].to_bytes(4, "little") + hashes_b[0].to_bytes(4, "little") + b"\xff\xff")
+    h2 = crc32c.crc32c(hashes_a[1].to_bytes(4, "little") + hashes_b[1].to_bytes(4, "little") + b"\xff\xff")
+    return h1, h2
+
+
+def bigram_indices(hashes_a, hashes_b, dict_addr_width):
+    return hash_indices(bigram_hashes(hashes_a, hashes_b), dict_addr_width)
+
+
+def term_hashes(term):
+    """Hashes of a term: a token as bytes, or a bigram as a (token, token) tuple."""
+    if isinstance(term, tuple):
+        return bigram_hashes(token_hashes(term[0]), token_hashes(term[1]))
+    return token_hashes(term)
+
+
+def term_indices(term, dict_addr_width):
+    return hash_indices(term_hashes(term), dict_addr_width)
 
 
 def winner(scores, thresh):
@@ -232,14 +276,16 @@ class Image:
         words = 1 << dict_addr_width
         self.words = [[0] * words for _ in range(PARTITIONS)]
         self.codebook = [[0] * LEVELS for _ in range(VECTORS)]
+        self.options = 0
 
 
 class RequestScore:
     """Running scores of one request."""
 
-    def __init__(self, image, no_dict):
+    def __init__(self, image, no_dict, options=0):
         self.image = image
         self.no_dict = no_dict
+        self.options = 0 if no_dict else options
         self.scores = [0] * CLASSES
         self.tokens = 0
         self.flags = 0
@@ -257,6 +303,8 @@ class FlowState:
         self.token = bytearray()
         self.token_section = None
         self.request = None
+        # Last kept token while it can still be A of a bigram: (bytes, section)
+        self.chain = None
 
     @property
     def pending(self):
@@ -294,6 +342,10 @@ class Model:
         self.counters = [0] * COUNTERS
         self.counter_high = 0
         self.valid = [False, False]
+        # Set by a commit, taken by the next accepted burst, which clears the option word
+        self.clear_options = [False, False]
+        for image in self.images:
+            image.options = 0
         self.active = None
         self.refcount = [0, 0]
         self.release_pending = False
@@ -435,18 +487,26 @@ class Model:
         image = addr // IMAGE_SPAN
         offset = addr % IMAGE_SPAN
         good = (awsize == 3 and burst == 1 and len(data) % 8 == 0 and 1 <= beats <= 256
-                and addr % 8 == 0 and image < 2 and offset + 8 * beats <= IMAGE_BYTES
-                and (strobes is None or all(strobe == 0xFF for strobe in strobes)))
+                and addr % 8 == 0 and image < 2 and offset + 8 * beats <= BIGRAM_IMAGE_BYTES)
         if not good or not self._acceptable(image):
-            self._count(CNT_DICT_REFUSED)
-            self.irq_status |= IRQ_DICT_REFUSED
-            return SLVERR
+            return self._dict_refused()
         target = self.images[image]
+
+        # The first burst accepted after a commit clears the option word before its beats land.
+        # Acceptance is judged on the address, so a burst that later fails on a strobe clears it too.
+        if self.clear_options[image]:
+            self.clear_options[image] = False
+            target.options = 0
+        if strobes is not None and any(strobe != 0xFF for strobe in strobes):
+            return self._dict_refused()
+
         mask = (1 << self.dict_addr_width) - 1
         for beat in range(beats):
             where = offset + 8 * beat
             value = int.from_bytes(data[8 * beat:8 * beat + 8], "little")
-            if where >= CODEBOOK:
+            if where >= OPTION_OFFSET:
+                target.options = value & OPTION_MASK
+            elif where >= CODEBOOK:
                 vector = (where - CODEBOOK) // 8
                 target.codebook[vector] = list(data[8 * beat:8 * beat + 8])
             elif where & 8:
@@ -457,6 +517,15 @@ class Model:
             else:
                 self.low_half = value
         return OKAY
+
+    def _dict_refused(self):
+        self._count(CNT_DICT_REFUSED)
+        self.irq_status |= IRQ_DICT_REFUSED
+        return SLVERR
+
+    def options(self, image):
+        """Option word of an image (bits 15:0 of the word at 0x18048)."""
+        return self.images[image].options
 
     def _store(self, image, part, index, word):
         """A loader write of one partition word into every lane, with ECC_INJECT applied."""
@@ -500,6 +569,7 @@ class Model:
     # A commit takes effect at once, as every earlier burst has been written
     def _commit(self, image):
         self.valid[image] = True
+        self.clear_options[image] = True
         self.active = image
         self.irq_status |= IRQ_COMMIT_DONE
         self._scrub_check()
@@ -636,7 +706,7 @@ class Model:
 
     def _byte(self, state, item):
         if state.request is None:
-            state.request = RequestScore(item.image, item.no_dict)
+            state.request = RequestScore(item.image, item.no_dict, self.images[item.image].options)
         section = item.section
         if section == DROP:
             return
@@ -670,11 +740,17 @@ class Model:
     def _token_byte(self, state, value, section):
         if 0x41 <= value <= 0x5A:
             value |= 0x20
-        if section == SEP or (self.delim_class[value] >> MASK_BIT[section]) & 1:
+        if section == SEP:
             self._token_end(state)
+            state.chain = None
             return
         if state.token and state.token_section != section:
             self._token_end(state)
+        if state.chain is not None and state.chain[1] != section:
+            state.chain = None
+        if (self.delim_class[value] >> MASK_BIT[section]) & 1:
+            self._token_end(state)
+            return
         state.token.append(value)
         state.token_section = section
 
@@ -684,20 +760,35 @@ class Model:
             return
         length = min(len(token), COUNT_MAX)
         section = state.token_section
+        state.token = bytearray()
+        state.token_section = None
         if (self.section_mask >> MASK_BIT[section]) & 1 and length >= self.min_token_len:
             self._count(CNT_TOKENS)
             self._score(state.request, bytes(token))
-        state.token = bytearray()
-        state.token_section = None
+            self._pair(state, bytes(token), section, length)
+
+    # Bigrams
+
+    def _pair(self, state, token, section, length):
+        """Chain a kept token: pair it with the one before it, or break the chain."""
+        request = state.request
+        sections, min_len = bigram_setting(request.options)
+        if not (sections >> MASK_BIT[section]) & 1 or length < min_len:
+            state.chain = None
+            return
+        if state.chain is not None and state.chain[1] == section:
+            self._score_bigram(request, (state.chain[0], token))
+        state.chain = (token, section)
 
     # Lookup and scoring
 
     def lookup(self, image, token, lane=0):
-        """ANDed word of a token in one lane's copy of an image, and the errors (EccError) it read."""
+        """ANDed word of a term in one lane's copy of an image, and the errors (EccError) it read.
+        The term is a token (bytes) or a bigram (a tuple of two tokens)."""
         target = self.images[image]
         word = tjw_ecc.DATA_MASK
         errors = []
-        for part, index in enumerate(token_indices(token, self.dict_addr_width)):
+        for part, index in enumerate(term_indices(token, self.dict_addr_width)):
             codeword = self.copies.get((lane, image, part, index))
             if codeword is None:
                 word &= target.words[part][index]
@@ -710,9 +801,17 @@ class Model:
 
     def _score(self, request, token):
         request.tokens += 1
+        self._apply(request, token)
+
+    # A NO_DICT request forms no bigrams, so every bigram here is looked up
+    def _score_bigram(self, request, pair):
+        self._count(CNT_BIGRAMS)
+        self._apply(request, pair)
+
+    def _apply(self, request, term):
         if request.no_dict:
             return
-        word, errors = self.lookup(request.image, token, self.lane)
+        word, errors = self.lookup(request.image, term, self.lane)
         for error in errors:
             if error.kind == tjw_ecc.UNCORRECTABLE:
                 self._count(CNT_ECC_UNCORR)
@@ -810,7 +909,7 @@ class Model:
 
 
 class TokenCollector(Model):
-    """A model that records the kept tokens of each request instead of scoring them."""
+    """A model that records the kept tokens and bigrams of each request instead of scoring them."""
 
     def __init__(self, **kwargs):
         super().__init__(**kwargs)
@@ -820,10 +919,26 @@ class TokenCollector(Model):
         request.tokens += 1
         self.collected.append(token)
 
+    def _score_bigram(self, request, pair):
+        self._count(CNT_BIGRAMS)
+        self.collected.append(pair)
+
 
 def request_tokens(data, norm_ctrl=0, **kwargs):
     """Kept tokens of a flow's payload under the reset register values but NORM_CTRL."""
     collector = TokenCollector(**kwargs)
     collector.reg_write(NORM_CTRL, norm_ctrl)
+    collector.beat(0, data, True, True, close=True)
+    return collector.collected
+
+
+def request_terms(data, norm_ctrl=0, option_word=0, **kwargs):
+    """Terms of a flow's payload in stream order, a token as bytes and a bigram as a tuple
+    (token_a, token_b), under the reset register values but NORM_CTRL and an image whose
+    option word is option_word."""
+    collector = TokenCollector(**kwargs)
+    collector.reg_write(NORM_CTRL, norm_ctrl)
+    collector.dict_write(DICT_IMG0 + OPTION_OFFSET, (option_word & OPTION_MASK).to_bytes(8, "little"))
+    collector.reg_write(DICT_COMMIT, 0)
     collector.beat(0, data, True, True, close=True)
     return collector.collected
