@@ -8,7 +8,8 @@ acceleration of a document-similarity classifier to detect web attacks"
 (J. Parallel Distrib. Comput. 71, 2011), sections 2.4 and 5. The requests of a
 class form its reference document, idf is taken over the training requests,
 and a term's category weight is its tf-idf in the class document divided by
-that document's tf-idf norm.
+that document's tf-idf norm. With bigrams, a bigram is one more term, ranked
+with the tokens for the image's term budget.
 """
 
 import argparse
@@ -22,11 +23,46 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from tjw_model import (  # noqa: E402
-    CLASSES, CODEBOOK, IMAGE_BYTES, LEVELS, PARTITION_SPAN, PARTITIONS, VECTORS,
-    request_tokens, token_indices)
+    BIGRAM_IMAGE_BYTES, BIGRAM_MIN_FLOOR, CLASSES, CODEBOOK, IMAGE_BYTES, LEVELS, MASK_BIT,
+    OPTION_OFFSET, PARTITION_SPAN, PARTITIONS, VECTORS, option_word, request_terms, term_indices)
+from tjw_framing import BODY, HDR, LINE, QUERY, URI  # noqa: E402
 from tjw_normalize import NORM_HTML_ENTITY, NORM_PCT_NESTED, NORM_UTF8_OVERLONG  # noqa: E402
 
 CLASS_NAMES = ["valid", "xss", "sqli", "ldapi", "xpathi", "traversal", "cmdexec", "ssi"]
+
+# Bigram section names, as bits of the option word's section mask
+SECTION_BITS = {"LINE": 1 << MASK_BIT[LINE], "URI": 1 << MASK_BIT[URI], "QUERY": 1 << MASK_BIT[QUERY],
+                "HDR": 1 << MASK_BIT[HDR], "BODY": 1 << MASK_BIT[BODY]}
+BIGRAM_MIN_MAX = 255
+
+
+def parse_sections(text):
+    """Section mask of a comma list of section names, "all" or "none"."""
+    text = text.strip().upper()
+    if text == "ALL":
+        return sum(SECTION_BITS.values())
+    mask = 0
+    for name in filter(None, (item.strip() for item in text.split(","))):
+        if name == "NONE":
+            continue
+        if name not in SECTION_BITS:
+            raise ValueError(f"unknown section {name}; use {','.join(SECTION_BITS)} or all")
+        mask |= SECTION_BITS[name]
+    return mask
+
+
+def image_options(bigram_sections=0, bigram_min_len=BIGRAM_MIN_FLOOR):
+    """Option word of an image, 0 when it holds no bigrams."""
+    if not BIGRAM_MIN_FLOOR <= bigram_min_len <= BIGRAM_MIN_MAX:
+        raise ValueError(f"bigram minimum length must be {BIGRAM_MIN_FLOOR} to {BIGRAM_MIN_MAX}")
+    if not bigram_sections & sum(SECTION_BITS.values()):
+        return 0
+    return option_word(bigram_sections, bigram_min_len)
+
+
+def term_key(term):
+    """Sort key that puts every token ahead of every bigram."""
+    return (isinstance(term, tuple), term)
 
 
 def read_corpus(root):
@@ -48,12 +84,14 @@ def read_corpus(root):
 
 
 class Statistics:
-    """Full, unquantized TF-IDF statistics of a training set, tokenized under one NORM_CTRL."""
+    """Full, unquantized TF-IDF statistics of a training set, tokenized under one NORM_CTRL.
+    Its terms are the tokens, and the bigrams too when options is nonzero."""
 
-    def __init__(self, requests, norm_ctrl=0):
+    def __init__(self, requests, norm_ctrl=0, options=0):
         self.norm_ctrl = norm_ctrl
-        documents = [(cls, Counter(request_tokens(data, norm_ctrl))) for cls, data in requests]
-        vocabulary = sorted(set().union(*(counts for _, counts in documents)))
+        self.options = options
+        documents = [(cls, Counter(self.terms_of(data))) for cls, data in requests]
+        vocabulary = sorted(set().union(*(counts for _, counts in documents)), key=term_key)
         self.terms = vocabulary
         self.index = {term: position for position, term in enumerate(vocabulary)}
         size = len(vocabulary)
@@ -74,8 +112,11 @@ class Statistics:
         norms = np.linalg.norm(tfidf, axis=1, keepdims=True)
         self.weights = np.divide(tfidf, norms, out=np.zeros_like(tfidf), where=norms > 0)
 
-    def tokens(self, data):
-        return request_tokens(data, self.norm_ctrl)
+    def terms_of(self, data):
+        return request_terms(data, self.norm_ctrl, self.options)
+
+    # Older callers name the terms tokens, which they are when options is 0
+    tokens = terms_of
 
     def vector(self, tokens):
         """Term counts of a request over the vocabulary (unknown terms dropped)."""
@@ -175,7 +216,7 @@ class Quantized:
             self.codebook[vector, :len(level_centers)] = to_bytes(level_centers, scale)
 
 
-def build_image(quantized, k=3, dict_addr_width=11):
+def build_image(quantized, k=3, dict_addr_width=11, options=0):
     words_per_partition = 1 << dict_addr_width
     words = np.zeros((PARTITIONS, words_per_partition), dtype=object)
     for part in range(k, PARTITIONS):
@@ -186,11 +227,12 @@ def build_image(quantized, k=3, dict_addr_width=11):
             level = int(quantized.levels[vector, position])
             if level >= 0:
                 word |= 1 << (8 * vector + level)
-        for part, index in enumerate(token_indices(term, dict_addr_width)[:k]):
+        for part, index in enumerate(term_indices(term, dict_addr_width)[:k]):
             words[part, index] |= word
 
-    # Every alias of a word carries it, since a layout-size block folds the index
-    image = bytearray(IMAGE_BYTES)
+    # Every alias of a word carries it, since a layout-size block folds the index.
+    # Without bigrams the file keeps the release 1.3 size, so old images stay byte-identical.
+    image = bytearray(BIGRAM_IMAGE_BYTES if options else IMAGE_BYTES)
     for part in range(PARTITIONS):
         for address in range(PARTITION_SPAN // 16):
             word = int(words[part, address % words_per_partition])
@@ -200,13 +242,24 @@ def build_image(quantized, k=3, dict_addr_width=11):
     for vector in range(VECTORS):
         image[CODEBOOK + 8 * vector:CODEBOOK + 8 * vector + 8] = bytes(
             int(value) for value in quantized.codebook[vector])
+    if options:
+        image[OPTION_OFFSET:OPTION_OFFSET + 8] = options.to_bytes(8, "little")
     return bytes(image)
 
 
-def build(requests, terms=4096, levels=8, k=3, dict_addr_width=11, norm_ctrl=0):
-    stats = Statistics(requests, norm_ctrl)
+def build(requests, terms=4096, levels=8, k=3, dict_addr_width=11, norm_ctrl=0,
+          bigram_sections=0, bigram_min_len=BIGRAM_MIN_FLOOR):
+    options = image_options(bigram_sections, bigram_min_len)
+    stats = Statistics(requests, norm_ctrl, options)
     quantized = Quantized(stats, select_terms(stats, terms), levels)
-    return build_image(quantized, k, dict_addr_width), stats, quantized
+    return build_image(quantized, k, dict_addr_width, options), stats, quantized
+
+
+def image_option_word(image):
+    """Option word of an image file, 0 for a file in the release 1.3 format."""
+    if len(image) < OPTION_OFFSET + 8:
+        return 0
+    return int.from_bytes(image[OPTION_OFFSET:OPTION_OFFSET + 8], "little") & 0xFFFF
 
 
 # The image only matches a block whose NORM_CTRL is set the same way
@@ -229,6 +282,10 @@ def main(argv=None):
     parser.add_argument("--k", type=int, default=3, help="partitions a term is inserted in")
     parser.add_argument("--dict-addr-width", type=int, default=11)
     add_norm_options(parser)
+    parser.add_argument("--bigrams", default="none", metavar="SECTIONS",
+                        help="sections whose bigrams are terms: comma list of LINE,URI,QUERY,HDR,BODY, or all")
+    parser.add_argument("--bigram-min-len", type=int, default=BIGRAM_MIN_FLOOR, metavar="N",
+                        help="shortest token that pairs (2 to 255)")
     parser.add_argument("--out", required=True)
     args = parser.parse_args(argv)
     if not 1 <= args.levels <= LEVELS:
@@ -237,17 +294,25 @@ def main(argv=None):
         parser.error(f"--k must be 1 to {PARTITIONS}")
     if not 1 <= args.dict_addr_width <= 11:
         parser.error("--dict-addr-width must be 1 to 11")
+    if not BIGRAM_MIN_FLOOR <= args.bigram_min_len <= BIGRAM_MIN_MAX:
+        parser.error(f"--bigram-min-len must be {BIGRAM_MIN_FLOOR} to {BIGRAM_MIN_MAX}")
+    try:
+        sections = parse_sections(args.bigrams)
+    except ValueError as error:
+        parser.error(f"--bigrams: {error}")
 
     requests = read_corpus(args.train)
     if not requests:
         parser.error(f"no requests under {args.train}")
     norm_ctrl = norm_setting(args)
     image, stats, quantized = build(requests, args.terms, args.levels, args.k,
-                                    args.dict_addr_width, norm_ctrl)
+                                    args.dict_addr_width, norm_ctrl, sections, args.bigram_min_len)
     with open(args.out, "wb") as handle:
         handle.write(image)
-    print(f"{len(requests)} requests, {len(stats.terms)} terms, {len(quantized.terms)} kept, "
-          f"NORM_CTRL {norm_ctrl}, {len(image)} bytes to {args.out}")
+    bigrams = sum(isinstance(term, tuple) for term in quantized.terms)
+    print(f"{len(requests)} requests, {len(stats.terms)} terms, {len(quantized.terms)} kept "
+          f"({bigrams} bigrams), NORM_CTRL {norm_ctrl}, options {stats.options:#06x}, "
+          f"{len(image)} bytes to {args.out}")
 
 
 if __name__ == "__main__":
