@@ -10,7 +10,8 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from tjw_dict import (  # noqa: E402
-    CLASS_NAMES, Statistics, add_norm_options, build, norm_setting, read_corpus)
+    BIGRAM_MIN_FLOOR, CLASS_NAMES, Statistics, add_norm_options, build, image_option_word,
+    image_options, norm_setting, parse_sections, read_corpus)
 from tjw_framing import EARLY  # noqa: E402
 from tjw_model import DICT_COMMIT, EARLY_CTRL, NORM_CTRL, Model  # noqa: E402
 
@@ -29,7 +30,7 @@ class CosineClassifier:
         self.references = tf * stats.idf
 
     def similarities(self, data):
-        counts = self.stats.vector(self.stats.tokens(data))
+        counts = self.stats.vector(self.stats.terms_of(data))
         total = counts.sum()
         if total == 0:
             return np.zeros(len(self.references))
@@ -65,12 +66,25 @@ def model_labels(image, requests, dict_addr_width=11, beat_bytes=32, norm_ctrl=0
     return verdicts
 
 
-def agreement(train, heldout, image=None, dict_addr_width=11, norm_ctrl=0):
-    """Agreement of the model with the cosine classifier, and the misses."""
+def reference_statistics(train, norm_ctrl=0, options=0, bigrams=True):
+    """Statistics of the cosine reference: the image's terms, or its tokens alone without bigrams."""
+    return Statistics(train, norm_ctrl, options if bigrams else 0)
+
+
+def label_agreement(train, heldout, norm_ctrl=0, options=0, bigrams=True):
+    """Share of the held-out requests that the cosine reference gives their label."""
+    cosine = CosineClassifier(reference_statistics(train, norm_ctrl, options, bigrams))
+    return sum(cosine.classify(data) == label for label, data in heldout) / len(heldout)
+
+
+def agreement(train, heldout, image=None, dict_addr_width=11, norm_ctrl=0, bigrams=True,
+              bigram_sections=0, bigram_min_len=BIGRAM_MIN_FLOOR):
+    """Agreement of the model with the cosine classifier, and the misses. The cosine reference
+    takes the bigrams of the image's option word unless bigrams is False."""
     if image is None:
-        image, stats, _ = build(train, dict_addr_width=dict_addr_width, norm_ctrl=norm_ctrl)
-    else:
-        stats = Statistics(train, norm_ctrl)
+        image, _, _ = build(train, dict_addr_width=dict_addr_width, norm_ctrl=norm_ctrl,
+                            bigram_sections=bigram_sections, bigram_min_len=bigram_min_len)
+    stats = reference_statistics(train, norm_ctrl, image_option_word(image), bigrams)
     cosine = CosineClassifier(stats)
     verdicts = model_labels(image, heldout, dict_addr_width, norm_ctrl=norm_ctrl)
     results = []
@@ -115,7 +129,7 @@ def early_differences(train, image, requests, early_ctrl=0xFE, segment=SEGMENT_B
                       dict_addr_width=11, norm_ctrl=0):
     """Every early verdict as (number, label, cosine class, whole-request class, early verdict),
     and those whose class differs from the label or from the whole request's class."""
-    cosine = CosineClassifier(Statistics(train, norm_ctrl))
+    cosine = CosineClassifier(Statistics(train, norm_ctrl, image_option_word(image)))
     rows = []
     for number, ((label, data), (early, whole)) in enumerate(zip(
             requests, early_verdicts(image, requests, early_ctrl, segment, dict_addr_width,
@@ -136,21 +150,39 @@ def main(argv=None):
     parser.add_argument("--early-ctrl", type=lambda text: int(text, 0), default=0xFE)
     parser.add_argument("--segment-bytes", type=int, default=SEGMENT_BYTES)
     add_norm_options(parser)
+    parser.add_argument("--bigrams", default="none", metavar="SECTIONS",
+                        help="bigram sections of an image built here (LINE,URI,QUERY,HDR,BODY or all)")
+    parser.add_argument("--bigram-min-len", type=int, default=BIGRAM_MIN_FLOOR, metavar="N")
+    parser.add_argument("--no-bigrams", action="store_true",
+                        help="cosine reference on the tokens alone, whatever the image holds")
     args = parser.parse_args(argv)
+    try:
+        sections = parse_sections(args.bigrams)
+        image_options(sections, args.bigram_min_len)
+    except ValueError as error:
+        parser.error(str(error))
 
     train = read_corpus(args.train)
     heldout = read_corpus(args.heldout)
-    image = None
     if args.dict:
         with open(args.dict, "rb") as handle:
             image = handle.read()
-    rate, misses, results = agreement(train, heldout, image, args.dict_addr_width, norm_setting(args))
+    else:
+        image, _, _ = build(train, dict_addr_width=args.dict_addr_width, norm_ctrl=norm_setting(args),
+                            bigram_sections=sections, bigram_min_len=args.bigram_min_len)
+    options = image_option_word(image)
+    rate, misses, results = agreement(train, heldout, image, args.dict_addr_width, norm_setting(args),
+                                      bigrams=not args.no_bigrams)
 
     cosine_right = sum(label == reference for _, label, reference, _, _ in results)
     model_right = sum(label == hardware for _, label, _, hardware, _ in results)
     print(f"held-out requests   {len(results)}")
+    print(f"image options       {options:#06x}{' (cosine without bigrams)' if args.no_bigrams else ''}")
     print(f"agreement           {rate:.4f} (target {TARGET})")
     print(f"cosine vs labels    {cosine_right / len(results):.4f}")
+    if options:
+        other = label_agreement(train, heldout, norm_setting(args), options, args.no_bigrams)
+        print(f"cosine vs labels    {other:.4f} {'with' if args.no_bigrams else 'without'} bigrams")
     print(f"model vs labels     {model_right / len(results):.4f}")
     for number, label, reference, hardware, verdict in misses:
         print(f"miss {number:5d} label {CLASS_NAMES[label]:9s} cosine {CLASS_NAMES[reference]:9s} "
@@ -158,8 +190,6 @@ def main(argv=None):
 
     # Label agreement is measured above, at the reset setting, and the early verdicts only listed
     if args.multi:
-        if image is None:
-            image, _, _ = build(train, dict_addr_width=args.dict_addr_width, norm_ctrl=norm_setting(args))
         multi = read_corpus(args.multi)
         rows, differing = early_differences(train, image, multi, args.early_ctrl, args.segment_bytes,
                                             args.dict_addr_width, norm_setting(args))
