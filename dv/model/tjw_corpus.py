@@ -17,6 +17,7 @@ from scapy.packet import Raw  # noqa: E402
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from tjw_dict import CLASS_NAMES  # noqa: E402
+from tjw_model import request_terms  # noqa: E402
 
 SEEDS = {"train": 1, "heldout": 2}
 
@@ -186,8 +187,22 @@ def ssi(generator):
 
 # Classes as in Ulmer et al., "Massively parallel acceleration of a document-similarity
 # classifier to detect web attacks" (J. Parallel Distrib. Comput. 71, 2011), section 2.2.
-# The strings only look like attacks to the tokenizer and do nothing anywhere.
+# The strings only look like attacks to the tokenizer and do nothing anywhere. They are
+# phrases, so their neighbouring words also give bigram terms under an image with bigrams.
 PAYLOADS = [valid_value, xss, sqli, ldapi, xpathi, traversal, cmdexec, ssi]
+
+
+def bigram_requests(requests, options, norm_ctrl=0):
+    """Per class, the requests that hold a bigram term, and those that hold a bigram that no
+    valid request holds, under an image option word."""
+    terms = [(cls, {term for term in request_terms(data, norm_ctrl, options) if isinstance(term, tuple)})
+             for cls, data in requests]
+    valid = set().union(*(found for cls, found in terms if cls == 0))
+    counts = [[0, 0] for _ in PAYLOADS]
+    for cls, found in terms:
+        counts[cls][0] += bool(found)
+        counts[cls][1] += bool(found - valid)
+    return counts
 
 
 # Encoded variants
