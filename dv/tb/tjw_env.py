@@ -439,6 +439,11 @@ class TjwEnv:
         for address, chunk in traffic.bursts(regs.image_base(image), data):
             await self.dict_write(address, chunk)
 
+    async def write_options(self, image, word):
+        """The option word of an image alone, in a burst of one beat."""
+        data = (word & ((1 << 64) - 1)).to_bytes(8, "little")
+        return await self.dict_write(regs.image_base(image) + regs.OPTION_OFFSET, data)
+
     async def commit(self, image, limit=2000):
         await self.reg_write(regs.DICT_COMMIT, image)
         await self.poll(regs.DICT_ACTIVE, 0xFFFFFFFF, image, limit)

@@ -145,8 +145,19 @@ def word_bytes(word, rng=None):
     return low.to_bytes(8, "little") + bytes([high]) + pad
 
 
-def random_image(seed, dict_addr_width=11, density=0.4, codebook=None):
-    """A dictionary image of random Bloom words, so that most tokens hit something."""
+def option_word(sections=0, minimum=0, ignored=0):
+    """Bigram option word: section mask in bits 4:0, minimum length in bits 15:8."""
+    return (sections & 0x1F) | (minimum & 0xFF) << 8 | (ignored & ((1 << 48) - 1)) << 16
+
+
+def with_options(image, word):
+    """An image file with the option word, from one in the release 1.3 format or a full one."""
+    return bytes(image[:regs.IMAGE_BYTES]) + (word & ((1 << 64) - 1)).to_bytes(8, "little")
+
+
+def random_image(seed, dict_addr_width=11, density=0.4, codebook=None, option_word=None):
+    """A dictionary image of random Bloom words, so that most tokens hit something. With an
+    option word the file runs to 0x1804F, else it stops at 0x18047 as in release 1.3."""
     rng = random.Random(seed)
     words = 1 << dict_addr_width
     image = bytearray(regs.IMAGE_BYTES)
@@ -163,6 +174,8 @@ def random_image(seed, dict_addr_width=11, density=0.4, codebook=None):
     for vector, levels in enumerate(codebook):
         offset = regs.CODEBOOK_OFFSET + 8 * vector
         image[offset:offset + 8] = bytes(levels)
+    if option_word is not None:
+        return with_options(image, option_word)
     return bytes(image)
 
 
