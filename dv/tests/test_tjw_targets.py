@@ -87,9 +87,9 @@ def corpus_requests(env, minimum=32):
             if len(data) >= minimum and http.token_ends_per_window(data) <= MAX_TOKEN_ENDS - 1]
 
 
-async def start_encoded(env, image=0):
+async def start_encoded(env, image=0, bigram_sections=0):
     """Reset, the corpus image loaded and committed, NORM_CTRL set."""
-    _, _, data, _ = encoded_corpus(env.dict_addr_width)
+    _, _, data, _ = encoded_corpus(env.dict_addr_width, bigram_sections)
     await env.start()
     await env.load_and_commit(image, data)
     await env.reg_write(regs.NORM_CTRL, NORM)
@@ -156,9 +156,9 @@ def one_char_request(env):
 
 
 async def one_character_tokens(dut, configure=None, window=ONE_CHAR_WINDOW, label="one-character tokens",
-                               counters=regs.MODEL_COUNTERS):
+                               counters=regs.MODEL_COUNTERS, bigram_sections=0):
     env = TjwEnv(dut, seed=72)
-    await start_encoded(env)
+    await start_encoded(env, bigram_sections=bigram_sections)
     if configure:
         await configure(env)
     streams = FlowStreams(env, lambda: one_char_request(env))
@@ -187,19 +187,25 @@ def corpus(folder):
     return read_corpus(os.path.join(folder, "train")), read_corpus(os.path.join(folder, "heldout"))
 
 
-_corpora = {}
+_sets = []
+_images = {}
 
 
-def encoded_corpus(dict_addr_width):
+def encoded_corpus(dict_addr_width, bigram_sections=0):
     """Training and held-out sets, the image built from the first and its statistics, made once per
-    module run."""
-    if dict_addr_width not in _corpora:
-        from tjw_dict import build
+    module run. A nonzero bigram_sections builds the image with bigrams in those sections at the
+    builder's default minimum length."""
+    if not _sets:
         with tempfile.TemporaryDirectory() as folder:
-            train, heldout = corpus(folder)
-        image, stats, _ = build(train, dict_addr_width=dict_addr_width, norm_ctrl=NORM)
-        _corpora[dict_addr_width] = (train, heldout, image, stats)
-    return _corpora[dict_addr_width]
+            _sets.extend(corpus(folder))
+    train, heldout = _sets
+    key = (dict_addr_width, bigram_sections)
+    if key not in _images:
+        from tjw_dict import build
+        image, stats, _ = build(train, dict_addr_width=dict_addr_width, norm_ctrl=NORM,
+                                bigram_sections=bigram_sections)
+        _images[key] = (image, stats)
+    return (train, heldout) + _images[key]
 
 
 async def accuracy(dut, configure=None):
