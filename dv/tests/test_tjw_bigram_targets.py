@@ -161,7 +161,7 @@ async def test_paired_token_stress(dut):
     about half the line rate, so the rate and latency are logged, not asserted."""
     env = TjwEnv(dut, seed=76)
     await start_preloaded(env, DEFAULT_INTERVAL)
-    rate, latencies, holds = await loaded_run(env, lambda: paired_request(env.rng), STRESS_WINDOW)
+    rate, latencies, _ = await loaded_run(env, lambda: paired_request(env.rng), STRESS_WINDOW)
     label = "bigrams, 8 paired token ends per beat"
     dut._log.info("%s: beats accepted on %.4f of %d cycles (no target)", label, rate, STRESS_WINDOW)
 
