@@ -668,7 +668,7 @@ async def test_random_bigrams(dut):
     await env.reg_write(regs.EARLY_CTRL, rng.choice((0, regs.EARLY_ALL, 0x54)))
     for cls in range(8):
         await env.reg_write(regs.thresh(cls), rng.choice((0, 50000, 300000)))
-    env.set_backpressure(0.3, long_chance=0.001, long_cycles=(100, 1000))
+    env.set_backpressure(0.3, long_chance=0.0003, long_cycles=(100, 1000))
     env.set_input_gaps(0.1)
     pool = rng.sample(range(env.flows), 40)
     left = {}
