@@ -4,6 +4,8 @@
 // beats, and only the carry itself loops, advanced by the beat's byte count
 // through a matrix picked one stage ahead. The open token's state is kept per
 // flow in a context slice between segments, looked up two stages ahead.
+// A bigram slot gets its hash from the shares of its two tokens in the last
+// stage, and the last kept token's share is kept per flow in a second slice.
 
 `include "tjw_defs.vh"
 
@@ -301,23 +303,41 @@ module tjw_hash #(
     end
   endgenerate
 
-  // Context slice
-  wire                     lookup_ready;
-  wire [      CARRY_W-1:0] ctx_data;
-  reg                      store_pending_reg;
-  reg  [FLOW_ID_WIDTH-1:0] work_flow_reg;
-  reg                      work_valid_reg;
-  reg  [      CARRY_W-1:0] carry_reg;
+  // Context slices
+  localparam TERMS_W = 2 * DICT_ADDR_WIDTH;
 
-  wire [       BEAT_W-1:0] beat3 = stage_beat[3];
-  wire                     lookup_needed = stage_valid[3] && beat3[FIRST_BIT] && !beat3[INIT_BIT];
-  wire                     out_room;
+  wire lookup_ready;
+  wire [CARRY_W-1:0] ctx_data;
+  reg store_pending_reg;
+  reg [FLOW_ID_WIDTH-1:0] work_flow_reg;
+  reg work_valid_reg;
+  reg [CARRY_W-1:0] carry_reg;
 
-  // The lookup waits for the output so that it always moves on with the
-  // beat, and ctx_data is still held when the beat leaves stage 4.
-  wire                     lookup_valid = lookup_needed && out_room;
-  assign advance = out_room && (!lookup_needed || lookup_ready);
+  wire pair_lookup_ready;
+  wire [TERMS_W-1:0] pair_ctx_data;
+  reg pair_store_pending_reg;
+  reg [FLOW_ID_WIDTH-1:0] pair_flow_reg;
+  reg pair_valid_reg;
+  wire [TERMS_W-1:0] pair_store_data;
 
+  wire [BEAT_W-1:0] beat3 = stage_beat[3];
+  wire [BEAT_W-1:0] beat4 = stage_beat[4];
+  wire lookup_needed = stage_valid[3] && beat3[FIRST_BIT] && !beat3[INIT_BIT];
+  wire pair_lookup_needed = stage_valid[4] && beat4[FIRST_BIT] && !beat4[INIT_BIT];
+  wire out_room;
+
+  // Each lookup waits for the output and for the other slice, so that it
+  // always moves on with the beat, and ctx_data is still held when the beat
+  // leaves the stage after.
+  wire lookup_valid = lookup_needed && out_room && (!pair_lookup_needed || pair_lookup_ready);
+  wire pair_lookup_valid = pair_lookup_needed && out_room && (!lookup_needed || lookup_ready);
+  assign advance = out_room && (!lookup_needed || lookup_ready) &&
+      (!pair_lookup_needed || pair_lookup_ready);
+  assign ev_slice_wait = out_room &&
+      ((lookup_needed && !lookup_ready) || (pair_lookup_needed && !pair_lookup_ready));
+
+  // The wait cycles of both slices are counted here, so their own events stay open
+  /* verilator lint_off PINCONNECTEMPTY */
   tjw_ctx_slice #(
       .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
       .DATA_WIDTH   (CARRY_W)
@@ -331,16 +351,39 @@ module tjw_hash #(
       .store_valid (store_pending_reg),
       .store_flow  (work_flow_reg),
       .store_data  (carry_reg),
-      .wait_event  (ev_slice_wait)
+      .wait_event  ()
   );
 
+  // The last kept token's first-token share, looked up a stage later than
+  // the carry because it is stored a stage later
+  tjw_ctx_slice #(
+      .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
+      .DATA_WIDTH   (TERMS_W)
+  ) u_pair_slice (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lookup_valid(pair_lookup_valid),
+      .lookup_flow (beat4[FLOW_LO+:FLOW_ID_WIDTH]),
+      .lookup_ready(pair_lookup_ready),
+      .ctx_data    (pair_ctx_data),
+      .store_valid (pair_store_pending_reg),
+      .store_flow  (pair_flow_reg),
+      .store_data  (pair_store_data),
+      .wait_event  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // Carry source and advance matrices, picked in stage 4
-  wire [BEAT_W-1:0] beat4 = stage_beat[4];
   wire [BEAT_W-1:0] beat5 = stage_beat[5];
   wire [FLOW_ID_WIDTH-1:0] flow4 = beat4[FLOW_LO+:FLOW_ID_WIDTH];
   wire [FLOW_ID_WIDTH-1:0] flow5 = beat5[FLOW_LO+:FLOW_ID_WIDTH];
   wire [`TJW_BYTE_COUNT_W-1:0] count4 = beat4[COUNT_LO+:`TJW_BYTE_COUNT_W];
-  wire [`TJW_POS_W-1:0] pos4 = beat4[END_LO+:`TJW_POS_W];
+
+  // A bigram in slot 0 belongs to the previous piece, so the token that can
+  // continue from the carry is then in slot 1
+  wire bigram4 = beat4[END_LO+`TJW_TE_BIGRAM];
+  wire [`TJW_POS_W-1:0] pos4 = bigram4 ? beat4[END_LO+`TJW_TE_W+:`TJW_POS_W] :
+                                         beat4[END_LO+:`TJW_POS_W];
 
   // A segment that follows one of its own flow takes the carry register,
   // because that store reaches the slice after the lookup. Any earlier
@@ -366,7 +409,7 @@ module tjw_hash #(
       .matrix(count_matrix[1024+:1024])
   );
 
-  // Only slot 0 can hold a token that began in an earlier beat
+  // Only the first token slot can hold a token that began in an earlier beat
   tjw_hash_advance #(
       .POLY(32'hEDB88320)
   ) u_pos_crc32 (
@@ -424,8 +467,11 @@ module tjw_hash #(
   wire [CARRY_W-1:0] carry_next = last_anchored_reg[5] ? last_reg[5] :
                                   (last_reg[5] ^ carry_by_count);
 
+  wire bigram5 = beat5[END_LO+`TJW_TE_BIGRAM];
   wire [ENDS*CARRY_W-1:0] final_slots = {
-    slot_reg[5][ENDS*CARRY_W-1:CARRY_W],
+    slot_reg[5][ENDS*CARRY_W-1:2*CARRY_W],
+    (bigram5 && !slot_anchored_reg[5][1]) ?
+        (slot_reg[5][CARRY_W+:CARRY_W] ^ carry_by_pos) : slot_reg[5][CARRY_W+:CARRY_W],
     slot_anchored_reg[5][0] ? slot_reg[5][CARRY_W-1:0] : (slot_reg[5][CARRY_W-1:0] ^ carry_by_pos)
   };
 
@@ -455,8 +501,52 @@ module tjw_hash #(
     end
   end
 
-  // Length bytes, final xor and indices
+  // Bigram shares. As for the carry, a segment that follows one of its own
+  // flow takes the working registers, because that store reaches the slice
+  // after the lookup.
   wire [BEAT_W-1:0] beat6 = stage_beat[6];
+  wire [FLOW_ID_WIDTH-1:0] flow6 = beat6[FLOW_LO+:FLOW_ID_WIDTH];
+  wire pair_bypass = stage_valid[6] ? (flow6 == flow5) : (pair_valid_reg && pair_flow_reg == flow5);
+  wire start5 = beat5[FIRST_BIT];
+  wire init5 = beat5[INIT_BIT];
+  wire [ENDS*TERMS_W-1:0] pair_hash;
+
+  tjw_hash_pair #(
+      .ADDR_WIDTH(DICT_ADDR_WIDTH)
+  ) u_pair (
+      .clk        (clk),
+      .advance    (advance),
+      .end_valid5 (beat5[END_VALID_LO+:ENDS]),
+      .end5       (beat5[END_LO+:END_W]),
+      .use_ctx5   (start5 && !init5 && !pair_bypass),
+      .use_work5  (!start5 || (!init5 && pair_bypass)),
+      .ctx_terms5 (pair_ctx_data),
+      .valid6     (stage_valid[6]),
+      .final_state(final_reg),
+      .end6       (beat6[END_LO+:END_W]),
+      .pair_hash  (pair_hash),
+      .last_terms (pair_store_data)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pair_valid_reg         <= 1'b0;
+      pair_store_pending_reg <= 1'b0;
+    end else begin
+      pair_store_pending_reg <= advance && stage_valid[6] && beat6[LAST_BIT];
+      if (advance && stage_valid[6]) begin
+        pair_valid_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance && stage_valid[6]) begin
+      pair_flow_reg <= flow6;
+    end
+  end
+
+  // Length bytes, final xor and indices
   wire [ENDS-1:0] out_slot_valid;
   wire [ENDS*TR_W-1:0] out_slot;
 
@@ -471,6 +561,7 @@ module tjw_hash #(
       wire image = token_end[`TJW_TE_IMAGE];
       wire no_dict = token_end[`TJW_TE_NO_DICT];
       wire keep = token_end[`TJW_TE_KEEP];
+      wire bigram = token_end[`TJW_TE_BIGRAM];
       wire [CARRY_W-1:0] low_byte;
       // Only the index bits of h1 and h2 are used
       /* verilator lint_off UNUSEDSIGNAL */
@@ -513,13 +604,16 @@ module tjw_hash #(
           .state_out(high_byte[63:32])
       );
 
-      wire [DICT_ADDR_WIDTH-1:0] h1 = ~high_byte[DICT_ADDR_WIDTH-1:0];
-      wire [DICT_ADDR_WIDTH-1:0] h2 = ~high_byte[32+:DICT_ADDR_WIDTH];
+      wire [TERMS_W-1:0] pair = pair_hash[slot*TERMS_W+:TERMS_W];
+      wire [DICT_ADDR_WIDTH-1:0] h1 = bigram ? pair[DICT_ADDR_WIDTH-1:0] :
+                                               ~high_byte[DICT_ADDR_WIDTH-1:0];
+      wire [DICT_ADDR_WIDTH-1:0] h2 = bigram ? pair[TERMS_W-1:DICT_ADDR_WIDTH] :
+                                               ~high_byte[32+:DICT_ADDR_WIDTH];
       wire [DICT_ADDR_WIDTH-1:0] index0 = h1;
       wire [DICT_ADDR_WIDTH-1:0] index1 = h1 + h2;
       wire [DICT_ADDR_WIDTH-1:0] index2 = h1 + {h2[DICT_ADDR_WIDTH-2:0], 1'b0};
 
-      assign out_slot[slot*TR_W+:TR_W] = {no_dict, image, index2, index1, index0};
+      assign out_slot[slot*TR_W+:TR_W] = {bigram, no_dict, image, index2, index1, index0};
       assign out_slot_valid[slot] = beat6[END_VALID_LO+slot] && keep;
     end
   endgenerate
