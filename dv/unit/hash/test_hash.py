@@ -11,7 +11,7 @@ from cocotb.triggers import FallingEdge, Timer
 BEAT_BYTES = 32
 TOKEN_ENDS = 16
 MARKERS = 4
-TE_W = 25
+TE_W = 26
 MK_W = 34
 CHECK = 1 << 33
 MAX_LEN = 65535
@@ -24,16 +24,40 @@ def parameter(dut, name, default):
         return default
 
 
-def expected_record(token, address_width):
-    """Indices from zlib and crc32c over the token and its saturated length."""
+def token_hashes(token):
+    """zlib and crc32c over the token and its saturated length."""
     length = min(len(token["bytes"]), MAX_LEN)
     message = bytes(token["bytes"]) + bytes([length & 0xFF, length >> 8])
-    h1 = zlib.crc32(message)
-    h2 = crc32c.crc32c(message)
+    return zlib.crc32(message), crc32c.crc32c(message)
+
+
+def pair_hashes(first, second):
+    """Bigram hashes over the two tokens' hashes, low byte first, and two 0xFF bytes."""
+    first_h1, first_h2 = token_hashes(first)
+    second_h1, second_h2 = token_hashes(second)
+    h1 = zlib.crc32(first_h1.to_bytes(4, "little") + second_h1.to_bytes(4, "little") + b"\xff\xff")
+    h2 = crc32c.crc32c(first_h2.to_bytes(4, "little") + second_h2.to_bytes(4, "little")
+                       + b"\xff\xff")
+    return h1, h2
+
+
+def record(hashes, image, no_dict, bigram, address_width):
+    h1, h2 = hashes
     mask = (1 << address_width) - 1
     indices = [((h1 + i * h2) % (1 << 32)) & mask for i in range(3)]
     return (indices[0] | indices[1] << address_width | indices[2] << 2 * address_width
-            | token["image"] << 3 * address_width | token["no_dict"] << (3 * address_width + 1))
+            | image << 3 * address_width | no_dict << (3 * address_width + 1)
+            | bigram << (3 * address_width + 2))
+
+
+def expected_record(token, address_width):
+    return record(token_hashes(token), token["image"], token["no_dict"], 0, address_width)
+
+
+def expected_pair(tokens, second, address_width):
+    token = tokens[second]
+    return record(pair_hashes(tokens[token["pair"]["first"]], token), token["image"],
+                  token["no_dict"], 1, address_width)
 
 
 def token_lengths(rng, count, long_tokens):
@@ -43,8 +67,10 @@ def token_lengths(rng, count, long_tokens):
     return lengths
 
 
-def flow_stream(rng, lengths):
-    """Bytes of one flow: tokens separated by 0 to 3 delimiter bytes."""
+def flow_stream(rng, lengths, pair_rate=0.0, reserve_rate=0.1):
+    """Bytes of one flow: tokens separated by 0 to 3 delimiter bytes. A listed token
+    is followed by a bigram slot at pair_rate, which is kept when the token is kept
+    and a kept token came before it, save for reserve_rate of them."""
     stream = []
     tokens = []
     for length in lengths:
@@ -61,11 +87,25 @@ def flow_stream(rng, lengths):
         tokens.append(token)
         for offset, value in enumerate(token["bytes"]):
             stream.append((value, True, offset == 0, len(tokens) - 1))
+    last_kept = None
+    for number, token in enumerate(tokens):
+        token["pair"] = None
+        if pair_rate and token["listed"] and rng.random() < pair_rate:
+            keep = token["keep"] and last_kept is not None and rng.random() >= reserve_rate
+            token["pair"] = {"keep": keep, "first": last_kept}
+        if token["listed"] and token["keep"]:
+            last_kept = number
     return stream, tokens
 
 
+def paired(token):
+    return token["listed"] and token.get("pair") is not None
+
+
 def flow_beats(rng, stream, tokens, empty_rate):
-    """Cut a flow's bytes into beats of 0 to 32 bytes with at most 16 listed ends."""
+    """Cut a flow's bytes into beats of 0 to 32 bytes with at most 16 slots, token ends
+    and bigram slots. A bigram slot follows its token, in slot 0 of the next beat when
+    the token took slot 15, and then that beat must stay in the segment."""
     last_byte = {}
     for position, (_, _, _, token) in enumerate(stream):
         if token is not None:
@@ -85,12 +125,24 @@ def flow_beats(rng, stream, tokens, empty_rate):
             size = min(size, len(stream) - position)
         while True:
             ends = [t for p in range(position, position + size) for t in ends_at.get(p, [])]
-            listed = [t for t in deferred + ends if tokens[t]["listed"]]
-            if len(listed) <= TOKEN_ENDS or size == 0:
+            count = sum(1 for t in deferred if t < 0)
+            count += sum(1 + paired(tokens[t]) for t in deferred + ends
+                         if t >= 0 and tokens[t]["listed"])
+            last_listed = [t for t in ends if tokens[t]["listed"]]
+            overflow = (count == TOKEN_ENDS + 1 and last_listed and paired(tokens[last_listed[-1]]))
+            if count <= TOKEN_ENDS or size == 0 or overflow:
                 break
             size -= 1
         beat_bytes = stream[position:position + size]
-        slots = [(t, 0) for t in deferred if tokens[t]["listed"]]
+        # A deferred bigram slot is held as the bitwise inverse of its token
+        slots = []
+        for t in deferred:
+            if t < 0:
+                slots.append((~t, 0, True))
+            elif tokens[t]["listed"]:
+                slots.append((t, 0, False))
+                if paired(tokens[t]):
+                    slots.append((t, 0, True))
         next_deferred = []
         for t in ends:
             end_position = last_byte[t] - position + 1
@@ -98,8 +150,13 @@ def flow_beats(rng, stream, tokens, empty_rate):
             if at_end and rng.random() < 0.5:
                 next_deferred.append(t)
             elif tokens[t]["listed"]:
-                slots.append((t, end_position))
-        beats.append({"bytes": beat_bytes, "slots": slots})
+                slots.append((t, end_position, False))
+                if paired(tokens[t]):
+                    slots.append((t, end_position, True))
+        carry = len(slots) > TOKEN_ENDS
+        if carry:
+            next_deferred.insert(0, ~slots.pop()[0])
+        beats.append({"bytes": beat_bytes, "slots": slots, "carry": carry})
         deferred = next_deferred
         position += size
     return beats
@@ -110,13 +167,15 @@ def segments_of(rng, beats, max_beats):
     index = 0
     while index < len(beats):
         count = rng.randint(1, max_beats)
+        while index + count < len(beats) and beats[index + count - 1]["carry"]:
+            count += 1
         segments.append(beats[index:index + count])
         index += count
     return segments
 
 
 def build_traffic(rng, flows, tokens_per_flow, long_tokens=(), max_beats=6, empty_rate=0.03,
-                  short_tokens=False, check_rate=0.0):
+                  short_tokens=False, check_rate=0.0, pair_rate=0.0):
     """Segments of several flows interleaved at segment boundaries, some ending in a check."""
     pending = {}
     flow_tokens = {}
@@ -125,7 +184,7 @@ def build_traffic(rng, flows, tokens_per_flow, long_tokens=(), max_beats=6, empt
             lengths = [rng.choice([1, 1, 2]) for _ in range(tokens_per_flow)]
         else:
             lengths = token_lengths(rng, tokens_per_flow, long_tokens if flow == flows[0] else ())
-        stream, tokens = flow_stream(rng, lengths)
+        stream, tokens = flow_stream(rng, lengths, pair_rate)
         flow_tokens[flow] = tokens
         pending[flow] = segments_of(rng, flow_beats(rng, stream, tokens, empty_rate), max_beats)
     order = []
@@ -159,20 +218,31 @@ def encode_beat(rng, beat, tokens, address_width):
     end_valid = end = 0
     expected_valid = 0
     expected = {}
-    for slot, (t, position) in enumerate(beat["slots"]):
+    for slot, (t, position, bigram) in enumerate(beat["slots"]):
         token = tokens[t]
-        length = min(len(token["bytes"]), MAX_LEN)
-        entry = (position | length << 6 | int(token["keep"]) << 22 | token["image"] << 23
-                 | token["no_dict"] << 24)
+        if bigram:
+            length = 0
+            kept = token["pair"]["keep"]
+        else:
+            length = min(len(token["bytes"]), MAX_LEN)
+            kept = token["keep"]
+        entry = (position | length << 6 | int(kept) << 22 | token["image"] << 23
+                 | token["no_dict"] << 24 | int(bigram) << 25)
         end |= entry << (slot * TE_W)
         end_valid |= 1 << slot
-        if token["keep"]:
+        if kept:
             expected_valid |= 1 << slot
-            expected[slot] = expected_record(token, address_width)
+            if bigram:
+                expected[slot] = expected_pair(tokens, t, address_width)
+            else:
+                expected[slot] = expected_record(token, address_width)
     mark_count = rng.choice([0, 0, 0, 1, 2, MARKERS])
     if beat.get("check"):
         mark_count = min(mark_count, MARKERS - 1)
     positions = sorted(rng.randint(0, len(beat["slots"])) for _ in range(mark_count))
+    # No marker between a token slot and its bigram slot
+    positions = [p + 1 if p < len(beat["slots"]) and beat["slots"][p][2] else p
+                 for p in positions]
     words = [rng.getrandbits(MK_W) & ~0x3F | position for position in positions]
     if beat.get("check"):
         # A check after every listed end of the segment's last beat
@@ -197,7 +267,7 @@ class HashBench:
         self.rng = random.Random(seed)
         self.address_width = parameter(dut, "DICT_ADDR_WIDTH", 11)
         self.flow_width = parameter(dut, "FLOW_ID_WIDTH", 12)
-        self.tr_w = 3 * self.address_width + 2
+        self.tr_w = 3 * self.address_width + 3
         self.expected = []
         self.seen = 0
         self.errors = []
@@ -314,7 +384,7 @@ async def test_first_cycle_after_reset(dut):
     assert int(dut.s_tok_ready.value) == 1, "ready low in the first cycle after reset"
     stream, tokens = flow_stream(bench.rng, [5])
     tokens[0]["keep"] = tokens[0]["listed"] = True
-    beat = {"bytes": stream, "slots": [(0, len(stream))], "flow": 3, "first": True,
+    beat = {"bytes": stream, "slots": [(0, len(stream), False)], "flow": 3, "first": True,
             "last": True, "init": True, "close": True}
     await bench.run([beat], {3: tokens}, valid_rate=1.0, ready_rate=1.0)
 
@@ -396,3 +466,92 @@ async def test_check_markers(dut):
     checks = sum(1 for beat in order if beat["check"])
     await bench.run(order, tokens, valid_rate=0.9, ready_rate=0.8)
     assert checks > 50, f"only {checks} checks"
+
+
+def pair_cases(order, tokens):
+    """Counts the kept bigram slots of the traffic by where their first token was."""
+    cases = dict.fromkeys(("same_beat", "earlier_beat", "earlier_segment", "other_flows_between",
+                           "slot_zero", "skipped_between", "no_dict", "reserved"), 0)
+    seen = {}
+    segment = {}
+    for number, beat in enumerate(order):
+        flow = beat["flow"]
+        if beat["first"]:
+            segment[flow] = number
+        flow_tokens = tokens[flow]
+        for slot, (t, _, bigram) in enumerate(beat["slots"]):
+            token = flow_tokens[t]
+            if not bigram:
+                seen[flow, t] = (number, segment[flow])
+                continue
+            if not token["pair"]["keep"]:
+                cases["reserved"] += 1
+                continue
+            first = token["pair"]["first"]
+            where, first_segment = seen[flow, first]
+            if where == number:
+                cases["same_beat"] += 1
+            elif first_segment == segment[flow]:
+                cases["earlier_beat"] += 1
+            else:
+                cases["earlier_segment"] += 1
+                if any(order[n]["flow"] != flow for n in range(where, number)):
+                    cases["other_flows_between"] += 1
+            cases["slot_zero"] += slot == 0
+            cases["no_dict"] += token["no_dict"]
+            cases["skipped_between"] += any(flow_tokens[u]["listed"] and not flow_tokens[u]["keep"]
+                                            for u in range(first + 1, t))
+    return cases
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_bigrams_random(dut):
+    """Bigram slots among tokens of 1 to 300 bytes, four flows, checks and backpressure."""
+    bench = HashBench(dut, cocotb.RANDOM_SEED + 7)
+    await bench.start()
+    flows = flow_ids(bench.rng, bench.flow_width, 4)
+    order, tokens = build_traffic(bench.rng, flows, 150, check_rate=0.3, pair_rate=0.6)
+    cases = pair_cases(order, tokens)
+    await bench.run(order, tokens)
+    for name in ("same_beat", "earlier_beat", "other_flows_between", "skipped_between",
+                 "no_dict", "reserved"):
+        assert cases[name] > 0, f"no bigram of case {name}: {cases}"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_bigrams_short_tokens(dut):
+    """Short tokens, nearly all paired, so that bigram slots often fall in slot 0
+    after their token in slot 15 of the beat before."""
+    bench = HashBench(dut, cocotb.RANDOM_SEED + 8)
+    await bench.start()
+    flows = flow_ids(bench.rng, bench.flow_width, 3)
+    order, tokens = build_traffic(bench.rng, flows, 500, max_beats=3, empty_rate=0.02,
+                                  short_tokens=True, check_rate=0.2, pair_rate=0.9)
+    cases = pair_cases(order, tokens)
+    await bench.run(order, tokens, ready_rate=0.9)
+    assert cases["slot_zero"] > 10, f"only {cases['slot_zero']} bigrams in slot 0"
+    assert cases["earlier_segment"] > 10, f"only {cases['earlier_segment']} across segments"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_bigrams_back_to_back(dut):
+    """One-beat segments of two flows on one bank at full rate, so that a flow's
+    next segment often reaches the last stage right behind its previous one."""
+    bench = HashBench(dut, cocotb.RANDOM_SEED + 9)
+    await bench.start()
+    flows = [0x020, 0x022]
+    order, tokens = build_traffic(bench.rng, flows, 200, max_beats=1, empty_rate=0.1,
+                                  pair_rate=0.7)
+    cases = pair_cases(order, tokens)
+    await bench.run(order, tokens, valid_rate=1.0, ready_rate=1.0)
+    assert cases["earlier_segment"] > 20, f"only {cases['earlier_segment']} across segments"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_bigrams_one_flow(dut):
+    """A single flow in one- and two-beat segments, every segment behind its own flow's."""
+    bench = HashBench(dut, cocotb.RANDOM_SEED + 10)
+    await bench.start()
+    order, tokens = build_traffic(bench.rng, [0x155], 300, max_beats=2, empty_rate=0.05,
+                                  pair_rate=0.7)
+    await bench.run(order, tokens, valid_rate=0.95, ready_rate=0.95)
