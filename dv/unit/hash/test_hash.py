@@ -552,6 +552,6 @@ async def test_bigrams_one_flow(dut):
     """A single flow in one- and two-beat segments, every segment behind its own flow's."""
     bench = HashBench(dut, cocotb.RANDOM_SEED + 10)
     await bench.start()
-    order, tokens = build_traffic(bench.rng, [0x155], 300, max_beats=2, empty_rate=0.05,
+    order, tokens = build_traffic(bench.rng, [0x55], 300, max_beats=2, empty_rate=0.05,
                                   pair_rate=0.7)
     await bench.run(order, tokens, valid_rate=0.95, ready_rate=0.95)
