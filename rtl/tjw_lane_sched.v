@@ -48,11 +48,13 @@ module tjw_lane_sched #(
     input wire                            scrub_hold,
 
     output reg       ev_slow,
-    output reg [3:0] ev_tokens
+    output reg [3:0] ev_tokens,
+    output reg [3:0] ev_bigrams
 );
 
   localparam ENDS = `TJW_TOKEN_ENDS;
   localparam TR_W = `TJW_TR_W(DICT_ADDR_WIDTH);
+  localparam BIGRAM_BIT = `TJW_TR_BIGRAM(DICT_ADDR_WIDTH);
   localparam DEPTH = 1 << QUEUE_LOG2;
   localparam COUNT_W = QUEUE_LOG2 + 1;
   localparam BEAT_ITEMS = 1 + ENDS + `TJW_MARKERS;
@@ -229,6 +231,8 @@ module tjw_lane_sched #(
   reg [WINDOW-1:0] is_mark;
   reg [WINDOW-1:0] is_segment;
   reg [3:0] tokens_before[0:WINDOW];
+  reg [3:0] plain_before[0:WINDOW];
+  reg [3:0] bigrams_before[0:WINDOW];
   reg [1:0] gaps_before[0:WINDOW];
   reg [WINDOW-1:0] segment_before;
   reg [WINDOW-1:0] switch_before;
@@ -245,7 +249,8 @@ module tjw_lane_sched #(
   reg [1:0] mark_limit;
 
   reg [COUNT_W-1:0] take;
-  reg [3:0] lanes_taken;
+  reg [3:0] plain_taken;
+  reg [3:0] bigrams_taken;
   reg [1:0] marks_taken;
   reg segment_taken;
   reg held;
@@ -356,10 +361,29 @@ module tjw_lane_sched #(
     end
   end
 
+  // Token and bigram lanes ahead of every position. These come from flops
+  // alone, so only the one-hot select by the cut below follows the scan.
+  always @(*) begin
+    for (position = 0; position <= WINDOW; position = position + 1) begin
+      plain_before[position]   = 4'd0;
+      bigrams_before[position] = 4'd0;
+      for (other = 0; other < WINDOW; other = other + 1) begin
+        if (other < position && is_token[other]) begin
+          if (window_item[other][BIGRAM_BIT]) begin
+            bigrams_before[position] = bigrams_before[position] + 4'd1;
+          end else begin
+            plain_before[position] = plain_before[position] + 4'd1;
+          end
+        end
+      end
+    end
+  end
+
   // Group contents
   always @(*) begin
     take          = {COUNT_W{1'b0}};
-    lanes_taken   = 4'd0;
+    plain_taken   = 4'd0;
+    bigrams_taken = 4'd0;
     marks_taken   = 2'd0;
     segment_taken = 1'b0;
     lane_valid    = {LANES{1'b0}};
@@ -376,8 +400,9 @@ module tjw_lane_sched #(
 
     for (position = 0; position <= WINDOW; position = position + 1) begin
       if (cut[position]) begin
-        take        = take | position[COUNT_W-1:0];
-        lanes_taken = lanes_taken | tokens_before[position];
+        take          = take | position[COUNT_W-1:0];
+        plain_taken   = plain_taken | plain_before[position];
+        bigrams_taken = bigrams_taken | bigrams_before[position];
       end
     end
 
@@ -641,10 +666,12 @@ module tjw_lane_sched #(
       m_grp_valid <= 1'b0;
       ev_slow     <= 1'b0;
       ev_tokens   <= 4'd0;
+      ev_bigrams  <= 4'd0;
     end else begin
       m_grp_valid <= take != {COUNT_W{1'b0}};
       ev_slow     <= held;
-      ev_tokens   <= lanes_taken;
+      ev_tokens   <= plain_taken;
+      ev_bigrams  <= bigrams_taken;
     end
   end
 
