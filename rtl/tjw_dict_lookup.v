@@ -77,6 +77,7 @@ module tjw_dict_lookup #(
   localparam TR_W = `TJW_TR_W(DICT_ADDR_WIDTH);
   localparam IMAGE_BIT = `TJW_TR_IMAGE(DICT_ADDR_WIDTH);
   localparam NO_DICT_BIT = `TJW_TR_NO_DICT(DICT_ADDR_WIDTH);
+  localparam BIGRAM_BIT = `TJW_TR_BIGRAM(DICT_ADDR_WIDTH);
   localparam PARTS = `TJW_PARTS;
   localparam IMAGES = 2;
   localparam COPIES = PARTS * LANES;
@@ -271,6 +272,7 @@ module tjw_dict_lookup #(
       // Stage 1: address and image
       reg                    lookup_reg;
       reg                    image_reg;
+      reg                    bigram_reg;
       reg [PARTS*ADDR_W-1:0] index_reg;
 
       always @(posedge clk) begin
@@ -282,8 +284,9 @@ module tjw_dict_lookup #(
       end
 
       always @(posedge clk) begin
-        image_reg <= token[IMAGE_BIT];
-        index_reg <= token[PARTS*ADDR_W-1:0];
+        image_reg  <= token[IMAGE_BIT];
+        bigram_reg <= token[BIGRAM_BIT];
+        index_reg  <= token[PARTS*ADDR_W-1:0];
       end
 
       // Stage 2: memories
@@ -325,6 +328,7 @@ module tjw_dict_lookup #(
 
       reg                    lookup_read_reg;
       reg                    image_read_reg;
+      reg                    bigram_read_reg;
       reg [PARTS*ADDR_W-1:0] index_read_reg;
 
       always @(posedge clk) begin
@@ -336,8 +340,9 @@ module tjw_dict_lookup #(
       end
 
       always @(posedge clk) begin
-        image_read_reg <= slot_read_reg ? slot_image_reg : image_reg;
-        index_read_reg <= slot_read_reg ? {PARTS{slot_addr_reg}} : index_reg;
+        image_read_reg  <= slot_read_reg ? slot_image_reg : image_reg;
+        bigram_read_reg <= bigram_reg;
+        index_read_reg  <= slot_read_reg ? {PARTS{slot_addr_reg}} : index_reg;
       end
 
       assign lane_image[lane] = image_read_reg;
@@ -386,6 +391,7 @@ module tjw_dict_lookup #(
       assign hit_next[`TJW_HIT_CORRECTED] = corrected;
       assign hit_next[`TJW_HIT_UNCORRECTABLE] = uncorrectable;
       assign hit_next[`TJW_HIT_IMAGE] = image_read_reg;
+      assign hit_next[`TJW_HIT_BIGRAM] = bigram_read_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
