@@ -204,6 +204,7 @@ module tjw_score #(
 
   // Stage 1: codebook values and lane regions
   reg [LANES-1:0] count1_reg;
+  reg [LANES-1:0] bigram1_reg;
   reg [LANES-1:0] dict_error1_reg;
   reg [LANES*PIECES-1:0] piece1_reg;
   reg [LANES*8-1:0] idf1_reg;
@@ -242,6 +243,7 @@ module tjw_score #(
 
       always @(posedge clk) begin
         dict_error1_reg[lane] <= |hit[`TJW_HIT_UNCORRECTABLE];
+        bigram1_reg[lane]     <= hit[`TJW_HIT_BIGRAM];
         idf1_reg[lane*8+:8]   <= (lane_valid && hit[3]) ? idf_book[hit[2:0]*8+:8] : 8'd0;
       end
 
@@ -271,6 +273,7 @@ module tjw_score #(
   reg [          FLOW_ID_WIDTH-1:0] flow2_reg;
   reg [          FLOW_ID_WIDTH-1:0] switch_flow2_reg;
   reg [                  LANES-1:0] count2_reg;
+  reg [                  LANES-1:0] bigram2_reg;
   reg [                  LANES-1:0] dict_error2_reg;
   reg [           LANES*PIECES-1:0] piece2_reg;
   reg [LANES*CLASSES*PRODUCT_W-1:0] product2_reg;
@@ -299,6 +302,7 @@ module tjw_score #(
     flow2_reg         <= flow1_reg;
     switch_flow2_reg  <= switch_flow1_reg;
     dict_error2_reg   <= dict_error1_reg;
+    bigram2_reg       <= bigram1_reg;
     piece2_reg        <= piece1_reg;
   end
 
@@ -341,13 +345,15 @@ module tjw_score #(
         assign piece_sum[piece][category*SUM_W+:SUM_W] = node[1];
       end
 
+      // Bigram lanes score but are not tokens
+      wire [LANES-1:0] token_lane = member & count2_reg & ~bigram2_reg;
       reg [LANE_COUNT_W-1:0] lanes;
       integer count_index;
 
       always @(*) begin
         lanes = {LANE_COUNT_W{1'b0}};
         for (count_index = 0; count_index < LANES; count_index = count_index + 1) begin
-          lanes = lanes + {{(LANE_COUNT_W - 1) {1'b0}}, member[count_index] && count2_reg[count_index]};
+          lanes = lanes + {{(LANE_COUNT_W - 1) {1'b0}}, token_lane[count_index]};
         end
       end
 
