@@ -21,17 +21,22 @@ def parameter(dut, name, default):
         return default
 
 
-def make_traffic(rng, flow_width, segments, tr_w, full_rate=0.2, empty_rate=0.15, max_beats=3):
-    """Record beats and the item stream they stand for: segment starts, tokens, markers."""
+def make_traffic(rng, flow_width, segments, tr_w, full_rate=0.2, empty_rate=0.15, max_beats=3,
+                 bigram_rate=0.0):
+    """Record beats and the item stream they stand for: segment starts, tokens, markers.
+    A record is a bigram with bigram_rate when the record before it in the stream is a token
+    record, so bigrams follow their second token as the hash unit sends them."""
     beats = []
     items = []
     open_flows = set()
+    bigram_bit = 1 << (tr_w - 1)
     for _ in range(segments):
         flow = rng.randrange(1 << flow_width)
         init = flow not in open_flows or rng.random() < 0.1
         open_flows.add(flow)
         count = 1 if rng.random() < 0.4 else rng.randint(1, max_beats)
         items.append(("segment", flow, int(init)))
+        after_token = False
         for number in range(count):
             roll = rng.random()
             if roll < empty_rate:
@@ -51,8 +56,12 @@ def make_traffic(rng, flow_width, segments, tr_w, full_rate=0.2, empty_rate=0.15
                         value = (rng.getrandbits(MK_W) & ~0x3F) | position
                         marks |= value << (marker * MK_W)
                         flat.append(("mark", value >> 6, flow))
+                        after_token = False
                 if slot < TOKEN_ENDS and slot_valid >> slot & 1:
-                    record = rng.getrandbits(tr_w)
+                    record = rng.getrandbits(tr_w - 1)
+                    if after_token and rng.random() < bigram_rate:
+                        record |= bigram_bit
+                    after_token = not record & bigram_bit
                     slots |= record << (slot * tr_w)
                     flat.append(("token", record, flow))
             items.extend(flat)
@@ -72,7 +81,9 @@ class LaneBench:
         self.lanes = parameter(dut, "LANES", 8)
         self.address_width = parameter(dut, "DICT_ADDR_WIDTH", 11)
         self.flow_width = parameter(dut, "FLOW_ID_WIDTH", 12)
-        self.tr_w = 3 * self.address_width + 2
+        self.tr_w = 3 * self.address_width + 3
+        self.bigram_bit = 1 << (3 * self.address_width + 2)
+        self.counted = [0, 0]
         self.items = []
         self.issued = []
         self.errors = []
@@ -162,8 +173,8 @@ class LaneBench:
                 if held:
                     self.errors.append(f"cycle {self.cycle}: group in the cycle after a scrub hold")
                 self.group(dut)
-            elif int(dut.ev_tokens.value) != 0:
-                self.errors.append(f"cycle {self.cycle}: ev_tokens without a group")
+            elif int(dut.ev_tokens.value) != 0 or int(dut.ev_bigrams.value) != 0:
+                self.errors.append(f"cycle {self.cycle}: ev_tokens or ev_bigrams without a group")
 
     def group(self, dut):
         self.groups += 1
@@ -179,8 +190,14 @@ class LaneBench:
             self.errors.append(f"{where}: lane_valid {lane_valid:#x} not dense")
         if mark_valid not in (0, 1, 3):
             self.errors.append(f"{where}: mark_valid {mark_valid:#x} not dense")
-        if int(dut.ev_tokens.value) != count:
-            self.errors.append(f"{where}: ev_tokens {int(dut.ev_tokens.value)} for {count} lanes")
+        bigrams = sum(1 for lane in range(count)
+                      if lanes >> (lane * self.tr_w) & self.bigram_bit)
+        events = (int(dut.ev_tokens.value), int(dut.ev_bigrams.value))
+        if events != (count - bigrams, bigrams):
+            self.errors.append(f"{where}: ev_tokens, ev_bigrams {events} for {count} lanes, "
+                               f"{bigrams} of them bigrams")
+        self.counted[0] += events[0]
+        self.counted[1] += events[1]
         if start and switch:
             self.errors.append(f"{where}: start and switch in one group")
         if start or switch:
@@ -362,3 +379,71 @@ async def test_credit_returns_of_two_and_three(dut):
     assert bench.returned[2] > 10 and bench.returned[3] > 10, \
         f"cycles with 2 and 3 credits returned: {bench.returned[2]}, {bench.returned[3]}"
     assert bench.checks > 20, f"only {bench.checks} check markers issued"
+
+
+def record_counts(items, bigram_bit):
+    """Token and bigram records of an item stream."""
+    records = [item[1] for item in items if item[0] == "token"]
+    bigrams = sum(1 for record in records if record & bigram_bit)
+    return len(records) - bigrams, bigrams
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_bigram_streams(dut):
+    """Bigram records after their tokens, with input stalls, sparse credits and scrub holds: every
+    record leaves in stream order with its bigram bit, and the events count tokens and bigrams
+    apart."""
+    bench = LaneBench(dut, cocotb.RANDOM_SEED + 8)
+    await bench.start()
+    bench.hold_rate = 0.1
+    beats, items = make_traffic(bench.rng, bench.flow_width, 400, bench.tr_w, full_rate=0.3,
+                                bigram_rate=0.6)
+    bench.items.extend(items)
+    driver = cocotb.start_soon(bench.drive(beats, 0.8))
+    for rate, cycles in ((0.0, 200), (0.3, 200), (1.0, 50), (0.5, 300)):
+        bench.return_rate = rate
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+    await driver
+    bench.items = bench.items[:0]
+    await bench.run([], items, drain=4000)
+    expected = record_counts(items, bench.bigram_bit)
+    assert tuple(bench.counted) == expected, f"events {bench.counted}, records {expected}"
+    assert expected[1] > 500, f"only {expected[1]} bigram records"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_bigram_full_beats(dut):
+    """Beats of sixteen records, most tokens followed by their bigram, at full input rate."""
+    bench = LaneBench(dut, cocotb.RANDOM_SEED + 9)
+    await bench.start()
+    bench.return_rate = 1.0
+    beats, items = make_traffic(bench.rng, bench.flow_width, 100, bench.tr_w, full_rate=0.9,
+                                empty_rate=0.0, max_beats=6, bigram_rate=0.9)
+    await bench.run(beats, items, valid_rate=1.0)
+    expected = record_counts(items, bench.bigram_bit)
+    assert tuple(bench.counted) == expected, f"events {bench.counted}, records {expected}"
+    most = max(bin(beat["slot"] & sum(bench.bigram_bit << (slot * bench.tr_w)
+                                      for slot in range(TOKEN_ENDS))).count("1")
+               for beat in beats)
+    assert most >= 7, f"at most {most} bigrams in a beat"
+    assert bench.slow_cycles > 0, "no held cycle counted with sixteen records per beat"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_bigram_pair_first_lanes(dut):
+    """One token and its bigram on an idle block go to lanes 0 and 1, in one group with the
+    request end behind them."""
+    bench = LaneBench(dut, cocotb.RANDOM_SEED + 10)
+    await bench.start()
+    token = bench.rng.getrandbits(bench.tr_w - 1)
+    bigram = bench.rng.getrandbits(bench.tr_w - 1) | bench.bigram_bit
+    tag = bench.rng.getrandbits(MK_W - 6)
+    flow = bench.rng.randrange(1 << bench.flow_width)
+    beat = {"slot_valid": 3, "slot": token | bigram << bench.tr_w, "mark_valid": 1,
+            "mark": tag << 6 | 2, "flow": flow, "first": 1, "last": 1, "init": 1, "close": 0}
+    items = [("segment", flow, 1), ("token", token, flow), ("token", bigram, flow),
+             ("mark", tag, flow)]
+    await bench.run([beat], items, valid_rate=1.0)
+    assert bench.groups == 1, f"{bench.groups} groups for one token pair"
+    assert bench.counted == [1, 1], f"events {bench.counted}"
