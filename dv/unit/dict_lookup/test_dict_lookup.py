@@ -11,8 +11,11 @@ import tjw_ecc
 LANES = 8
 ADDR_W = 11
 PARTS = 3
-HIT_W = 43
-TR_W = 3 * ADDR_W + 2
+HIT_W = 44
+HIT_BIGRAM = 43
+TR_W = 3 * ADDR_W + 3
+TR_NO_DICT = 3 * ADDR_W + 1
+TR_BIGRAM = 3 * ADDR_W + 2
 FLOW_W = 12
 MK_W = 34
 CHECK = 1 << 33
@@ -274,3 +277,66 @@ async def test_scrub_due_after_reset(dut):
     dut.cfg_scrub_enable.value = 1
     slots = await slots_seen(dut, 3 * interval + 8)
     assert slots == [interval, 2 * interval, 3 * interval], f"slots after ENABLE rose: {slots}"
+
+
+@cocotb.test()
+async def test_bigram_lanes(dut):
+    """Groups on back-to-back cycles with token and bigram lanes of both images, NO_DICT lanes and
+    lanes left empty: each hit record carries its own lane's bigram bit, and NO_DICT and empty
+    lanes stay all zero."""
+    rng = random.Random(6)
+    bench = Bench(dut)
+    await bench.start()
+    entries = []
+    for _ in range(16):
+        image = rng.randrange(2)
+        indices = [rng.randrange(1 << ADDR_W) for _ in range(PARTS)]
+        for part in range(PARTS):
+            flip = 1 << rng.randrange(80) if rng.random() < 0.3 else 0
+            codeword = tjw_ecc.encode(rng.getrandbits(72) | rng.getrandbits(72))
+            await bench.write(image, part, indices[part], codeword, flip, rng.randrange(1 << LANES))
+        entries.append((image, indices))
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+
+    sent = []
+    bigrams = 0
+    for cycle in range(203):
+        group = None
+        if cycle < 200:
+            count = rng.randint(0, LANES)
+            lanes = []
+            for _ in range(count):
+                image, indices = rng.choice(entries)
+                lanes.append((image, indices, rng.random() < 0.5, rng.random() < 0.1))
+            group = lanes
+        dut.s_grp_valid.value = int(group is not None)
+        dut.s_grp_lane_valid.value = (1 << len(group)) - 1 if group else 0
+        lane_bus = 0
+        for lane, (image, indices, bigram, no_dict) in enumerate(group or []):
+            record = (indices[0] | indices[1] << ADDR_W | indices[2] << 2 * ADDR_W |
+                      image << 3 * ADDR_W | no_dict << TR_NO_DICT | bigram << TR_BIGRAM)
+            lane_bus |= record << (lane * TR_W)
+        # Fields of empty lanes are random, and must not reach the hit records
+        for lane in range(len(group or []), LANES):
+            lane_bus |= rng.getrandbits(TR_W) << (lane * TR_W)
+        dut.s_grp_lane.value = lane_bus
+        sent.append(group)
+        await FallingEdge(dut.clk)
+        if len(sent) < 3:
+            continue
+        expected = sent[-3]
+        assert int(dut.m_hit_valid.value) == int(expected is not None), f"cycle {cycle}: valid"
+        if expected is None:
+            continue
+        hits = int(dut.m_hit_lane.value)
+        for lane in range(LANES):
+            seen = hits >> (lane * HIT_W) & ((1 << HIT_W) - 1)
+            want = 0
+            if lane < len(expected) and not expected[lane][3]:
+                image, indices, bigram, _ = expected[lane]
+                words = [bench.memory[(lane, image, part, indices[part])] for part in range(PARTS)]
+                want = expected_hit(words, image) | int(bigram) << HIT_BIGRAM
+                bigrams += int(bigram)
+            assert seen == want, f"cycle {cycle} lane {lane}: {seen:#x}, expected {want:#x}"
+    assert bigrams > 200, f"only {bigrams} bigram lookups"
