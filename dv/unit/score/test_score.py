@@ -15,13 +15,16 @@ VECTORS = 9
 LEVELS = 8
 CLASSES = 8
 SCORE_W = 32
-HIT_W = 43
+HIT_W = 44
 HIT_CORRECTED = 36
 HIT_UNCORRECTABLE = 39
 HIT_IMAGE = 42
+HIT_BIGRAM = 43
 FLAG_NO_DICT = 8
 FLAG_ENCODED = 9
 FLAG_EARLY = 10
+FLAG_DICT_ERROR = 6
+FLAG_SATURATED = 7
 COUNT_MAX = 0xFFFF
 
 # The model reports a lookup's errors as a list once it knows the dictionary code
@@ -74,6 +77,7 @@ class ScoreBench:
         self.error_rate = 0.05
         self.no_dict_rate = 0.1
         self.corrected_rate = 0.3
+        self.bigram_rate = 0.0
         self.expected = []
         self.seen = []
         self.thresh = [0] * CLASSES
@@ -198,6 +202,15 @@ class ScoreBench:
         return ("token", hit | corrected << HIT_CORRECTED | uncorrectable << HIT_UNCORRECTABLE |
                 request.image << HIT_IMAGE)
 
+    def bigram(self, classes=None):
+        """A bigram after the open request's last token: scored like a token by the model, but
+        left out of the request's token count."""
+        request = self.request()
+        tokens = request.tokens
+        kind, record = self.token(classes)
+        request.tokens = tokens
+        return (kind, record | 1 << HIT_BIGRAM)
+
     def judge(self, request, flags, check):
         """Expected record of a marker, by the early verdict rule, and the request's EARLY_SENT after it."""
         flags |= request.flags
@@ -252,6 +265,10 @@ class ScoreBench:
             items.append(("segment", flow, int(init)))
             for _ in range(self.rng.choice([0, 1, 3, 8, max_items])):
                 items.append(self.marker() if self.rng.random() < 0.15 else self.token())
+                # A NO_DICT request forms no bigrams
+                if (self.bigram_rate and items[-1][0] == "token" and not self.open[flow].no_dict and
+                        self.rng.random() < self.bigram_rate):
+                    items.append(self.bigram())
             # The framer's check at the segment end, while a request is open
             if self.open.get(flow) is not None and self.rng.random() < self.check_rate:
                 items.append(self.check())
@@ -577,3 +594,77 @@ async def test_end_then_check_across_a_switch(dut):
     await bench.drive(cycles)
     await bench.finish()
     assert bench.fired == 6 and bench.held == 0, f"{bench.fired} fired, {bench.held} held"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_bigram_groups(dut):
+    """Random segments with bigram lanes behind their tokens, lookup errors and checks: bigrams
+    add to the scores and DICT_ERROR like tokens, and leave the token counts alone."""
+    bench = ScoreBench(dut, cocotb.RANDOM_SEED + 6)
+    await bench.start()
+    await bench.load_codebooks()
+    bench.configure([bench.rng.choice([0, 0, 1 << 12, 1 << 16]) for _ in range(CLASSES)], 0xB6)
+    bench.bigram_rate = 0.6
+    bench.check_rate = 0.3
+    items = bench.segments(400, [1, 2, 3, 5, 8, 13])
+    await bench.drive(bench.groups(items))
+    await bench.finish()
+    bigrams = sum(1 for item in items if item[0] == "token" and item[1] >> HIT_BIGRAM & 1)
+    assert bigrams > 500, f"only {bigrams} bigram lanes"
+
+
+LANES_USED = 5
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_bigram_dict_error(dut):
+    """An uncorrectable word read for a bigram sets DICT_ERROR of its request, and a request of
+    bigram lanes alone scores with no tokens counted."""
+    bench = await sql_only_bench(dut, 7)
+    flow = 3
+    cycles = []
+
+    bench.segment(flow, init=True)
+    first = bench.token([2])
+    second = bench.token([2])
+    bench.error_rate = 1.0
+    pair = bench.bigram([2])
+    bench.error_rate = 0.0
+    end = bench.marker()
+    cycles += [group(start=(flow, 1), lanes=[first, second, pair], marks=[(end, 3, 0)]), None]
+
+    bench.segment(flow)
+    pairs = [bench.bigram([2, 5]) for _ in range(LANES_USED)]
+    end = bench.marker()
+    cycles += [group(start=(flow, 0), lanes=pairs, marks=[(end, LANES_USED, 0)]), None]
+
+    await bench.drive(cycles)
+    await bench.finish()
+    first_record, second_record = bench.expected
+    assert first_record[5] >> FLAG_DICT_ERROR & 1 and first_record[3] == 2, first_record
+    assert second_record[3] == 0 and second_record[2][2] > 0, second_record
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_bigram_saturation(dut):
+    """A long request, mostly bigram lanes with heavy weights, saturates its scores and sets
+    SATURATED, while its token count stays below the count's limit."""
+    bench = ScoreBench(dut, cocotb.RANDOM_SEED + 8)
+    bench.error_rate = 0.0
+    bench.no_dict_rate = 0.0
+    bench.corrected_rate = 0.0
+    await bench.start()
+    await bench.load_codebooks(low=250)
+    flow = 6
+    items = [bench.segment(flow, init=True)]
+    for number in range(9000 * bench.lanes):
+        if number % 8 == 0:
+            items.append(bench.token(list(range(CLASSES))))
+        else:
+            items.append(bench.bigram(list(range(CLASSES))))
+    items.append(bench.marker())
+    await bench.drive(bench.groups(items, idle_rate=0.0, cut_rate=0.0))
+    await bench.finish()
+    record = bench.expected[0]
+    assert record[5] >> FLAG_SATURATED & 1, f"flags {record[5]:#x}"
+    assert record[3] == 9000, f"{record[3]} tokens"
