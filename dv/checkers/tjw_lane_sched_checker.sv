@@ -1,4 +1,4 @@
-// Assertions on the lane scheduler: group shape, item order, spacing, credits and item count
+// Assertions on the lane scheduler: group shape, item order, spacing, credits and item and lookup counts
 
 `include "tjw_defs.vh"
 
@@ -35,6 +35,7 @@ module tjw_lane_sched_checker #(
     input logic [        `TJW_CREDIT_RETURN_W-1:0] credit_return,
     input logic                                    scrub_hold,
     input logic [                             3:0] ev_tokens,
+    input logic [                             3:0] ev_bigrams,
     input logic [               `TJW_CREDIT_W-1:0] credit_reg,
     input logic [                    QUEUE_LOG2:0] count_reg,
     input logic [                    QUEUE_LOG2:0] push_count,
@@ -55,6 +56,17 @@ module tjw_lane_sched_checker #(
 
   wire [LANES:0] lane_valid_plus_one = {1'b0, m_grp_lane_valid} + 1'b1;
   wire [3:0] lanes_issued = $countones(m_grp_lane_valid);
+
+  // Bigram lanes of the group
+  localparam BIGRAM_BIT = `TJW_TR_BIGRAM(DICT_ADDR_WIDTH);
+
+  logic [LANES-1:0] lane_bigram;
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_bigram[lane] = m_grp_lane[lane*TR_W+BIGRAM_BIT];
+    end
+  end
+  wire [3:0] bigrams_issued = $countones(m_grp_lane_valid & lane_bigram);
   wire group_segment = m_grp_valid && (m_grp_start || m_grp_switch);
 
   // Items inside the scheduler and the flow after the last group
@@ -226,8 +238,14 @@ module tjw_lane_sched_checker #(
   else $error("marker after a switch that is not there");
 
   a_ev_tokens :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_tokens == (m_grp_valid ? lanes_issued : 4'd0))
-  else $error("ev_tokens differs from the lanes issued");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_tokens == (m_grp_valid ? lanes_issued - bigrams_issued : 4'd0))
+  else $error("ev_tokens differs from the token lanes issued");
+
+  a_ev_bigrams :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_bigrams == (m_grp_valid ? bigrams_issued : 4'd0))
+  else $error("ev_bigrams differs from the bigram lanes issued");
 
   // Scrub hold
   a_scrub_hold :
@@ -277,6 +295,60 @@ module tjw_lane_sched_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pending_reg == (QUEUE_LOG2 + 2)'(count_reg) + (QUEUE_LOG2 + 2)'(group_items))
   else $error("items created or lost in the lane scheduler");
+
+  // Lookups by kind: token and bigram records accepted against the events,
+  // never more out than in, and equal whenever the queue and the input
+  // register are empty. The group of this cycle is counted as gone.
+  logic [31:0] tokens_in_reg;
+  logic [31:0] bigrams_in_reg;
+  logic [31:0] tokens_out_reg;
+  logic [31:0] bigrams_out_reg;
+  logic [ 4:0] beat_tokens;
+  logic [ 4:0] beat_bigrams;
+
+  always_comb begin
+    beat_tokens  = '0;
+    beat_bigrams = '0;
+    for (int slot = 0; slot < `TJW_TOKEN_ENDS; slot++) begin
+      if (s_rec_slot_valid[slot]) begin
+        if (s_rec_slot[slot*TR_W+BIGRAM_BIT]) begin
+          beat_bigrams++;
+        end else begin
+          beat_tokens++;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tokens_in_reg   <= '0;
+      bigrams_in_reg  <= '0;
+      tokens_out_reg  <= '0;
+      bigrams_out_reg <= '0;
+    end else begin
+      if (s_rec_valid && s_rec_ready) begin
+        tokens_in_reg  <= tokens_in_reg + 32'(beat_tokens);
+        bigrams_in_reg <= bigrams_in_reg + 32'(beat_bigrams);
+      end
+      tokens_out_reg  <= tokens_out_reg + 32'(ev_tokens);
+      bigrams_out_reg <= bigrams_out_reg + 32'(ev_bigrams);
+    end
+  end
+
+  wire [31:0] tokens_gone = tokens_out_reg + 32'(ev_tokens);
+  wire [31:0] bigrams_gone = bigrams_out_reg + 32'(ev_bigrams);
+  wire scheduler_empty = count_reg == 0 && push_count == 0;
+
+  a_lookups_not_created :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tokens_gone <= tokens_in_reg && bigrams_gone <= bigrams_in_reg)
+  else $error("more token or bigram lookups issued than entered");
+
+  a_lookups_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scheduler_empty |-> tokens_gone == tokens_in_reg && bigrams_gone == bigrams_in_reg)
+  else $error("token or bigram lookups lost in the lane scheduler");
 
   a_flow_continues :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -336,6 +408,7 @@ bind tjw_lane_sched tjw_lane_sched_checker #(
     .credit_return     (credit_return),
     .scrub_hold        (scrub_hold),
     .ev_tokens         (ev_tokens),
+    .ev_bigrams        (ev_bigrams),
     .credit_reg        (credit_reg),
     .count_reg         (count_reg),
     .push_count        (push_count),

@@ -3,8 +3,10 @@
 `include "tjw_defs.vh"
 
 module tjw_lane_sched_cover #(
-    parameter FLOW_ID_WIDTH = 12,
-    parameter LANES         = 8
+    parameter  FLOW_ID_WIDTH   = 12,
+    parameter  DICT_ADDR_WIDTH = 11,
+    parameter  LANES           = 8,
+    localparam TR_W            = `TJW_TR_W(DICT_ADDR_WIDTH)
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
@@ -12,6 +14,7 @@ module tjw_lane_sched_cover #(
     input logic                                    s_rec_ready,
     input logic                                    m_grp_valid,
     input logic [                       LANES-1:0] m_grp_lane_valid,
+    input logic [                  LANES*TR_W-1:0] m_grp_lane,
     input logic [          `TJW_GROUP_MARKERS-1:0] m_grp_mark_valid,
     input logic [`TJW_GROUP_MARKERS*`TJW_MK_W-1:0] m_grp_mark,
     input logic                                    m_grp_switch,
@@ -38,6 +41,24 @@ module tjw_lane_sched_cover #(
   wire [`TJW_LANE_POS_W-1:0] lanes = `TJW_LANE_POS_W'($countones(m_grp_lane_valid));
   wire marker_after_switch = m_grp_mark_valid[0] && m_grp_mark[`TJW_MK_AFTER_SWITCH] ||
       m_grp_mark_valid[1] && m_grp_mark[`TJW_MK_W+`TJW_MK_AFTER_SWITCH];
+
+  // Groups with bigram lanes
+  localparam BIGRAM_BIT = `TJW_TR_BIGRAM(DICT_ADDR_WIDTH);
+
+  logic [LANES-1:0] lane_bigram;
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_bigram[lane] = m_grp_lane_valid[lane] && m_grp_lane[lane*TR_W+BIGRAM_BIT];
+    end
+  end
+  wire [LANES-1:0] lane_token = m_grp_lane_valid & ~lane_bigram;
+
+  c_group_with_bigram :
+  cover property (@(posedge clk) disable iff (!rst_n) m_grp_valid && lane_bigram != 0 && lane_token != 0);
+
+  // A bigram in lane 0 whose token left in the group before
+  c_bigram_first_lane :
+  cover property (@(posedge clk) disable iff (!rst_n) m_grp_valid && lane_bigram[0]);
 
   c_switch_inside_group :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -89,8 +110,9 @@ module tjw_lane_sched_cover #(
 endmodule
 
 bind tjw_lane_sched tjw_lane_sched_cover #(
-    .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
-    .LANES        (LANES)
+    .FLOW_ID_WIDTH  (FLOW_ID_WIDTH),
+    .DICT_ADDR_WIDTH(DICT_ADDR_WIDTH),
+    .LANES          (LANES)
 ) u_lane_sched_cover (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -98,6 +120,7 @@ bind tjw_lane_sched tjw_lane_sched_cover #(
     .s_rec_ready       (s_rec_ready),
     .m_grp_valid       (m_grp_valid),
     .m_grp_lane_valid  (m_grp_lane_valid),
+    .m_grp_lane        (m_grp_lane),
     .m_grp_mark_valid  (m_grp_mark_valid),
     .m_grp_mark        (m_grp_mark),
     .m_grp_switch      (m_grp_switch),
