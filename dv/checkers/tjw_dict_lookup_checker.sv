@@ -3,15 +3,17 @@
 `include "tjw_defs.vh"
 
 module tjw_dict_lookup_checker #(
-    parameter LANES = 8,
-    parameter RAMS  = 48
+    parameter LANES           = 8,
+    parameter RAMS            = 48,
+    parameter DICT_ADDR_WIDTH = 11
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                          s_grp_valid,
-    input logic [             LANES-1:0] s_grp_lane_valid,
-    input logic [`TJW_GROUP_MARKERS-1:0] s_grp_mark_valid,
+    input logic                                        s_grp_valid,
+    input logic [                           LANES-1:0] s_grp_lane_valid,
+    input logic [              `TJW_GROUP_MARKERS-1:0] s_grp_mark_valid,
+    input logic [LANES*`TJW_TR_W(DICT_ADDR_WIDTH)-1:0] s_grp_lane,
 
     input logic                          m_hit_valid,
     input logic [             LANES-1:0] m_hit_lane_valid,
@@ -24,14 +26,14 @@ module tjw_dict_lookup_checker #(
     input logic [RAMS-1:0] ram_loader,
     input logic [RAMS-1:0] ram_scrub,
 
-    input logic                    dict_wr_valid,
-    input logic                    dict_wr_image,
-    input logic [             1:0] dict_wr_part,
+    input logic                   dict_wr_valid,
+    input logic                   dict_wr_image,
+    input logic [            1:0] dict_wr_part,
     input logic [`TJW_CODE_W-1:0] dict_wr_data,
-    input logic                    dict_wr_wait,
-    input logic                    wr_issue,
-    input logic                    front_image,
-    input logic [             1:0] front_part,
+    input logic                   dict_wr_wait,
+    input logic                   wr_issue,
+    input logic                   front_image,
+    input logic [            1:0] front_part,
     input logic [`TJW_CODE_W-1:0] front_data,
 
     input logic [3*LANES-1:0] ev_ecc_corrected,
@@ -44,12 +46,14 @@ module tjw_dict_lookup_checker #(
   // Single-port memories
   a_no_read_write :
   assert property (@(posedge clk) disable iff (!rst_n) (ram_read & ram_write) == '0)
-  else $error("dictionary memory read and written in one cycle (%h)", $sampled(ram_read & ram_write));
+  else
+    $error("dictionary memory read and written in one cycle (%h)", $sampled(ram_read & ram_write));
 
   // Scrub accesses meet no lookup and no loader write
   a_scrub_alone :
   assert property (@(posedge clk) disable iff (!rst_n) (ram_scrub & (ram_lookup | ram_loader)) == '0)
-  else $error("scrub access shares a memory with a lookup or loader write (%h)", $sampled(ram_scrub));
+  else
+    $error("scrub access shares a memory with a lookup or loader write (%h)", $sampled(ram_scrub));
 
   // Memories of each image, RAM (lane * 2 + image) * 3 + part
   logic [RAMS-1:0] image_rams[2];
@@ -143,7 +147,20 @@ module tjw_dict_lookup_checker #(
   ))
   else $error("lane or marker valid bits changed in the lookup");
 
-  // Hit records
+  // Hit records. A lane's bigram bit is that of its token record, and a
+  // NO_DICT lane reads nothing, so its record stays zero.
+  localparam TR_W = `TJW_TR_W(DICT_ADDR_WIDTH);
+  localparam NO_DICT_BIT = `TJW_TR_NO_DICT(DICT_ADDR_WIDTH);
+  localparam BIGRAM_BIT = `TJW_TR_BIGRAM(DICT_ADDR_WIDTH);
+
+  logic [LANES-1:0] lane_bigram_in;
+  always_comb begin
+    for (int index = 0; index < LANES; index++) begin
+      lane_bigram_in[index] = s_grp_valid && s_grp_lane_valid[index] &&
+          !s_grp_lane[index*TR_W+NO_DICT_BIT] && s_grp_lane[index*TR_W+BIGRAM_BIT];
+    end
+  end
+
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
@@ -160,8 +177,20 @@ module tjw_dict_lookup_checker #(
           hit
       ))
       else $error("lane %0d hit record unknown", lane);
+
+      a_hit_bigram :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_hit_valid |-> hit[`TJW_HIT_BIGRAM] == $past(
+          lane_bigram_in[lane], DELAY
+      ))
+      else $error("lane %0d hit bigram bit differs from its token record", lane);
     end
   endgenerate
+
+  // A bigram lookup in lane 0 that hits the idf vector
+  c_bigram_hit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_hit_valid && m_hit_lane_valid[0] && m_hit_lane[`TJW_HIT_BIGRAM] && m_hit_lane[3]);
 
   c_uncorrectable :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -192,14 +221,16 @@ module tjw_dict_lookup_checker #(
 endmodule
 
 bind tjw_dict_lookup tjw_dict_lookup_checker #(
-    .LANES(LANES),
-    .RAMS (LANES * 6)
+    .LANES          (LANES),
+    .RAMS           (LANES * 6),
+    .DICT_ADDR_WIDTH(DICT_ADDR_WIDTH)
 ) u_dict_lookup_checker (
     .clk             (clk),
     .rst_n           (rst_n),
     .s_grp_valid     (s_grp_valid),
     .s_grp_lane_valid(s_grp_lane_valid),
     .s_grp_mark_valid(s_grp_mark_valid),
+    .s_grp_lane      (s_grp_lane),
     .m_hit_valid     (m_hit_valid),
     .m_hit_lane_valid(m_hit_lane_valid),
     .m_hit_lane      (m_hit_lane),
