@@ -3,7 +3,9 @@
 `include "tjw_defs.vh"
 
 module tjw_score_cover #(
-    parameter FLOW_ID_WIDTH = 12
+    parameter FLOW_ID_WIDTH = 12,
+    parameter LANES         = 8,
+    parameter PIECES        = 5
 ) (
     input logic                                clk,
     input logic                                rst_n,
@@ -12,7 +14,11 @@ module tjw_score_cover #(
     input logic                                s_hit_switch,
     input logic [                         1:0] m_sr_valid,
     input logic [`TJW_SR_W(FLOW_ID_WIDTH)-1:0] m_sr0,
-    input logic [`TJW_SR_W(FLOW_ID_WIDTH)-1:0] m_sr1
+    input logic [`TJW_SR_W(FLOW_ID_WIDTH)-1:0] m_sr1,
+    input logic                                valid2_reg,
+    input logic [                   LANES-1:0] count2_reg,
+    input logic [                   LANES-1:0] bigram2_reg,
+    input logic [            LANES*PIECES-1:0] piece2_reg
 );
 
   wire [`TJW_FLAG_W-1:0] flags0 = m_sr0[`TJW_SR_FLAGS(FLOW_ID_WIDTH)];
@@ -27,6 +33,27 @@ module tjw_score_cover #(
   ] != m_sr1[
   `TJW_SR_FLOW(FLOW_ID_WIDTH)
   ]);
+
+  // Bigram lanes summed into a piece, alone and beside token lanes
+  logic [PIECES-1:0] piece_bigram;
+  logic [PIECES-1:0] piece_mixed;
+  always_comb begin
+    for (int piece = 0; piece < PIECES; piece++) begin
+      piece_bigram[piece] = |(piece2_reg[piece*LANES+:LANES] & count2_reg & bigram2_reg);
+      piece_mixed[piece] = piece_bigram[piece] &&
+          |(piece2_reg[piece*LANES+:LANES] & count2_reg & ~bigram2_reg);
+    end
+  end
+
+  c_bigram_in_piece :
+  cover property (@(posedge clk) disable iff (!rst_n) valid2_reg && piece_bigram != 0);
+
+  c_bigram_and_token_in_piece :
+  cover property (@(posedge clk) disable iff (!rst_n) valid2_reg && piece_mixed != 0);
+
+  c_bigram_in_both_heads :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      valid2_reg && piece_bigram[0] && piece_bigram[2]);
 
   c_record_saturated :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -101,7 +128,9 @@ module tjw_score_cover #(
 endmodule
 
 bind tjw_score tjw_score_cover #(
-    .FLOW_ID_WIDTH(FLOW_ID_WIDTH)
+    .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
+    .LANES        (LANES),
+    .PIECES       (PIECES)
 ) u_score_cover (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -110,5 +139,9 @@ bind tjw_score tjw_score_cover #(
     .s_hit_switch(s_hit_switch),
     .m_sr_valid  (m_sr_valid),
     .m_sr0       (m_sr0),
-    .m_sr1       (m_sr1)
+    .m_sr1       (m_sr1),
+    .valid2_reg  (valid2_reg),
+    .count2_reg  (count2_reg),
+    .bigram2_reg (bigram2_reg),
+    .piece2_reg  (piece2_reg)
 );
