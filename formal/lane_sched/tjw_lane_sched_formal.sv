@@ -1,7 +1,8 @@
 // Proof harness for the lane scheduler at two lanes and four flows. One item,
 // picked freely by the solver as it enters, must leave at its own place in
 // the stream with its kind and payload, and a segment with its flow. This
-// order, item counts, credits, spacing and flow continuity hold by induction.
+// order, item counts, the token and bigram events, credits, spacing and flow
+// continuity hold by induction.
 
 `include "tjw_defs.vh"
 
@@ -12,30 +13,31 @@ module tjw_lane_sched_formal #(
     parameter QUEUE_LOG2      = 5,
     parameter SLOTS           = 4
 ) (
-    input wire                                   clk,
-    input wire                                   rst_n,
-    input wire                                   s_rec_valid,
-    input wire [                      SLOTS-1:0] slot_valid,
-    input wire [SLOTS*(3*DICT_ADDR_WIDTH+2)-1:0] slot,
-    input wire [                            1:0] mark_valid,
-    input wire [                            2:0] mark_pos0,
-    input wire [                            2:0] mark_pos1,
-    input wire [                            1:0] mark_tag0,
-    input wire [                            1:0] mark_tag1,
-    input wire                                   mark_check0,
-    input wire                                   mark_check1,
-    input wire [              FLOW_ID_WIDTH-1:0] s_rec_flow,
-    input wire                                   s_rec_first,
-    input wire                                   s_rec_last,
-    input wire                                   s_rec_init,
-    input wire                                   s_rec_close,
-    input wire [       `TJW_CREDIT_RETURN_W-1:0] credit_return,
-    input wire                                   scrub_hold,
-    input wire                                   watch_pick,
-    input wire [                            4:0] watch_index
+    input wire                                        clk,
+    input wire                                        rst_n,
+    input wire                                        s_rec_valid,
+    input wire [                           SLOTS-1:0] slot_valid,
+    input wire [SLOTS*`TJW_TR_W(DICT_ADDR_WIDTH)-1:0] slot,
+    input wire [                                 1:0] mark_valid,
+    input wire [                                 2:0] mark_pos0,
+    input wire [                                 2:0] mark_pos1,
+    input wire [                                 1:0] mark_tag0,
+    input wire [                                 1:0] mark_tag1,
+    input wire                                        mark_check0,
+    input wire                                        mark_check1,
+    input wire [                   FLOW_ID_WIDTH-1:0] s_rec_flow,
+    input wire                                        s_rec_first,
+    input wire                                        s_rec_last,
+    input wire                                        s_rec_init,
+    input wire                                        s_rec_close,
+    input wire [            `TJW_CREDIT_RETURN_W-1:0] credit_return,
+    input wire                                        scrub_hold,
+    input wire                                        watch_pick,
+    input wire [                                 4:0] watch_index
 );
 
-  localparam TR_W = 3 * DICT_ADDR_WIDTH + 2;
+  localparam TR_W = `TJW_TR_W(DICT_ADDR_WIDTH);
+  localparam BIGRAM_BIT = `TJW_TR_BIGRAM(DICT_ADDR_WIDTH);
   localparam ENDS = `TJW_TOKEN_ENDS;
   localparam MK_W = `TJW_MK_W;
   localparam DEPTH = 1 << QUEUE_LOG2;
@@ -82,6 +84,7 @@ module tjw_lane_sched_formal #(
   wire m_grp_switch_init;
   wire ev_slow;
   wire [3:0] ev_tokens;
+  wire [3:0] ev_bigrams;
 
   tjw_lane_sched #(
       .FLOW_ID_WIDTH  (FLOW_ID_WIDTH),
@@ -117,7 +120,8 @@ module tjw_lane_sched_formal #(
       .credit_return    (credit_return),
       .scrub_hold       (scrub_hold),
       .ev_slow          (ev_slow),
-      .ev_tokens        (ev_tokens)
+      .ev_tokens        (ev_tokens),
+      .ev_bigrams       (ev_bigrams)
   );
 
   // Reset in the first cycle only
@@ -202,11 +206,15 @@ module tjw_lane_sched_formal #(
   reg [PAYLOAD_W-1:0] out_payload;
   reg [FLOW_ID_WIDTH-1:0] out_item_flow;
   reg [FLOW_ID_WIDTH-1:0] out_flow;
+  reg [3:0] out_tokens;
+  reg [3:0] out_bigrams;
   integer lane;
   integer marker;
 
   always @(*) begin
     out_items = 5'd0;
+    out_tokens = 4'd0;
+    out_bigrams = 4'd0;
     out_kind = KIND_SEGMENT;
     out_payload = 0;
     out_item_flow = 0;
@@ -264,6 +272,11 @@ module tjw_lane_sched_formal #(
             out_item_flow = out_flow;
           end
           out_items = out_items + 1'b1;
+          if (m_grp_lane[lane*TR_W+BIGRAM_BIT]) begin
+            out_bigrams = out_bigrams + 1'b1;
+          end else begin
+            out_tokens = out_tokens + 1'b1;
+          end
         end
       end
     end
@@ -397,6 +410,9 @@ module tjw_lane_sched_formal #(
         end
       end
 `endif
+      // Token and bigram events match the group
+      assert (ev_tokens == out_tokens);
+      assert (ev_bigrams == out_bigrams);
       // A group that does not start a segment continues the current one
       if (m_grp_valid && !m_grp_start) begin
         assert (m_grp_flow == out_flow_reg);
@@ -489,6 +505,9 @@ module tjw_lane_sched_formal #(
   always @(posedge clk) begin
     if (rst_n && !start_reg) begin
       cover (watched_out && watched_kind_reg == KIND_TOKEN && m_grp_switch);
+      cover (watched_out && watched_kind_reg == KIND_TOKEN && watched_payload_reg[BIGRAM_BIT] &&
+             m_grp_mark_valid[0]);
+      cover (m_grp_valid && ev_tokens != 0 && ev_bigrams != 0);
       cover (watched_out && watched_kind_reg == KIND_MARK && m_grp_switch);
       cover (watched_out && watched_kind_reg == KIND_SEGMENT && m_grp_switch);
       cover (ev_slow && m_grp_valid && m_grp_mark_valid == 2'b11);
