@@ -5,6 +5,10 @@
 // earlier bytes and fill the end slots. That open token is the per-flow state
 // and sits in the context slice between segments. A beat with more than 16
 // listed ends leaves in pieces.
+// Term bigrams take a second slot after every end whose token can pair, which
+// we reserve in stage D from the token alone. Whether the pair forms is a scan
+// over the ends, also done in stage D up to the flow's chain state, which the
+// last stage applies.
 
 `include "tjw_defs.vh"
 
@@ -29,9 +33,10 @@ module tjw_tokenizer #(
     input  wire                                  s_norm_init,
     input  wire                                  s_norm_close,
 
-    input wire [`TJW_DELIM_TABLE_W-1:0] cfg_delim,
-    input wire [       `TJW_MASK_W-1:0] cfg_section_mask,
-    input wire [  `TJW_TOKEN_LEN_W-1:0] cfg_min_len,
+    input wire [ `TJW_DELIM_TABLE_W-1:0] cfg_delim,
+    input wire [        `TJW_MASK_W-1:0] cfg_section_mask,
+    input wire [   `TJW_TOKEN_LEN_W-1:0] cfg_min_len,
+    input wire [2*`TJW_BIGRAM_OPT_W-1:0] cfg_bigram,
 
     output reg                                  m_tok_valid,
     input  wire                                 m_tok_ready,
@@ -61,8 +66,24 @@ module tjw_tokenizer #(
   localparam SLOTS = `TJW_TOKEN_ENDS;
   localparam TE_W = `TJW_TE_W;
   localparam DELIM_W = `TJW_MASK_W;
-  localparam CARRY_W = 22;
+  localparam OPT_W = `TJW_BIGRAM_OPT_W;
+  localparam CARRY_W = 26;
   localparam SKID_W = `TJW_DATA_W + BYTES * (SEC_W + 3) + MARKERS * (MK_W + 1) + FLOW_ID_WIDTH + 4;
+
+  function bigram_in;
+    input [SEC_W-1:0] section;
+    input [`TJW_MASK_W-1:0] option;
+    begin
+      case (section)
+        `TJW_SEC_LINE:  bigram_in = option[`TJW_MASK_LINE];
+        `TJW_SEC_URI:   bigram_in = option[`TJW_MASK_URI];
+        `TJW_SEC_QUERY: bigram_in = option[`TJW_MASK_QUERY];
+        `TJW_SEC_HDR:   bigram_in = option[`TJW_MASK_HDR];
+        `TJW_SEC_BODY:  bigram_in = option[`TJW_MASK_BODY];
+        default:        bigram_in = 1'b0;
+      endcase
+    end
+  endfunction
 
   // Input skid buffer
   wire                     in_valid;
@@ -216,6 +237,9 @@ module tjw_tokenizer #(
   reg [BYTES:0] d_listed_reg;
   reg [MARKERS*(BYTES+1)-1:0] d_mark_upto_reg;
   reg [`TJW_MASK_W-1:0] d_mask_reg;
+  reg [2*OPT_W-1:0] d_bigram_reg;
+  reg [BYTES-1:0] d_keep_reg;
+  reg [BYTES:0] d_mark_at_reg;
   reg [BYTES*SEC_W-1:0] d_section_reg;
   reg [BYTES-1:0] d_image_reg;
   reg [BYTES-1:0] d_no_dict_reg;
@@ -259,6 +283,20 @@ module tjw_tokenizer #(
   reg [MARKERS-1:0] t_mark_on_end_reg;
   reg [MARKERS*POS_W-1:0] t_mark_count_reg;
   reg t_below_two_reg;
+  reg [2*OPT_W-1:0] t_bigram_reg;
+  reg [BYTES:0] t_reserve_reg;
+  reg [BYTES:0] t_able_reg;
+  reg [BYTES:0] t_chain_a_reg;
+  reg [BYTES:0] t_chain_b_reg;
+  reg [1:0] t_chain_all_reg;
+  reg t_first_end_reg;
+  reg t_first_keep_reg;
+  reg t_first_able_reg;
+  reg t_first_bigram_reg;
+  reg [`TJW_TOKEN_LEN_W-1:0] t_keep_need_reg;
+  reg [`TJW_TOKEN_LEN_W-1:0] t_pair_need_reg;
+  reg t_byte_zero_reg;
+  reg [SEC_W-1:0] t_last_section_reg;
   wire [CARRY_W-1:0] carry_in;
   wire [CARRY_W-1:0] carry_out;
 
@@ -332,6 +370,9 @@ module tjw_tokenizer #(
       d_end_reg        <= end_inner;
       d_mark_upto_reg  <= mark_upto;
       d_mask_reg       <= cfg_section_mask;
+      d_bigram_reg     <= cfg_bigram;
+      d_keep_reg       <= in_keep;
+      d_mark_at_reg    <= mark_at;
       d_section_reg    <= in_section;
       d_image_reg      <= in_image;
       d_no_dict_reg    <= in_no_dict;
@@ -345,14 +386,17 @@ module tjw_tokenizer #(
     end
   end
 
-  // Listed ends inside the beat and their prefix count
+  // Slots of the listed ends inside the beat and their prefix count. An end
+  // takes two slots when a bigram slot is reserved after it.
   reg     [(BYTES+2)*POS_W-1:0] prefix_inner;
   integer                       d;
 
   always @* begin
     prefix_inner = {((BYTES + 2) * POS_W) {1'b0}};
     for (p = 1; p <= BYTES + 1; p = p + 1) begin
-      prefix_inner[p*POS_W+:POS_W] = {{(POS_W - 1) {1'b0}}, d_listed_reg[p-1]};
+      prefix_inner[p*POS_W+:POS_W] = {
+        {(POS_W - 2) {1'b0}}, reserve[p-1], d_listed_reg[p-1] && !reserve[p-1]
+      };
     end
     for (d = 1; d <= BYTES + 1; d = d * 2) begin
       for (p = BYTES + 1; p >= d; p = p - 1) begin
@@ -424,20 +468,124 @@ module tjw_tokenizer #(
     end
   end
 
+  // Bigram reservation and chain scan. An end is reserved a bigram slot when
+  // its token can pair. The first run's token may still grow from the carried
+  // token, so it is reserved whatever its length when byte 0 can continue it.
+  // The scan gives, for each end, the chain before it as A | (B & chain after
+  // the first run's end), with that first end left out because its keep flag
+  // waits for the carried length.
+  // Bits 7:5 of an option word are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [           OPT_W-1:0] option;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg                        mask_in;
+  reg                        long_enough;
+  reg                        kept_later;
+  reg                        joined;
+  reg [             BYTES:0] able;
+  reg [             BYTES:0] reserve;
+  reg [             BYTES:0] scan_a;
+  reg [             BYTES:0] scan_b;
+  reg [             BYTES:0] chain_a;
+  reg [             BYTES:0] chain_b;
+  reg                        first_end;
+  reg                        first_keep;
+  reg                        first_able;
+  reg                        first_bigram;
+  reg [`TJW_TOKEN_LEN_W-1:0] pair_floor;
+  reg [`TJW_TOKEN_LEN_W-1:0] keep_need;
+  reg [`TJW_TOKEN_LEN_W-1:0] pair_need;
+  reg [`TJW_TOKEN_LEN_W-1:0] run_wide;
+  reg                        byte_zero;
+  reg [           SEC_W-1:0] last_section;
+
+  always @* begin
+    able       = {(BYTES + 1) {1'b0}};
+    reserve    = {(BYTES + 1) {1'b0}};
+    scan_a     = {(BYTES + 1) {1'b0}};
+    scan_b     = {(BYTES + 1) {1'b0}};
+    first_end  = 1'b0;
+    first_keep = 1'b0;
+    first_able = 1'b0;
+    for (p = 1; p <= BYTES; p = p + 1) begin
+      option = d_image_reg[p-1] ? d_bigram_reg[OPT_W+:OPT_W] : d_bigram_reg[0+:OPT_W];
+      mask_in = bigram_in(d_section_reg[(p-1)*SEC_W+:SEC_W], option[`TJW_BIGRAM_MASK]) &&
+          !d_no_dict_reg[p-1];
+      long_enough = span_keep[p-1] && (span[(p-1)*POS_W+:POS_W] >= 2) &&
+          ({2'b00, span[(p-1)*POS_W+:POS_W]} >= option[`TJW_BIGRAM_MIN_LEN]);
+      able[p] = d_listed_reg[p] && mask_in && long_enough;
+      reserve[p] = d_listed_reg[p] && mask_in && (long_enough || (first_run[p-1] && d_link_reg[0]));
+      if (d_listed_reg[p] && first_run[p-1]) begin
+        first_end  = 1'b1;
+        first_keep = span_keep[p-1];
+        first_able = able[p];
+      end
+      kept_later = d_listed_reg[p] && span_keep[p-1] && !first_run[p-1];
+      scan_a[p]  = kept_later && able[p];
+      scan_b[p]  = !kept_later;
+      if (p < BYTES) begin
+        joined = !d_keep_reg[p] ||
+            ((d_section_reg[p*SEC_W+:SEC_W] == d_section_reg[(p-1)*SEC_W+:SEC_W]) &&
+             (d_section_reg[p*SEC_W+:SEC_W] != `TJW_SEC_SEP) && !d_mark_at_reg[p]);
+        scan_a[p] = scan_a[p] && joined;
+        scan_b[p] = scan_b[p] && joined;
+      end
+    end
+    for (d = 1; d < BYTES; d = d * 2) begin
+      for (p = BYTES; p > d; p = p - 1) begin
+        scan_a[p] = scan_a[p] || (scan_b[p] && scan_a[p-d]);
+        scan_b[p] = scan_b[p] && scan_b[p-d];
+      end
+    end
+    chain_a = {scan_a[BYTES-1:1], 2'b00};
+    chain_b = {scan_b[BYTES-1:1], 2'b10};
+
+    // First run against the carried length, as thresholds on that length
+    option = d_image_reg[0] ? d_bigram_reg[OPT_W+:OPT_W] : d_bigram_reg[0+:OPT_W];
+    first_bigram = bigram_in(d_section_reg[0+:SEC_W], option[`TJW_BIGRAM_MASK]) &&
+        !d_no_dict_reg[0];
+    pair_floor = (option[`TJW_BIGRAM_MIN_LEN] > `TJW_BIGRAM_MIN_FLOOR) ?
+        {{(`TJW_TOKEN_LEN_W - `TJW_BIGRAM_MIN_LEN_W) {1'b0}}, option[`TJW_BIGRAM_MIN_LEN]} :
+        `TJW_BIGRAM_MIN_FLOOR;
+    if (cfg_min_len > pair_floor) begin
+      pair_floor = cfg_min_len;
+    end
+    run_wide = {{(`TJW_TOKEN_LEN_W - POS_W) {1'b0}}, run};
+    keep_need = (cfg_min_len > run_wide) ? cfg_min_len - run_wide : {`TJW_TOKEN_LEN_W{1'b0}};
+    pair_need = (pair_floor > run_wide) ? pair_floor - run_wide : {`TJW_TOKEN_LEN_W{1'b0}};
+
+    // Byte 0 against the flow's last byte, and the beat's last byte
+    byte_zero = d_keep_reg[0] && !d_mark_at_reg[0] && (d_section_reg[0+:SEC_W] != `TJW_SEC_SEP);
+    last_section = {SEC_W{1'b0}};
+    for (i = 0; i < BYTES; i = i + 1) begin
+      if (d_count_wide == i + 1) begin
+        last_section = d_section_reg[i*SEC_W+:SEC_W];
+      end
+    end
+  end
+
   // Ends up to each marker, and whether the beat can need a second or third piece
-  reg [      MARKERS-1:0] mark_on_end;
+  reg [MARKERS-1:0] mark_on_end;
   reg [MARKERS*POS_W-1:0] mark_count;
-  reg [          BYTES:0] first_piece;
-  reg [        POS_W-1:0] mark_place;
-  reg                     below_one;
-  reg                     below_two;
+  reg [BYTES:0] first_piece;
+  reg [POS_W-1:0] mark_place;
+  reg below_one;
+  reg below_two;
+
+  // The end at position 0 takes up to two slots once either image has bigrams
+  wire [POS_W-1:0] bigrams_on = {
+    {(POS_W - 1) {1'b0}}, |{d_bigram_reg[OPT_W+:5], d_bigram_reg[0+:5]}
+  };
 
   always @* begin
     for (m = 0; m < MARKERS; m = m + 1) begin
       mark_count[m*POS_W+:POS_W] = {POS_W{1'b0}};
       for (p = 1; p <= BYTES; p = p + 1) begin
-        mark_count[m*POS_W+:POS_W] = mark_count[m*POS_W+:POS_W] +
-            {{(POS_W - 1) {1'b0}}, d_listed_reg[p] && d_mark_upto_reg[m*(BYTES+1)+p]};
+        mark_count[m*POS_W+:POS_W] = mark_count[m*POS_W+:POS_W] + {
+          {(POS_W - 2) {1'b0}},
+          reserve[p] && d_mark_upto_reg[m*(BYTES+1)+p],
+          d_listed_reg[p] && !reserve[p] && d_mark_upto_reg[m*(BYTES+1)+p]
+        };
       end
       mark_place = d_mark_reg[m*MK_W+:POS_W];
       mark_on_end[m] = 1'b0;
@@ -449,8 +597,8 @@ module tjw_tokenizer #(
     for (p = 0; p <= BYTES; p = p + 1) begin
       first_piece[p] = (prefix_inner[p*POS_W+4+:2] == 2'd0);
     end
-    below_one = (prefix_inner[(BYTES+1)*POS_W+:POS_W] < SLOTS[POS_W-1:0]);
-    below_two = (prefix_inner[(BYTES+1)*POS_W+:POS_W] < 2 * SLOTS[POS_W-1:0]);
+    below_one = (prefix_inner[(BYTES+1)*POS_W+:POS_W] < SLOTS[POS_W-1:0] - bigrams_on);
+    below_two = (prefix_inner[(BYTES+1)*POS_W+:POS_W] < 2 * SLOTS[POS_W-1:0] - bigrams_on);
   end
 
   // Stage T: counted beat and the open token it starts from. The slice result
@@ -486,6 +634,20 @@ module tjw_tokenizer #(
       t_tail_span_reg      <= tail_span;
       t_tail_first_run_reg <= tail_first_run;
       t_mask_reg           <= d_mask_reg;
+      t_bigram_reg         <= d_bigram_reg;
+      t_reserve_reg        <= reserve;
+      t_able_reg           <= able;
+      t_chain_a_reg        <= chain_a;
+      t_chain_b_reg        <= chain_b;
+      t_chain_all_reg      <= {scan_a[BYTES], scan_b[BYTES]};
+      t_first_end_reg      <= first_end;
+      t_first_keep_reg     <= first_keep;
+      t_first_able_reg     <= first_able;
+      t_first_bigram_reg   <= first_bigram;
+      t_keep_need_reg      <= keep_need;
+      t_pair_need_reg      <= pair_need;
+      t_byte_zero_reg      <= byte_zero;
+      t_last_section_reg   <= last_section;
       t_section_reg        <= d_section_reg;
       t_image_reg          <= d_image_reg;
       t_no_dict_reg        <= d_no_dict_reg;
@@ -542,6 +704,20 @@ module tjw_tokenizer #(
       .in_tail_span    (t_tail_span_reg),
       .in_tail_first   (t_tail_first_run_reg),
       .cfg_min_len     (cfg_min_len),
+      .cfg_bigram      (t_bigram_reg),
+      .in_reserve      (t_reserve_reg),
+      .in_able         (t_able_reg),
+      .in_chain_a      (t_chain_a_reg),
+      .in_chain_b      (t_chain_b_reg),
+      .in_chain_all    (t_chain_all_reg),
+      .in_first_end    (t_first_end_reg),
+      .in_first_keep   (t_first_keep_reg),
+      .in_first_able   (t_first_able_reg),
+      .in_first_bigram (t_first_bigram_reg),
+      .in_keep_need    (t_keep_need_reg),
+      .in_pair_need    (t_pair_need_reg),
+      .in_byte_zero    (t_byte_zero_reg),
+      .in_last_section (t_last_section_reg),
       .skip            (skip_reg),
       .piece           (piece_reg),
       .in_piece_now    (piece_now_reg),

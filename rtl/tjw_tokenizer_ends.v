@@ -4,11 +4,13 @@
 // decide whether byte 0 continues the carried token, and then pick 16 slots out
 // of the inner ends with a one-slot shift for the end at position 0. A beat
 // with more ends is cut after its 16th end and finished in further cycles.
+// A bigram slot follows its token's slot, so the end at position 0 shifts the
+// slots by zero, one or two, and the pair flags only take the chain state in.
 
 `include "tjw_defs.vh"
 
 module tjw_tokenizer_ends #(
-    parameter CARRY_W = 22
+    parameter CARRY_W = 26
 ) (
     input  wire [                   `TJW_DATA_W-1:0] in_data,
     input  wire [                    `TJW_POS_W-1:0] in_count,
@@ -37,6 +39,20 @@ module tjw_tokenizer_ends #(
     input  wire [                    `TJW_POS_W-1:0] in_tail_span,
     input  wire                                      in_tail_first,
     input  wire [              `TJW_TOKEN_LEN_W-1:0] cfg_min_len,
+    input  wire [           2*`TJW_BIGRAM_OPT_W-1:0] cfg_bigram,
+    input  wire [                 `TJW_BEAT_BYTES:0] in_reserve,
+    input  wire [                 `TJW_BEAT_BYTES:0] in_able,
+    input  wire [                 `TJW_BEAT_BYTES:0] in_chain_a,
+    input  wire [                 `TJW_BEAT_BYTES:0] in_chain_b,
+    input  wire [                               1:0] in_chain_all,
+    input  wire                                      in_first_end,
+    input  wire                                      in_first_keep,
+    input  wire                                      in_first_able,
+    input  wire                                      in_first_bigram,
+    input  wire [              `TJW_TOKEN_LEN_W-1:0] in_keep_need,
+    input  wire [              `TJW_TOKEN_LEN_W-1:0] in_pair_need,
+    input  wire                                      in_byte_zero,
+    input  wire [                    `TJW_SEC_W-1:0] in_last_section,
     input  wire [                    `TJW_POS_W-1:0] skip,
     input  wire [                               2:0] piece,
     input  wire [                 `TJW_BEAT_BYTES:0] in_piece_now,
@@ -65,6 +81,8 @@ module tjw_tokenizer_ends #(
   localparam SLOTS = `TJW_TOKEN_ENDS;
   localparam MARKERS = `TJW_MARKERS;
   localparam TE_LEN = 6;
+  localparam OPT_W = `TJW_BIGRAM_OPT_W;
+  localparam CANDIDATES = SLOTS + 2;
 
   // Carried token fields
   localparam C_OPEN = 0;
@@ -72,6 +90,8 @@ module tjw_tokenizer_ends #(
   localparam C_IMAGE = 4;
   localparam C_NO_DICT = 5;
   localparam C_LENGTH = 6;
+  localparam C_CHAIN = 22;
+  localparam C_LAST = 23;
 
   function masked_in;
     input [SEC_W-1:0] section;
@@ -88,43 +108,85 @@ module tjw_tokenizer_ends #(
     end
   endfunction
 
-  wire                          carry_open = carry_in[C_OPEN];
-  wire    [          SEC_W-1:0] carry_section = carry_in[C_SECTION+:SEC_W];
-  wire    [          LEN_W-1:0] carry_length = carry_in[C_LENGTH+:LEN_W];
+  function bigram_in;
+    input [SEC_W-1:0] section;
+    input [`TJW_MASK_W-1:0] option;
+    begin
+      case (section)
+        `TJW_SEC_LINE:  bigram_in = option[`TJW_MASK_LINE];
+        `TJW_SEC_URI:   bigram_in = option[`TJW_MASK_URI];
+        `TJW_SEC_QUERY: bigram_in = option[`TJW_MASK_QUERY];
+        `TJW_SEC_HDR:   bigram_in = option[`TJW_MASK_HDR];
+        `TJW_SEC_BODY:  bigram_in = option[`TJW_MASK_BODY];
+        default:        bigram_in = 1'b0;
+      endcase
+    end
+  endfunction
 
-  reg                           continues;
-  reg     [          BYTES-1:0] starts;
-  reg                           end_zero;
-  reg                           listed_zero;
-  reg     [            LEN_W:0] run_sum;
-  reg     [          LEN_W-1:0] run_length;
-  reg                           run_keep;
-  reg     [      (SLOTS+1)-1:0] pick_valid;
-  reg     [(SLOTS+1)*POS_W-1:0] pick_pos;
-  reg     [          POS_W-1:0] cut_shifted;
-  reg     [          POS_W-1:0] cut_plain;
-  reg     [(SLOTS+1)*LEN_W-1:0] pick_length;
-  reg     [      (SLOTS+1)-1:0] pick_keep;
-  reg     [      (SLOTS+1)-1:0] pick_image;
-  reg     [      (SLOTS+1)-1:0] pick_no_dict;
-  reg     [      (SLOTS+1)-1:0] pick_first;
-  reg     [          POS_W-1:0] pick_span;
-  reg     [          POS_W-1:0] cut;
-  reg     [    `TJW_DATA_W-1:0] shifted_data;
-  reg     [          BYTES-1:0] shifted_member;
-  reg     [          BYTES-1:0] shifted_start;
-  reg     [          POS_W-1:0] mark_ends;
-  reg                           mark_on_end;
-  reg     [        MARKERS-1:0] mark_fit;
-  reg     [   MARKERS*MK_W-1:0] mark_word;
-  reg     [          POS_W-1:0] slot_position;
-  reg     [          LEN_W-1:0] slot_length;
-  reg                           slot_keep;
-  integer                       i;
-  integer                       p;
-  integer                       k;
-  integer                       j;
-  integer                       m;
+  wire carry_open = carry_in[C_OPEN];
+  wire [SEC_W-1:0] carry_section = carry_in[C_SECTION+:SEC_W];
+  wire carry_image = carry_in[C_IMAGE];
+  wire carry_no_dict = carry_in[C_NO_DICT];
+  wire [LEN_W-1:0] carry_length = carry_in[C_LENGTH+:LEN_W];
+  wire carry_chain = carry_in[C_CHAIN];
+  wire [SEC_W-1:0] carry_last = carry_in[C_LAST+:SEC_W];
+  // Bits 7:5 of an option word are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [OPT_W-1:0] carry_option = carry_image ? cfg_bigram[OPT_W+:OPT_W] : cfg_bigram[0+:OPT_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg continues;
+  reg [BYTES-1:0] starts;
+  reg end_zero;
+  reg listed_zero;
+  reg [LEN_W:0] run_sum;
+  reg [LEN_W-1:0] run_length;
+  reg run_keep;
+  reg run_able;
+  reg keep_zero;
+  reg able_zero;
+  reg reserve_zero;
+  reg shift_one;
+  reg shift_two;
+  reg [POS_W-1:0] shift;
+  reg pair_zero;
+  reg chain_zero;
+  reg chain_y;
+  reg first_keep;
+  reg first_able;
+  reg pair_first;
+  reg chain_z;
+  reg [CANDIDATES-1:0] pick_valid;
+  reg [CANDIDATES*POS_W-1:0] pick_pos;
+  reg [CANDIDATES*LEN_W-1:0] pick_length;
+  reg [CANDIDATES-1:0] pick_keep;
+  reg [CANDIDATES-1:0] pick_image;
+  reg [CANDIDATES-1:0] pick_no_dict;
+  reg [CANDIDATES-1:0] pick_first;
+  reg [CANDIDATES-1:0] pick_bigram;
+  reg [CANDIDATES-1:0] pick_zero;
+  reg [CANDIDATES-1:0] pick_able;
+  reg [CANDIDATES-1:0] pick_chain_a;
+  reg [CANDIDATES-1:0] pick_chain_b;
+  reg token_hit;
+  reg bigram_hit;
+  reg hit;
+  reg [POS_W-1:0] cut;
+  reg [`TJW_DATA_W-1:0] shifted_data;
+  reg [BYTES-1:0] shifted_member;
+  reg [BYTES-1:0] shifted_start;
+  reg [POS_W-1:0] mark_ends;
+  reg mark_on_end;
+  reg [MARKERS-1:0] mark_fit;
+  reg [MARKERS*MK_W-1:0] mark_word;
+  reg [POS_W-1:0] slot_position;
+  reg [LEN_W-1:0] slot_length;
+  reg slot_keep;
+  integer i;
+  integer p;
+  integer k;
+  integer j;
+  integer m;
 
   // Byte 0 against the carried token
   always @* begin
@@ -135,76 +197,123 @@ module tjw_tokenizer_ends #(
     listed_zero = end_zero && masked_in(carry_section, cfg_section_mask);
   end
 
-  // Length of the carried token where it stops
+  // Length of the carried token where it stops. The keep and pair flags
+  // compare the carried length against thresholds less the run, worked out a
+  // stage ahead, rather than waiting for the sum.
   always @* begin
     run_sum = {1'b0, carry_length} + {{(LEN_W + 1 - POS_W) {1'b0}}, in_run};
     run_length = run_sum[LEN_W] ? {LEN_W{1'b1}} : run_sum[LEN_W-1:0];
-    run_keep = (run_length >= cfg_min_len);
+    run_keep = (carry_length >= in_keep_need);
+    run_able = (carry_length >= in_pair_need) && in_first_bigram;
   end
 
-  // Output piece q lists ends 16q to 16q + 15, and candidate k holds the inner
-  // end numbered 16q + k - 1. In piece 0, candidate 0 is the end at position 0.
-  // There are at most 33 ends, so three pieces. The upper bits of an end's
-  // number are matched against the piece a cycle ahead, and here only the low
-  // four bits against the constant of each candidate.
+  // Carried token as the end at position 0, with its bigram slot when it can pair
   always @* begin
-    pick_valid   = {(SLOTS + 1) {1'b0}};
-    pick_pos     = {((SLOTS + 1) * POS_W) {1'b0}};
-    cut_shifted  = {POS_W{1'b0}};
-    cut_plain    = {POS_W{1'b0}};
-    pick_length  = {((SLOTS + 1) * LEN_W) {1'b0}};
-    pick_keep    = {(SLOTS + 1) {1'b0}};
-    pick_image   = {(SLOTS + 1) {1'b0}};
-    pick_no_dict = {(SLOTS + 1) {1'b0}};
-    pick_first   = {(SLOTS + 1) {1'b0}};
-    pick_span    = {POS_W{1'b0}};
-    for (k = 0; k <= SLOTS; k = k + 1) begin
+    keep_zero = (carry_length >= cfg_min_len);
+    able_zero = keep_zero && (carry_length >= `TJW_BIGRAM_MIN_FLOOR) &&
+        (carry_length >= {{(LEN_W - `TJW_BIGRAM_MIN_LEN_W) {1'b0}}, carry_option[`TJW_BIGRAM_MIN_LEN]}) &&
+        bigram_in(carry_section, carry_option[`TJW_BIGRAM_MASK]) && !carry_no_dict;
+    reserve_zero = listed_zero && able_zero;
+    shift_two = reserve_zero;
+    shift_one = listed_zero && !reserve_zero;
+    shift = {{(POS_W - 2) {1'b0}}, shift_two, shift_one};
+  end
+
+  // Chain state: through the end at position 0 and into byte 0 (y), then past
+  // the end of the first run's token (z), whose keep flag needs the carry
+  always @* begin
+    pair_zero = able_zero && carry_chain;
+    chain_zero = (listed_zero && keep_zero) ? able_zero : carry_chain;
+    chain_y    = chain_zero && ((in_count == 0) ||
+        (in_byte_zero && (carry_last == in_section[0+:SEC_W])));
+    first_keep = continues ? run_keep : in_first_keep;
+    first_able = continues ? run_able : in_first_able;
+    pair_first = first_able && chain_y;
+    chain_z = (in_first_end && first_keep) ? first_able : chain_y;
+  end
+
+  // Candidate k holds slot 16q + k - 2 of the inner ends' slots, where a
+  // reserved end has its token slot and then its bigram slot. In piece 0,
+  // candidates 0 and 1 are the slots of the end at position 0 instead. There
+  // are at most 35 slots, so three pieces. The upper bits of a slot number are
+  // matched against the piece a cycle ahead, and here only the low four bits
+  // against the constant of each candidate.
+  always @* begin
+    pick_valid   = {CANDIDATES{1'b0}};
+    pick_pos     = {(CANDIDATES * POS_W) {1'b0}};
+    pick_length  = {(CANDIDATES * LEN_W) {1'b0}};
+    pick_keep    = {CANDIDATES{1'b0}};
+    pick_image   = {CANDIDATES{1'b0}};
+    pick_no_dict = {CANDIDATES{1'b0}};
+    pick_first   = {CANDIDATES{1'b0}};
+    pick_bigram  = {CANDIDATES{1'b0}};
+    pick_zero    = {CANDIDATES{1'b0}};
+    pick_able    = {CANDIDATES{1'b0}};
+    pick_chain_a = {CANDIDATES{1'b0}};
+    pick_chain_b = {CANDIDATES{1'b0}};
+    for (k = 0; k < CANDIDATES; k = k + 1) begin
       for (p = 1; p <= BYTES; p = p + 1) begin
-        if (in_listed[p] && (k == 0 ? in_piece_before[p] : in_piece_now[p]) &&
-            (in_prefix[p*POS_W+:4] == k[3:0] - 1'b1)) begin
-          pick_valid[k]            = 1'b1;
-          pick_pos[k*POS_W+:POS_W] = p[POS_W-1:0];
-          if (k == SLOTS - 1) begin
-            cut_shifted = p[POS_W-1:0];
-          end
-          if (k == SLOTS) begin
-            cut_plain = p[POS_W-1:0];
-          end
-          pick_span                   = in_span[(p-1)*POS_W+:POS_W];
-          pick_length[k*LEN_W+:LEN_W] = {{(LEN_W - POS_W) {1'b0}}, pick_span};
-          pick_keep[k]                = in_span_keep[p-1];
-          pick_first[k]               = in_first_run[p-1];
-          pick_image[k]               = in_image[p-1];
-          pick_no_dict[k]             = in_no_dict[p-1];
-        end
+        token_hit = in_listed[p] && (k < 2 ? in_piece_before[p] : in_piece_now[p]) &&
+            (in_prefix[p*POS_W+:4] == k[3:0] - 4'd2);
+        bigram_hit = in_reserve[p] && (k < 3 ? in_piece_before[p] : in_piece_now[p]) &&
+            (in_prefix[p*POS_W+:4] == k[3:0] - 4'd3);
+        hit = token_hit || bigram_hit;
+        pick_valid[k] = pick_valid[k] || hit;
+        pick_pos[k*POS_W+:POS_W] = pick_pos[k*POS_W+:POS_W] | ({POS_W{hit}} & p[POS_W-1:0]);
+        pick_length[k*LEN_W+:LEN_W] = pick_length[k*LEN_W+:LEN_W] |
+            ({LEN_W{token_hit}} & {{(LEN_W - POS_W) {1'b0}}, in_span[(p-1)*POS_W+:POS_W]});
+        pick_keep[k] = pick_keep[k] || (token_hit && in_span_keep[p-1]);
+        pick_image[k] = pick_image[k] || (hit && in_image[p-1]);
+        pick_no_dict[k] = pick_no_dict[k] || (hit && in_no_dict[p-1]);
+        pick_first[k] = pick_first[k] || (hit && in_first_run[p-1]);
+        pick_bigram[k] = pick_bigram[k] || bigram_hit;
+        pick_able[k] = pick_able[k] || (bigram_hit && in_able[p]);
+        pick_chain_a[k] = pick_chain_a[k] || (bigram_hit && in_chain_a[p]);
+        pick_chain_b[k] = pick_chain_b[k] || (bigram_hit && in_chain_b[p]);
       end
     end
     if (piece[0]) begin
-      pick_valid[0]         = 1'b1;
-      pick_pos[0+:POS_W]    = {POS_W{1'b0}};
-      pick_length[0+:LEN_W] = carry_length;
-      pick_keep[0]          = (carry_length >= cfg_min_len);
-      pick_first[0]         = 1'b0;
-      pick_image[0]         = carry_in[C_IMAGE];
-      pick_no_dict[0]       = carry_in[C_NO_DICT];
+      for (k = 0; k < 2; k = k + 1) begin
+        pick_valid[k]               = 1'b1;
+        pick_pos[k*POS_W+:POS_W]    = {POS_W{1'b0}};
+        pick_image[k]               = carry_image;
+        pick_no_dict[k]             = carry_no_dict;
+        pick_first[k]               = 1'b0;
+        pick_able[k]                = 1'b0;
+        pick_chain_a[k]             = 1'b0;
+        pick_chain_b[k]             = 1'b0;
+        pick_bigram[k]              = (k == 1) && reserve_zero;
+        pick_zero[k]                = (k == 1) && reserve_zero;
+        pick_length[k*LEN_W+:LEN_W] = pick_bigram[k] ? {LEN_W{1'b0}} : carry_length;
+        pick_keep[k]                = !pick_bigram[k] && keep_zero;
+      end
     end
   end
 
-  wire [POS_W-1:0] total = in_prefix[(BYTES+1)*POS_W+:POS_W] + {{(POS_W - 1) {1'b0}}, listed_zero};
+  wire [POS_W-1:0] total = in_prefix[(BYTES+1)*POS_W+:POS_W] + shift;
   assign more = (piece[0] && (total > SLOTS[POS_W-1:0])) ||
       (piece[1] && (total > 2 * SLOTS[POS_W-1:0]));
   wire [POS_W-1:0] ends_done = piece[1] ? SLOTS[POS_W-1:0] :
                                piece[2] ? 2 * SLOTS[POS_W-1:0] : {POS_W{1'b0}};
 
-  // End slots of this output beat, shifted by one when the end at position 0 is listed
+  // Slots of this output beat, shifted by the slots of the end at position 0
   always @* begin
     out_end_valid = {SLOTS{1'b0}};
     out_end       = {(SLOTS * TE_W) {1'b0}};
     cut           = in_count;
     for (j = 0; j < SLOTS; j = j + 1) begin
-      k = listed_zero ? j : j + 1;
+      k = shift_two ? j : shift_one ? j + 1 : j + 2;
       slot_position = pick_pos[k*POS_W+:POS_W] - skip;
-      if (pick_first[k] && continues) begin
+      if (pick_bigram[k]) begin
+        slot_length = {LEN_W{1'b0}};
+        if (pick_zero[k]) begin
+          slot_keep = pair_zero;
+        end else if (pick_first[k]) begin
+          slot_keep = pair_first;
+        end else begin
+          slot_keep = pick_able[k] && (pick_chain_a[k] || (pick_chain_b[k] && chain_z));
+        end
+      end else if (pick_first[k] && continues) begin
         slot_length = run_length;
         slot_keep   = run_keep;
       end else begin
@@ -218,29 +327,33 @@ module tjw_tokenizer_ends #(
         out_end[j*TE_W+`TJW_TE_KEEP]    = slot_keep;
         out_end[j*TE_W+`TJW_TE_IMAGE]   = pick_image[k];
         out_end[j*TE_W+`TJW_TE_NO_DICT] = pick_no_dict[k];
+        out_end[j*TE_W+`TJW_TE_BIGRAM]  = pick_bigram[k];
       end
     end
     if (more) begin
-      cut = listed_zero ? cut_shifted : cut_plain;
+      k   = shift_two ? SLOTS - 1 : shift_one ? SLOTS : SLOTS + 1;
+      cut = pick_pos[k*POS_W+:POS_W];
     end
   end
 
   assign next_skip = cut;
 
-  // Bytes of this output beat, shifted down by skip. With more ends to come, a
-  // byte stays in this piece when the ends up to it fit, which we work out for
-  // both values of the late end at position 0 and shift along with the bytes.
-  localparam LANE_W = 13;
+  // Bytes of this output beat, shifted down by skip. With more slots to come,
+  // a byte stays in this piece when the slots up to it fit, which we work out
+  // for each shift of the late end at position 0 and shift along with the bytes.
+  localparam LANE_W = 14;
   reg [BYTES*LANE_W-1:0] lane;
   reg [       POS_W-1:0] fit_limit;
   reg [       BYTES-1:0] shifted_by_count;
   reg [       BYTES-1:0] shifted_fit;
-  reg [       BYTES-1:0] shifted_fit_shifted;
+  reg [       BYTES-1:0] shifted_fit_one;
+  reg [       BYTES-1:0] shifted_fit_two;
 
   always @* begin
     fit_limit = piece[0] ? SLOTS[POS_W-1:0] - 1'b1 : 2 * SLOTS[POS_W-1:0] - 1'b1;
     for (i = 0; i < BYTES; i = i + 1) begin
       lane[i*LANE_W+:LANE_W] = {
+        in_prefix[(i+1)*POS_W+:POS_W] < fit_limit - 1'b1,
         in_prefix[(i+1)*POS_W+:POS_W] < fit_limit,
         in_prefix[(i+1)*POS_W+:POS_W] <= fit_limit,
         i < in_count,
@@ -258,12 +371,13 @@ module tjw_tokenizer_ends #(
       lane = {(BYTES * LANE_W) {1'b0}};
     end
     for (i = 0; i < BYTES; i = i + 1) begin
-      shifted_data[i*8+:8]   = lane[i*LANE_W+:8];
-      shifted_member[i]      = lane[i*LANE_W+8];
-      shifted_start[i]       = lane[i*LANE_W+9];
-      shifted_by_count[i]    = lane[i*LANE_W+10];
-      shifted_fit[i]         = lane[i*LANE_W+11];
-      shifted_fit_shifted[i] = lane[i*LANE_W+12];
+      shifted_data[i*8+:8] = lane[i*LANE_W+:8];
+      shifted_member[i]    = lane[i*LANE_W+8];
+      shifted_start[i]     = lane[i*LANE_W+9];
+      shifted_by_count[i]  = lane[i*LANE_W+10];
+      shifted_fit[i]       = lane[i*LANE_W+11];
+      shifted_fit_one[i]   = lane[i*LANE_W+12];
+      shifted_fit_two[i]   = lane[i*LANE_W+13];
     end
   end
 
@@ -271,8 +385,10 @@ module tjw_tokenizer_ends #(
   always @* begin
     if (!more) begin
       out_keep = shifted_by_count;
-    end else if (listed_zero) begin
-      out_keep = shifted_fit_shifted;
+    end else if (shift_two) begin
+      out_keep = shifted_fit_two;
+    end else if (shift_one) begin
+      out_keep = shifted_fit_one;
     end else begin
       out_keep = shifted_fit;
     end
@@ -283,13 +399,13 @@ module tjw_tokenizer_ends #(
     out_start  = shifted_start & out_keep;
   end
 
-  // Markers of this output beat, placed after the ends before them. A marker
-  // belongs to this piece when the ends up to its position fit in it. Marker
+  // Markers of this output beat, placed after the slots before them. A marker
+  // belongs to this piece when the slots up to its position fit in it. Marker
   // positions are sorted, so the markers of a piece are a run starting after
   // those already sent, and the late fit only gates a fixed selection.
   always @* begin
     for (m = 0; m < MARKERS; m = m + 1) begin
-      mark_ends = in_mark_count[m*POS_W+:POS_W] + {{(POS_W - 1) {1'b0}}, listed_zero};
+      mark_ends = in_mark_count[m*POS_W+:POS_W] + shift;
       if (in_mark[m*MK_W+:POS_W] == 0) begin
         mark_on_end = listed_zero;
       end else begin
@@ -317,7 +433,7 @@ module tjw_tokenizer_ends #(
     end
   end
 
-  // Token left open at the end of the beat
+  // Token left open at the end of the beat, the chain and the last byte's section
   always @* begin
     carry_out = {CARRY_W{1'b0}};
     if (in_count == 0) begin
@@ -335,6 +451,8 @@ module tjw_tokenizer_ends #(
         carry_out[C_LENGTH+:LEN_W] = {{(LEN_W - POS_W) {1'b0}}, in_tail_span};
       end
     end
+    carry_out[C_CHAIN] = (in_chain_all[1] || (in_chain_all[0] && chain_z)) && !in_boundary;
+    carry_out[C_LAST+:SEC_W] = (in_count == 0) ? carry_last : in_last_section;
   end
 
 endmodule
