@@ -17,7 +17,8 @@ MARKERS = 4
 MK_W = 34
 # Check bit of a marker word, the marker without its position
 CHECK = 1 << 27
-TE_W = 25
+TE_W = 26
+BIGRAM = 1 << 25
 SEC_W = 3
 DELIM_W = 5
 TOKEN_SECTIONS = (LINE, URI, QUERY, HDR, BODY)
@@ -39,34 +40,82 @@ class End:
 
 
 @dataclass(frozen=True)
+class Bigram:
+    """A bigram slot, at the offset of its token B."""
+    offset: int
+    image: int
+    no_dict: int
+    keep: bool
+
+
+@dataclass(frozen=True)
 class Mark:
     word: int
 
 
+def option_word(mask, min_len):
+    return mask | min_len << 8
+
+
 class TokenModel(Model):
-    """The model's tokenizer on normalized bytes, noting the place of every token end."""
+    """The model's tokenizer on normalized bytes, noting the place of every token end, with
+    the bigram rule of the interface written out here: the last kept token of a flow is held
+    as a pair candidate until a request end, a SEP byte, a change of section between two
+    bytes or the flow's start drops it."""
 
     def __init__(self):
         super().__init__()
         self.events = []
         self.offset = 0
         self.kept = False
+        self.options = [0, 0]
 
     def _score(self, request, token):
         self.kept = True
+
+    def pairable(self, request, section, length):
+        option = self.options[request.image]
+        floor = max(2, option >> 8 & 0xFF)
+        return bool(option >> MASK_BIT[section] & 1) and length >= floor and not request.no_dict
+
+    @staticmethod
+    def drop_chain(state):
+        state.candidate = None
+
+    def start_flow(self, state):
+        state.fresh()
+        self.drop_chain(state)
+        state.last_section = None
 
     def _token_end(self, state):
         if not state.token:
             return
         request = state.request
+        section = state.token_section
         length = min(len(state.token), COUNT_MAX)
         self.kept = False
         super()._token_end(state)
         self.events.append(End(self.offset, length, self.kept, request.image, int(request.no_dict)))
+        if not self.kept:
+            return
+        candidate = getattr(state, "candidate", None)
+        if self.pairable(request, section, length):
+            if candidate is not None and candidate == (section, request):
+                self.events.append(Bigram(self.offset, request.image, int(request.no_dict), True))
+            state.candidate = (section, request)
+        else:
+            state.candidate = None
+
+    def request_end(self, state):
+        self._token_end(state)
+        self.drop_chain(state)
 
     def byte(self, state, value, section):
         """Feeds one byte and returns whether it became a token byte and a token start."""
         self._token_byte(state, value, section)
+        if section == SEP or section != getattr(state, "last_section", None):
+            self.drop_chain(state)
+        state.last_section = section
         taken = bool(state.token)
         return taken, taken and len(state.token) == 1
 
@@ -260,6 +309,10 @@ class Bench:
         self.beats_out = 0
         self.slow = 0
         self.most_ends = 0
+        self.slot_counts = set()
+        self.spills = 0
+        self.pairs = 0
+        self.slot_fifteen_token = False
 
     async def start(self):
         self.dut.clk.value = 0
@@ -288,14 +341,16 @@ class Bench:
         self.model.flows = {}
         await Timer(1, "ps")
 
-    def configure(self, table, mask, min_len):
+    def configure(self, table, mask, min_len, options=(0, 0)):
         """Only between runs, while the tokenizer is empty."""
         self.model.delim_class = list(table)
         self.model.section_mask = mask
         self.model.min_token_len = min_len
+        self.model.options = list(options)
         self.dut.cfg_delim.value = sum(value << (DELIM_W * b) for b, value in enumerate(table))
         self.dut.cfg_section_mask.value = mask
         self.dut.cfg_min_len.value = min_len
+        self.dut.cfg_bigram.value = options[0] | options[1] << 16
 
     # Expected side
 
@@ -304,7 +359,7 @@ class Bench:
         model = self.model
         state = model._flow(flow)
         if init:
-            state.fresh()
+            model.start_flow(state)
         events = self.expected_events.setdefault(flow, [])
         expected_bytes = self.expected_bytes.setdefault(flow, [])
         model.events = events
@@ -317,7 +372,7 @@ class Bench:
                     if position == lane:
                         model.offset = base + lane
                         if not is_check(word):
-                            model._token_end(state)
+                            model.request_end(state)
                         events.append(Mark(word))
                 if lane < len(lanes):
                     value, section, request = lanes[lane]
@@ -332,7 +387,7 @@ class Bench:
                                           init and number == 0, close and number == len(beats) - 1))
         if close:
             model.offset = base
-            model._token_end(state)
+            model.request_end(state)
         self.in_offset[flow] = base
         self.segments.append((flow, int(init), int(close), total))
 
@@ -408,8 +463,23 @@ class Bench:
         for slot in range(TOKEN_ENDS):
             if beat["end_valid"] >> slot & 1:
                 word = beat["end"] >> (TE_W * slot) & ((1 << TE_W) - 1)
-                ends.append(End(base + (word & 0x3F), word >> 6 & 0xFFFF, bool(word >> 22 & 1),
-                                word >> 23 & 1, word >> 24 & 1))
+                if word & BIGRAM:
+                    if word >> 6 & 0xFFFF:
+                        self.error(f"flow {flow:#x}: bigram slot {slot} with a length")
+                    if not any(self.model.options):
+                        self.error(f"flow {flow:#x}: bigram slot {slot} with bigrams off")
+                    if slot == 0 and (beat["first"] or not self.slot_fifteen_token):
+                        self.error(f"flow {flow:#x}: bigram in slot 0 without a token in slot "
+                                   f"15 of the piece before")
+                    ends.append(Bigram(base + (word & 0x3F), word >> 23 & 1, word >> 24 & 1,
+                                       bool(word >> 22 & 1)))
+                    self.pairs += ends[-1].keep
+                    self.spills += slot == 0
+                else:
+                    ends.append(End(base + (word & 0x3F), word >> 6 & 0xFFFF,
+                                    bool(word >> 22 & 1), word >> 23 & 1, word >> 24 & 1))
+        self.slot_fifteen_token = len(ends) == TOKEN_ENDS and isinstance(ends[-1], End)
+        self.slot_counts.add(len(ends))
         marks = []
         for slot in range(MARKERS):
             if beat["mark_valid"] >> slot & 1:
@@ -451,9 +521,21 @@ class Bench:
             self.error(f"{len(self.segments)} segments never came out")
 
     def compare_events(self, flow):
-        """Ends of tokens that are not kept may be left out; all else must match in order."""
+        """Ends of tokens that are not kept may be left out, and so may bigram slots whose pair
+        did not form, each right after its token; all else must match in order."""
         want = self.expected_events.get(flow, [])
-        seen = self.seen_events.get(flow, [])
+        seen = []
+        for number, event in enumerate(self.seen_events.get(flow, [])):
+            if isinstance(event, Bigram):
+                token = seen[-1] if seen else None
+                if not (isinstance(token, End) and
+                        (token.offset, token.image, token.no_dict) ==
+                        (event.offset, event.image, event.no_dict) and
+                        (token.keep or not event.keep)):
+                    self.error(f"flow {flow:#x} event {number}: {event} after {token}")
+                    return
+            seen.append(event)
+        seen = [e for e in seen if not (isinstance(e, Bigram) and not e.keep)]
         index = 0
         for number, event in enumerate(seen):
             while index < len(want) and isinstance(want[index], End) and not want[index].keep \
@@ -855,3 +937,179 @@ async def test_token_open_across_check(dut):
                 bench.add(flow, next_beats(rng, source, follow, section))
         await bench.run(*rates)
     dut._log.info(f"{bench.beats_in} beats in, {bench.beats_out} out, {bench.slow} slow cycles")
+
+
+# Term bigrams
+
+def phrase_items(rng, count, sections=TOKEN_SECTIONS, short_rate=0.1, sep_rate=0.05,
+                 change_rate=0.1, lengths=(2, 2, 3, 4, 6, 9)):
+    """Words of one section joined by single delimiters, with some one-byte words, SEP bytes
+    and changes of section between them."""
+    items = []
+    section = rng.choice(sections)
+    while len(items) < count:
+        if rng.random() < change_rate:
+            section = rng.choice(sections)
+        length = 1 if rng.random() < short_rate else rng.choice(lengths)
+        items += [(token_value(rng), section) for _ in range(length)]
+        roll = rng.random()
+        if roll < sep_rate:
+            items.append((0x20, SEP))
+        elif roll < sep_rate + change_rate / 2:
+            # Straight into the next word in another section
+            section = rng.choice([s for s in sections if s != section] or sections)
+        else:
+            items.append((rng.choice(DELIM_VALUES), section))
+    return items[:count]
+
+
+def phrase_stream(rng, requests, sections=TOKEN_SECTIONS, max_length=120, **kinds):
+    items = []
+    ends = []
+    for _ in range(requests):
+        length = rng.choice([0, 3, rng.randint(1, 30), rng.randint(1, max_length)])
+        items += phrase_items(rng, length, sections, **kinds)
+        ends.append(len(items))
+    return items, ends
+
+
+def random_options(rng):
+    """Option words of both images: section masks and minimum lengths around the floor of 2."""
+    def one():
+        mask = rng.choice([0x1F, 0x14, 0x04, 0x0A, 0x00, rng.getrandbits(5)])
+        min_len = rng.choice([0, 1, 2, 3, 4, 7, rng.randrange(256)])
+        return option_word(mask, min_len) | rng.getrandbits(3) << 5
+    return one(), one()
+
+
+def queue_phrases(bench, flows, requests, close_rate=0.2, max_beats=4, check_rate=0.4,
+                  **kinds):
+    """Phrase streams of several flows, interleaved by segment, some closed and reopened."""
+    rng = bench.rng
+    pending = {}
+    for flow in flows:
+        source = Source(rng)
+        items, ends = phrase_stream(rng, requests, **kinds)
+        close = rng.random() < close_rate and bool(ends)
+        if close and rng.random() < 0.5:
+            ends.pop()
+        segments = segments_of(rng, cut_beats(rng, source, items, ends), max_beats)
+        pending[flow] = (source, segments, close)
+    while pending:
+        flow = rng.choice(sorted(pending))
+        source, segments, close = pending[flow]
+        if not segments:
+            del pending[flow]
+            continue
+        segment = segments.pop(0)
+        final = not segments
+        if final:
+            del pending[flow]
+        if not (final and close) and rng.random() < check_rate:
+            add_check(segment)
+        bench.add(flow, segment, init=not source.started, close=final and close)
+        source.started = True
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_bigram_pairs(dut):
+    """Pairs within beats, across beats, across segments with other flows between and across
+    checks, broken by SEP, section changes, request ends, short kept tokens and init, under
+    minimum lengths 0, 1, 2 and more, with NO_DICT requests."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 20)
+    rng = bench.rng
+    settings = [
+        (0x1F, 1, (option_word(0x1F, 0), option_word(0x1F, 1))),
+        (0x1F, 1, (option_word(0x1F, 2), option_word(0x14, 2))),
+        (0x1F, 1, (option_word(0x14, 2), option_word(0x00, 0))),
+        (0x1F, 2, (option_word(0x1F, 3), option_word(0x1F, 0))),
+        (0x1B, 1, (option_word(0x1F, 1), option_word(0x0B, 4))),
+        (0x1F, 3, (option_word(0x1F, 2), option_word(0x1F, 2))),
+    ]
+    for number, (mask, min_len, options) in enumerate(settings * 2):
+        bench.configure(list(DEFAULT_DELIM_CLASS), mask, min_len, options)
+        queue_phrases(bench, flow_ids(rng, 4), 10, check_rate=0.5)
+        await bench.run(*((1.0, 1.0), (0.85, 0.8), (1.0, 0.4), (0.5, 1.0))[number % 4])
+    assert bench.pairs > 0, "no pair formed"
+    dut._log.info(f"{bench.pairs} pairs, {bench.spills} spilled bigram slots, "
+                  f"{bench.slow} slow cycles")
+
+
+def slot_beat(rng, source, style, check):
+    """A 32-byte beat of words built to need about 16, 17 to 32 or more than 32 slots, with
+    request ends among them and a check after them when asked."""
+    if style == "two_sections":
+        # Two-byte words, each in the other section, so every end reserves a slot
+        sections = rng.sample([QUERY, BODY, HDR], 2)
+        items = []
+        for word in range(BEAT_BYTES // 2):
+            items += [(token_value(rng), sections[word % 2])] * 2
+    elif style == "delimited":
+        items = []
+        section = rng.choice(TOKEN_SECTIONS)
+        while len(items) < BEAT_BYTES:
+            items += [(token_value(rng), section) for _ in range(rng.choice([2, 2, 3]))]
+            items.append((rng.choice(DELIM_VALUES), section))
+        items = items[:BEAT_BYTES]
+    else:
+        items = phrase_items(rng, BEAT_BYTES, short_rate=0.3, lengths=(2, 2, 3))
+    marks = sorted(rng.sample(range(1, BEAT_BYTES + 1), rng.choice([0, 0, 1, 2, 3])))
+    return make_beat(source, items, marks, check=check and len(marks) < MARKERS)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_bigram_slot_counts(dut):
+    """Beats of exactly 16 slots and of 17 to more than 32, with request ends and checks among
+    the slots, a token in slot 15 whose bigram goes to the next piece, and a carried token
+    ending at position 0 with its bigram."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 21)
+    rng = bench.rng
+    flows = flow_ids(rng, 3)
+    sources = {flow: Source(rng) for flow in flows}
+    for _ in range(8):
+        options = (option_word(0x1F, rng.choice([0, 1, 2])),
+                   option_word(rng.choice([0x1F, 0x14]), rng.choice([0, 2, 3])))
+        bench.configure(list(DEFAULT_DELIM_CLASS), 0x1F, 1, options)
+        for _ in range(40):
+            flow = rng.choice(flows)
+            source = sources[flow]
+            beats = []
+            if rng.random() < 0.6:
+                # A lead beat that leaves a word open, so position 0 may end it
+                lead = phrase_items(rng, rng.randint(1, BEAT_BYTES - 2), lengths=(2, 3, 5))
+                lead += [(token_value(rng), lead[-1][1])] * 2
+                beats.append(make_beat(source, lead, []))
+            count = rng.randint(1, 3)
+            for number in range(count):
+                style = rng.choice(["two_sections", "delimited", "phrases"])
+                check = number == count - 1 and rng.random() < 0.3
+                beats.append(slot_beat(rng, source, style, check))
+            bench.add(flow, beats, init=not source.started)
+            source.started = True
+        await bench.run(rng.choice([0.9, 1.0]), rng.choice([0.5, 0.8, 1.0]))
+    assert TOKEN_ENDS in bench.slot_counts, "no beat of 16 slots"
+    assert bench.spills > 0, "no bigram slot spilled into the next piece"
+    dut._log.info(f"{bench.pairs} pairs, {bench.spills} spilled, {bench.slow} slow cycles, "
+                  f"slot counts {sorted(bench.slot_counts)}")
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_bigram_random(dut):
+    """Random option words, delimiter tables, section masks and minimum lengths over random
+    streams of interleaved flows with checks, closes and stalls."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 22)
+    rng = bench.rng
+    for round_number in range(16):
+        table = random_delim_table(rng) if round_number % 2 else list(DEFAULT_DELIM_CLASS)
+        mask = rng.choice([0x1F, 0x1F, 0x15, rng.getrandbits(5)])
+        min_len = rng.choice([0, 1, 1, 2, 3, rng.randint(1, 40)])
+        bench.configure(table, mask, min_len, random_options(rng))
+        if round_number % 3 == 0:
+            queue_streams(bench, flow_ids(rng, 4), 12, any_value=round_number % 2 == 1,
+                          check_rate=0.3)
+        else:
+            queue_phrases(bench, flow_ids(rng, 5), 8, short_rate=rng.choice([0.0, 0.2, 0.5]),
+                          sep_rate=rng.choice([0.0, 0.05, 0.2]),
+                          change_rate=rng.choice([0.0, 0.1, 0.3]))
+        await bench.run(rng.choice([0.6, 0.9, 1.0]), rng.choice([0.4, 0.8, 1.0]))
+    dut._log.info(f"{bench.pairs} pairs, {bench.spills} spilled, {bench.slow} slow cycles")
