@@ -172,6 +172,7 @@ module tjw_tokenizer #(
   reg     [MARKERS*(BYTES+1)-1:0] mark_upto;
   reg                             masked;
   integer                         p;
+  integer                         d;
 
   always @* begin
     mark_at = {(BYTES + 1) {1'b0}};
@@ -226,6 +227,25 @@ module tjw_tokenizer #(
     end
   end
 
+  // Length windows: bit d - 1 of image i's window is set when a token of d
+  // bytes is too short to pair under image i's options. Stage D tests them
+  // against the link flags, which is shallower than comparing the spans. The
+  // keep test takes the minimum length clipped to a beat, a narrower compare.
+  reg [2*BYTES-1:0] window;
+  reg [  POS_W-1:0] short_min_len;
+
+  always @* begin
+    short_min_len = (cfg_min_len > BYTES) ? BYTES + 1 : cfg_min_len[POS_W-1:0];
+    for (m = 0; m < 2; m = m + 1) begin
+      for (i = 0; i < BYTES; i = i + 1) begin
+        window[m*BYTES+i] = (i + 1 < `TJW_BIGRAM_MIN_FLOOR) ||
+            ({{(`TJW_TOKEN_LEN_W - POS_W) {1'b0}}, i[POS_W-1:0] + 1'b1} < cfg_min_len) ||
+            ({{(`TJW_BIGRAM_MIN_LEN_W - POS_W) {1'b0}}, i[POS_W-1:0] + 1'b1} <
+             cfg_bigram[m*OPT_W+8+:`TJW_BIGRAM_MIN_LEN_W]);
+      end
+    end
+  end
+
   // Stage registers
   reg d_valid_reg;
   reg [`TJW_DATA_W-1:0] d_data_reg;
@@ -240,6 +260,9 @@ module tjw_tokenizer #(
   reg [2*OPT_W-1:0] d_bigram_reg;
   reg [BYTES-1:0] d_keep_reg;
   reg [BYTES:0] d_mark_at_reg;
+  reg [`TJW_TOKEN_LEN_W-1:0] d_min_len_reg;
+  reg [2*BYTES-1:0] d_window_reg;
+  reg [POS_W-1:0] d_short_min_len_reg;
   reg [BYTES*SEC_W-1:0] d_section_reg;
   reg [BYTES-1:0] d_image_reg;
   reg [BYTES-1:0] d_no_dict_reg;
@@ -282,7 +305,6 @@ module tjw_tokenizer #(
   reg t_tail_first_run_reg;
   reg [MARKERS-1:0] t_mark_on_end_reg;
   reg [MARKERS*POS_W-1:0] t_mark_count_reg;
-  reg t_below_two_reg;
   reg [2*OPT_W-1:0] t_bigram_reg;
   reg [BYTES:0] t_reserve_reg;
   reg [BYTES:0] t_able_reg;
@@ -294,7 +316,8 @@ module tjw_tokenizer #(
   reg t_first_able_reg;
   reg t_first_bigram_reg;
   reg [`TJW_TOKEN_LEN_W-1:0] t_keep_need_reg;
-  reg [`TJW_TOKEN_LEN_W-1:0] t_pair_need_reg;
+  reg [`TJW_BIGRAM_MIN_LEN_W-1:0] t_floor_need_reg;
+  reg [`TJW_TOKEN_LEN_W-1:0] t_min_len_reg;
   reg t_byte_zero_reg;
   reg [SEC_W-1:0] t_last_section_reg;
   wire [CARRY_W-1:0] carry_in;
@@ -313,8 +336,8 @@ module tjw_tokenizer #(
   wire more;
   wire t_done = t_fire && !more;
   wire t_free = !t_valid_reg || t_done;
-  reg t_last_piece_reg;
-  wire d_move = d_valid_reg && (!t_valid_reg || (out_free && t_last_piece_reg));
+  wire t_last_piece;
+  wire d_move = d_valid_reg && (!t_valid_reg || (out_free && t_last_piece));
   wire d_free = !d_valid_reg || d_move;
   wire lookup_ready;
 
@@ -362,47 +385,30 @@ module tjw_tokenizer #(
 
   always @(posedge clk) begin
     if (d_load) begin
-      d_data_reg       <= in_data;
-      d_count_reg      <= count;
-      d_token_reg      <= token;
-      d_link_reg       <= link;
-      d_boundary_reg   <= boundary;
-      d_end_reg        <= end_inner;
-      d_mark_upto_reg  <= mark_upto;
-      d_mask_reg       <= cfg_section_mask;
-      d_bigram_reg     <= cfg_bigram;
-      d_keep_reg       <= in_keep;
-      d_mark_at_reg    <= mark_at;
-      d_section_reg    <= in_section;
-      d_image_reg      <= in_image;
-      d_no_dict_reg    <= in_no_dict;
-      d_mark_valid_reg <= in_mark_valid;
-      d_mark_reg       <= in_mark;
-      d_flow_reg       <= in_flow;
-      d_first_reg      <= in_first;
-      d_last_reg       <= in_last;
-      d_init_reg       <= in_init;
-      d_close_reg      <= in_close;
-    end
-  end
-
-  // Slots of the listed ends inside the beat and their prefix count. An end
-  // takes two slots when a bigram slot is reserved after it.
-  reg     [(BYTES+2)*POS_W-1:0] prefix_inner;
-  integer                       d;
-
-  always @* begin
-    prefix_inner = {((BYTES + 2) * POS_W) {1'b0}};
-    for (p = 1; p <= BYTES + 1; p = p + 1) begin
-      prefix_inner[p*POS_W+:POS_W] = {
-        {(POS_W - 2) {1'b0}}, reserve[p-1], d_listed_reg[p-1] && !reserve[p-1]
-      };
-    end
-    for (d = 1; d <= BYTES + 1; d = d * 2) begin
-      for (p = BYTES + 1; p >= d; p = p - 1) begin
-        prefix_inner[p*POS_W+:POS_W] = prefix_inner[p*POS_W+:POS_W] +
-            prefix_inner[(p-d)*POS_W+:POS_W];
-      end
+      d_data_reg          <= in_data;
+      d_count_reg         <= count;
+      d_token_reg         <= token;
+      d_link_reg          <= link;
+      d_boundary_reg      <= boundary;
+      d_end_reg           <= end_inner;
+      d_mark_upto_reg     <= mark_upto;
+      d_mask_reg          <= cfg_section_mask;
+      d_bigram_reg        <= cfg_bigram;
+      d_keep_reg          <= in_keep;
+      d_mark_at_reg       <= mark_at;
+      d_min_len_reg       <= cfg_min_len;
+      d_window_reg        <= window;
+      d_short_min_len_reg <= short_min_len;
+      d_section_reg       <= in_section;
+      d_image_reg         <= in_image;
+      d_no_dict_reg       <= in_no_dict;
+      d_mark_valid_reg    <= in_mark_valid;
+      d_mark_reg          <= in_mark;
+      d_flow_reg          <= in_flow;
+      d_first_reg         <= in_first;
+      d_last_reg          <= in_last;
+      d_init_reg          <= in_init;
+      d_close_reg         <= in_close;
     end
   end
 
@@ -441,7 +447,7 @@ module tjw_tokenizer #(
     end
     for (i = 0; i < BYTES; i = i + 1) begin
       span[i*POS_W+:POS_W] = i[POS_W-1:0] + 1'b1 - last_index[i*POS_W+:POS_W];
-      span_keep[i] = ({{(`TJW_TOKEN_LEN_W - POS_W) {1'b0}}, span[i*POS_W+:POS_W]} >= cfg_min_len);
+      span_keep[i] = (span[i*POS_W+:POS_W] >= d_short_min_len_reg);
       first_run[i] = !last_valid[i] || (last_index[i*POS_W+:POS_W] == 0);
     end
     tail_open      = 1'b0;
@@ -476,28 +482,29 @@ module tjw_tokenizer #(
   // waits for the carried length.
   // Bits 7:5 of an option word are not used
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [           OPT_W-1:0] option;
+  reg [                OPT_W-1:0] option;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg                        mask_in;
-  reg                        long_enough;
-  reg                        kept_later;
-  reg                        joined;
-  reg [             BYTES:0] able;
-  reg [             BYTES:0] reserve;
-  reg [             BYTES:0] scan_a;
-  reg [             BYTES:0] scan_b;
-  reg [             BYTES:0] chain_a;
-  reg [             BYTES:0] chain_b;
-  reg                        first_end;
-  reg                        first_keep;
-  reg                        first_able;
-  reg                        first_bigram;
-  reg [`TJW_TOKEN_LEN_W-1:0] pair_floor;
-  reg [`TJW_TOKEN_LEN_W-1:0] keep_need;
-  reg [`TJW_TOKEN_LEN_W-1:0] pair_need;
-  reg [`TJW_TOKEN_LEN_W-1:0] run_wide;
-  reg                        byte_zero;
-  reg [           SEC_W-1:0] last_section;
+  reg                             mask_in;
+  reg                             long_enough;
+  reg                             kept_later;
+  reg                             joined;
+  reg [                  BYTES:0] able;
+  reg [                  BYTES:0] reserve;
+  reg [                  BYTES:0] scan_a;
+  reg [                  BYTES:0] scan_b;
+  reg [                  BYTES:0] chain_a;
+  reg [                  BYTES:0] chain_b;
+  reg                             first_end;
+  reg                             first_keep;
+  reg                             first_able;
+  reg                             first_bigram;
+  reg [                BYTES-1:0] too_short;
+  reg [`TJW_BIGRAM_MIN_LEN_W-1:0] floor;
+  reg [`TJW_BIGRAM_MIN_LEN_W-1:0] floor_need;
+  reg [     `TJW_TOKEN_LEN_W-1:0] keep_need;
+  reg [     `TJW_TOKEN_LEN_W-1:0] run_wide;
+  reg                             byte_zero;
+  reg [                SEC_W-1:0] last_section;
 
   always @* begin
     able       = {(BYTES + 1) {1'b0}};
@@ -511,8 +518,11 @@ module tjw_tokenizer #(
       option = d_image_reg[p-1] ? d_bigram_reg[OPT_W+:OPT_W] : d_bigram_reg[0+:OPT_W];
       mask_in = bigram_in(d_section_reg[(p-1)*SEC_W+:SEC_W], option[`TJW_BIGRAM_MASK]) &&
           !d_no_dict_reg[p-1];
-      long_enough = span_keep[p-1] && (span[(p-1)*POS_W+:POS_W] >= 2) &&
-          ({2'b00, span[(p-1)*POS_W+:POS_W]} >= option[`TJW_BIGRAM_MIN_LEN]);
+      too_short = d_image_reg[p-1] ? d_window_reg[BYTES+:BYTES] : d_window_reg[0+:BYTES];
+      long_enough = !too_short[p-1];
+      for (d = 1; d < p; d = d + 1) begin
+        long_enough = long_enough && (d_link_reg[p-d] || !too_short[d-1]);
+      end
       able[p] = d_listed_reg[p] && mask_in && long_enough;
       reserve[p] = d_listed_reg[p] && mask_in && (long_enough || (first_run[p-1] && d_link_reg[0]));
       if (d_listed_reg[p] && first_run[p-1]) begin
@@ -544,15 +554,11 @@ module tjw_tokenizer #(
     option = d_image_reg[0] ? d_bigram_reg[OPT_W+:OPT_W] : d_bigram_reg[0+:OPT_W];
     first_bigram = bigram_in(d_section_reg[0+:SEC_W], option[`TJW_BIGRAM_MASK]) &&
         !d_no_dict_reg[0];
-    pair_floor = (option[`TJW_BIGRAM_MIN_LEN] > `TJW_BIGRAM_MIN_FLOOR) ?
-        {{(`TJW_TOKEN_LEN_W - `TJW_BIGRAM_MIN_LEN_W) {1'b0}}, option[`TJW_BIGRAM_MIN_LEN]} :
-        `TJW_BIGRAM_MIN_FLOOR;
-    if (cfg_min_len > pair_floor) begin
-      pair_floor = cfg_min_len;
-    end
+    floor = (option[`TJW_BIGRAM_MIN_LEN] > `TJW_BIGRAM_MIN_FLOOR) ?
+        option[`TJW_BIGRAM_MIN_LEN] : `TJW_BIGRAM_MIN_FLOOR;
+    floor_need = (floor > {2'b00, run}) ? floor - {2'b00, run} : {`TJW_BIGRAM_MIN_LEN_W{1'b0}};
     run_wide = {{(`TJW_TOKEN_LEN_W - POS_W) {1'b0}}, run};
-    keep_need = (cfg_min_len > run_wide) ? cfg_min_len - run_wide : {`TJW_TOKEN_LEN_W{1'b0}};
-    pair_need = (pair_floor > run_wide) ? pair_floor - run_wide : {`TJW_TOKEN_LEN_W{1'b0}};
+    keep_need = (d_min_len_reg > run_wide) ? d_min_len_reg - run_wide : {`TJW_TOKEN_LEN_W{1'b0}};
 
     // Byte 0 against the flow's last byte, and the beat's last byte
     byte_zero = d_keep_reg[0] && !d_mark_at_reg[0] && (d_section_reg[0+:SEC_W] != `TJW_SEC_SEP);
@@ -564,18 +570,30 @@ module tjw_tokenizer #(
     end
   end
 
-  // Ends up to each marker, and whether the beat can need a second or third piece
+  // Slots of the listed ends inside the beat and their prefix count. An end
+  // takes two slots when a bigram slot is reserved after it.
+  reg [(BYTES+2)*POS_W-1:0] prefix_inner;
+
+  always @* begin
+    prefix_inner = {((BYTES + 2) * POS_W) {1'b0}};
+    for (p = 1; p <= BYTES + 1; p = p + 1) begin
+      prefix_inner[p*POS_W+:POS_W] = {
+        {(POS_W - 2) {1'b0}}, reserve[p-1], d_listed_reg[p-1] && !reserve[p-1]
+      };
+    end
+    for (d = 1; d <= BYTES + 1; d = d * 2) begin
+      for (p = BYTES + 1; p >= d; p = p - 1) begin
+        prefix_inner[p*POS_W+:POS_W] = prefix_inner[p*POS_W+:POS_W] +
+            prefix_inner[(p-d)*POS_W+:POS_W];
+      end
+    end
+  end
+
+  // Slots up to each marker, and the slots of the first piece
   reg [MARKERS-1:0] mark_on_end;
   reg [MARKERS*POS_W-1:0] mark_count;
   reg [BYTES:0] first_piece;
   reg [POS_W-1:0] mark_place;
-  reg below_one;
-  reg below_two;
-
-  // The end at position 0 takes up to two slots once either image has bigrams
-  wire [POS_W-1:0] bigrams_on = {
-    {(POS_W - 1) {1'b0}}, |{d_bigram_reg[OPT_W+:5], d_bigram_reg[0+:5]}
-  };
 
   always @* begin
     for (m = 0; m < MARKERS; m = m + 1) begin
@@ -597,8 +615,6 @@ module tjw_tokenizer #(
     for (p = 0; p <= BYTES; p = p + 1) begin
       first_piece[p] = (prefix_inner[p*POS_W+4+:2] == 2'd0);
     end
-    below_one = (prefix_inner[(BYTES+1)*POS_W+:POS_W] < SLOTS[POS_W-1:0] - bigrams_on);
-    below_two = (prefix_inner[(BYTES+1)*POS_W+:POS_W] < 2 * SLOTS[POS_W-1:0] - bigrams_on);
   end
 
   // Stage T: counted beat and the open token it starts from. The slice result
@@ -626,7 +642,6 @@ module tjw_tokenizer #(
       t_run_reg            <= run;
       t_mark_on_end_reg    <= mark_on_end;
       t_mark_count_reg     <= mark_count;
-      t_below_two_reg      <= below_two;
       t_tail_open_reg      <= tail_open;
       t_tail_section_reg   <= tail_section;
       t_tail_image_reg     <= tail_image;
@@ -645,7 +660,8 @@ module tjw_tokenizer #(
       t_first_able_reg     <= first_able;
       t_first_bigram_reg   <= first_bigram;
       t_keep_need_reg      <= keep_need;
-      t_pair_need_reg      <= pair_need;
+      t_floor_need_reg     <= floor_need;
+      t_min_len_reg        <= d_min_len_reg;
       t_byte_zero_reg      <= byte_zero;
       t_last_section_reg   <= last_section;
       t_section_reg        <= d_section_reg;
@@ -703,7 +719,7 @@ module tjw_tokenizer #(
       .in_tail_no_dict (t_tail_no_dict_reg),
       .in_tail_span    (t_tail_span_reg),
       .in_tail_first   (t_tail_first_run_reg),
-      .cfg_min_len     (cfg_min_len),
+      .cfg_min_len     (t_min_len_reg),
       .cfg_bigram      (t_bigram_reg),
       .in_reserve      (t_reserve_reg),
       .in_able         (t_able_reg),
@@ -715,7 +731,7 @@ module tjw_tokenizer #(
       .in_first_able   (t_first_able_reg),
       .in_first_bigram (t_first_bigram_reg),
       .in_keep_need    (t_keep_need_reg),
-      .in_pair_need    (t_pair_need_reg),
+      .in_floor_need   (t_floor_need_reg),
       .in_byte_zero    (t_byte_zero_reg),
       .in_last_section (t_last_section_reg),
       .skip            (skip_reg),
@@ -737,18 +753,19 @@ module tjw_tokenizer #(
       .carry_out       (carry_out)
   );
 
-  // D moves on only when T surely finishes this cycle. The one case this holds
-  // back needlessly, exactly 16 or 32 ends inside the beat with none at position
-  // 0, costs a bubble but keeps the carried token out of the input ready.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      t_last_piece_reg <= 1'b1;
-    end else if (d_move) begin
-      t_last_piece_reg <= below_one;
-    end else if (t_fire && more) begin
-      t_last_piece_reg <= !piece_reg[0] || t_below_two_reg;
-    end
-  end
+  // D moves on only when T surely finishes this cycle, which we judge from the
+  // inner slots alone. The end at position 0 can add up to two slots once
+  // either image has bigrams (one before), so a beat whose inner slots come that
+  // close to 16 or 32 costs a bubble, but the carried token stays out of the
+  // input ready.
+  wire [POS_W-1:0] t_inner_slots = t_prefix_reg[(BYTES+1)*POS_W+:POS_W];
+  wire [POS_W-1:0] t_zero_slots = {
+    {(POS_W - 2) {1'b0}},
+    |{t_bigram_reg[OPT_W+:`TJW_MASK_W], t_bigram_reg[0+:`TJW_MASK_W]},
+    !(|{t_bigram_reg[OPT_W+:`TJW_MASK_W], t_bigram_reg[0+:`TJW_MASK_W]})
+  };
+  assign t_last_piece = piece_reg[0] ? (t_inner_slots + t_zero_slots <= SLOTS[POS_W-1:0]) :
+      piece_reg[1] ? (t_inner_slots + t_zero_slots <= 2 * SLOTS[POS_W-1:0]) : 1'b1;
 
   // Split progress
   always @(posedge clk) begin

@@ -50,7 +50,7 @@ module tjw_tokenizer_ends #(
     input  wire                                      in_first_able,
     input  wire                                      in_first_bigram,
     input  wire [              `TJW_TOKEN_LEN_W-1:0] in_keep_need,
-    input  wire [              `TJW_TOKEN_LEN_W-1:0] in_pair_need,
+    input  wire [         `TJW_BIGRAM_MIN_LEN_W-1:0] in_floor_need,
     input  wire                                      in_byte_zero,
     input  wire [                    `TJW_SEC_W-1:0] in_last_section,
     input  wire [                    `TJW_POS_W-1:0] skip,
@@ -204,7 +204,8 @@ module tjw_tokenizer_ends #(
     run_sum = {1'b0, carry_length} + {{(LEN_W + 1 - POS_W) {1'b0}}, in_run};
     run_length = run_sum[LEN_W] ? {LEN_W{1'b1}} : run_sum[LEN_W-1:0];
     run_keep = (carry_length >= in_keep_need);
-    run_able = (carry_length >= in_pair_need) && in_first_bigram;
+    run_able = run_keep && in_first_bigram &&
+        (carry_length >= {{(LEN_W - `TJW_BIGRAM_MIN_LEN_W) {1'b0}}, in_floor_need});
   end
 
   // Carried token as the end at position 0, with its bigram slot when it can pair
