@@ -976,8 +976,8 @@ def phrase_stream(rng, requests, sections=TOKEN_SECTIONS, max_length=120, **kind
 def random_options(rng):
     """Option words of both images: section masks and minimum lengths around the floor of 2."""
     def one():
-        mask = rng.choice([0x1F, 0x14, 0x04, 0x0A, 0x00, rng.getrandbits(5)])
-        min_len = rng.choice([0, 1, 2, 3, 4, 7, rng.randrange(256)])
+        mask = rng.choice([0x1F, 0x1F, 0x14, 0x04, 0x0A, 0x00, rng.getrandbits(5)])
+        min_len = rng.choice([0, 1, 2, 2, 3, 4, 7, rng.randrange(256)])
         return option_word(mask, min_len) | rng.getrandbits(3) << 5
     return one(), one()
 
@@ -1099,8 +1099,8 @@ async def test_bigram_random(dut):
     streams of interleaved flows with checks, closes and stalls."""
     bench = await start(dut, cocotb.RANDOM_SEED + 22)
     rng = bench.rng
-    for round_number in range(16):
-        table = random_delim_table(rng) if round_number % 2 else list(DEFAULT_DELIM_CLASS)
+    for round_number in range(24):
+        table = random_delim_table(rng) if round_number % 4 == 3 else list(DEFAULT_DELIM_CLASS)
         mask = rng.choice([0x1F, 0x1F, 0x15, rng.getrandbits(5)])
         min_len = rng.choice([0, 1, 1, 2, 3, rng.randint(1, 40)])
         bench.configure(table, mask, min_len, random_options(rng))
@@ -1108,7 +1108,7 @@ async def test_bigram_random(dut):
             queue_streams(bench, flow_ids(rng, 4), 12, any_value=round_number % 2 == 1,
                           check_rate=0.3)
         else:
-            queue_phrases(bench, flow_ids(rng, 5), 8, short_rate=rng.choice([0.0, 0.2, 0.5]),
+            queue_phrases(bench, flow_ids(rng, 5), 12, short_rate=rng.choice([0.0, 0.2, 0.5]),
                           sep_rate=rng.choice([0.0, 0.05, 0.2]),
                           change_rate=rng.choice([0.0, 0.1, 0.3]))
         await bench.run(rng.choice([0.6, 0.9, 1.0]), rng.choice([0.4, 0.8, 1.0]))
