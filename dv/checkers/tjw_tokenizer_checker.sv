@@ -182,6 +182,111 @@ module tjw_tokenizer_checker #(
     in_valid |-> check_placed && !(check_seen_reg && in_keep != '0))
   else $error("check marker before a byte of its segment");
 
+  // Bigram slots. A bigram slot follows its token's slot with the token's
+  // position, image and no-dictionary flag, or opens a piece whose previous
+  // piece ended with a token in slot 15. A kept bigram needs a kept token, and
+  // never one that is the first kept token after a request end or the flow's
+  // start, which we follow per flow here.
+  localparam FLOWS = 1 << FLOW_ID_WIDTH;
+
+  logic [TE_W-1:0] slot_word;
+  logic [TE_W-1:0] before_word;
+  logic bigram_placed;
+  logic bigram_kept_after_kept;
+  logic slot_fifteen_token_reg;
+  logic slot_fifteen_kept_reg;
+  logic [FLOWS-1:0] kept_since_end_reg;
+  logic [FLOWS-1:0] first_after_end_reg;
+  logic [TE_W-1:0] walk_word;
+  logic kept_since_end;
+  logic first_after_end;
+  logic pair_after_end;
+
+  always_comb begin
+    bigram_placed = 1'b1;
+    bigram_kept_after_kept = 1'b1;
+    for (int j = 0; j < SLOTS; j++) begin
+      slot_word   = m_tok_end[j*TE_W+:TE_W];
+      before_word = (j > 0) ? m_tok_end[(j-1)*TE_W+:TE_W] : '0;
+      if (m_tok_end_valid[j] && slot_word[`TJW_TE_BIGRAM]) begin
+        if (slot_word[`TJW_TE_LEN] != '0) bigram_placed = 1'b0;
+        if (j == 0) begin
+          if (m_tok_first || !slot_fifteen_token_reg) bigram_placed = 1'b0;
+          if (slot_word[`TJW_TE_KEEP] && !slot_fifteen_kept_reg) bigram_kept_after_kept = 1'b0;
+        end else begin
+          if (before_word[`TJW_TE_BIGRAM] ||
+              (before_word[`TJW_TE_POS] != slot_word[`TJW_TE_POS]) ||
+              (before_word[`TJW_TE_IMAGE] != slot_word[`TJW_TE_IMAGE]) ||
+              (before_word[`TJW_TE_NO_DICT] != slot_word[`TJW_TE_NO_DICT])) begin
+            bigram_placed = 1'b0;
+          end
+          if (slot_word[`TJW_TE_KEEP] && !before_word[`TJW_TE_KEEP]) begin
+            bigram_kept_after_kept = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    kept_since_end  = m_tok_init && m_tok_first ? 1'b0 : kept_since_end_reg[m_tok_flow];
+    first_after_end = first_after_end_reg[m_tok_flow];
+    pair_after_end  = 1'b0;
+    for (int s = 0; s <= SLOTS; s++) begin
+      for (int m = 0; m < MARKERS; m++) begin
+        if (m_tok_mark_valid[m] && !m_tok_mark[m*MK_W+`TJW_MK_CHECK] &&
+            (m_tok_mark[m*MK_W+:POS_W] == s)) begin
+          kept_since_end = 1'b0;
+        end
+      end
+      if ((s < SLOTS) && m_tok_end_valid[s]) begin
+        walk_word = m_tok_end[s*TE_W+:TE_W];
+        if (walk_word[`TJW_TE_KEEP] && !walk_word[`TJW_TE_BIGRAM]) begin
+          first_after_end = !kept_since_end;
+          kept_since_end  = 1'b1;
+        end
+        if (walk_word[`TJW_TE_KEEP] && walk_word[`TJW_TE_BIGRAM] && first_after_end) begin
+          pair_after_end = 1'b1;
+        end
+      end
+    end
+    if (m_tok_close) kept_since_end = 1'b0;
+  end
+
+  wire [TE_W-1:0] slot_fifteen_word = m_tok_end[(SLOTS-1)*TE_W+:TE_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_fifteen_token_reg <= 1'b0;
+      slot_fifteen_kept_reg  <= 1'b0;
+      kept_since_end_reg     <= '0;
+      first_after_end_reg    <= '0;
+    end else if (out_fire) begin
+      slot_fifteen_token_reg <= m_tok_end_valid[SLOTS-1] &&
+          !slot_fifteen_word[`TJW_TE_BIGRAM] && !m_tok_last;
+      slot_fifteen_kept_reg <= slot_fifteen_word[`TJW_TE_KEEP];
+      kept_since_end_reg[m_tok_flow] <= kept_since_end;
+      first_after_end_reg[m_tok_flow] <= first_after_end;
+    end
+  end
+
+  a_bigram_after_token :
+  assert property (@(posedge clk) disable iff (!rst_n) m_tok_valid |-> bigram_placed)
+  else $error("bigram slot not right after its token's slot");
+
+  a_kept_bigram_after_kept_token :
+  assert property (@(posedge clk) disable iff (!rst_n) m_tok_valid |-> bigram_kept_after_kept)
+  else $error("kept bigram after a token that is not kept");
+
+  a_no_pair_across_request_end :
+  assert property (@(posedge clk) disable iff (!rst_n) m_tok_valid |-> !pair_after_end)
+  else $error("kept bigram on the first kept token after a request end");
+
+  a_slots_per_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) m_tok_valid |-> ($countones(
+      m_tok_end_valid
+  ) <= SLOTS));
+
   // Slow path seen
   c_split_beat :
   cover property (@(posedge clk) disable iff (!rst_n) out_fire && !m_tok_last ##1 out_fire && !m_tok_first

@@ -25,7 +25,21 @@ module tjw_tokenizer_cover #(
     input logic [   `TJW_MARKERS*`TJW_MK_W-1:0] t_mark_reg,
     input logic                                 carry_open_in,
     input logic                                 carry_open_out,
-    input logic                                 listed_zero
+    input logic                                 listed_zero,
+    input logic                                 t_fire,
+    input logic                                 first_piece,
+    input logic                                 carry_chain_in,
+    input logic                                 carry_chain_out,
+    input logic                                 boundary,
+    input logic                                 continues,
+    input logic                                 pair_zero,
+    input logic                                 reserve_zero,
+    input logic                                 pair_first,
+    input logic                                 first_end,
+    input logic                                 chain_z,
+    input logic [            `TJW_BEAT_BYTES:0] able,
+    input logic [            `TJW_BEAT_BYTES:0] chain_a,
+    input logic [            `TJW_BEAT_BYTES:0] chain_b
 );
 
   localparam SLOTS = `TJW_TOKEN_ENDS;
@@ -151,6 +165,69 @@ module tjw_tokenizer_cover #(
   c_token_length_saturated :
   cover property (@(posedge clk) disable iff (!rst_n) long_token_reg);
 
+  // Bigram pairs by where their first token lies: the carried token ending at
+  // position 0, the first run continuing the carried token, an earlier token
+  // of the beat, or a token before the beat with the chain carried in
+  wire beat_start = t_fire && first_piece;
+  wire pair_in_beat = |(able & chain_a);
+  wire pair_from_carry = |(able & chain_b) && chain_z;
+
+  c_pair_at_position_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_start && listed_zero && pair_zero);
+
+  c_pair_continued_first_run :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_start && continues && first_end &&
+      pair_first);
+
+  c_pair_in_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_start && pair_in_beat);
+
+  c_pair_from_carry :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_start && pair_from_carry);
+
+  c_pair_across_segment :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_start && t_first_reg && carry_chain_in &&
+      (pair_zero || pair_first || pair_from_carry));
+
+  c_reserved_slot_unpaired :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_start && listed_zero && reserve_zero &&
+      !pair_zero);
+
+  c_chain_cut_by_request_end :
+  cover property (@(posedge clk) disable iff (!rst_n) t_done && boundary && !carry_chain_out &&
+      (carry_chain_in || pair_in_beat));
+
+  // A chain open across a check, and a pair from it in the flow's next segment
+  logic chain_flow_valid_reg;
+  logic [FLOW_ID_WIDTH-1:0] chain_flow_reg;
+
+  wire chain_across_check = t_done && t_last_reg && check_last && carry_chain_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chain_flow_valid_reg <= 1'b0;
+    end else if (chain_across_check) begin
+      chain_flow_valid_reg <= 1'b1;
+      chain_flow_reg       <= t_flow_reg;
+    end
+  end
+
+  c_pair_across_check :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_start && t_first_reg &&
+      chain_flow_valid_reg && (t_flow_reg == chain_flow_reg) && carry_chain_in &&
+      (pair_zero || pair_first || pair_from_carry));
+
+  // A bigram slot opening a piece, after its token in slot 15 of the piece before
+  logic spill_reg;
+
+  always @(posedge clk) begin
+    spill_reg <= rst_n && out_fire && m_tok_end_valid[0] && m_tok_end[`TJW_TE_BIGRAM] &&
+        m_tok_end[`TJW_TE_KEEP];
+  end
+
+  c_bigram_in_slot_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) spill_reg);
+
 endmodule
 
 bind tjw_tokenizer tjw_tokenizer_cover #(
@@ -176,5 +253,19 @@ bind tjw_tokenizer tjw_tokenizer_cover #(
     .t_mark_reg       (t_mark_reg),
     .carry_open_in    (carry_in[0]),
     .carry_open_out   (carry_out[0]),
-    .listed_zero      (u_ends.listed_zero)
+    .listed_zero      (u_ends.listed_zero),
+    .t_fire           (t_fire),
+    .first_piece      (piece_reg[0]),
+    .carry_chain_in   (carry_in[22]),
+    .carry_chain_out  (carry_out[22]),
+    .boundary         (t_boundary_reg),
+    .continues        (u_ends.continues),
+    .pair_zero        (u_ends.pair_zero),
+    .reserve_zero     (u_ends.reserve_zero),
+    .pair_first       (u_ends.pair_first),
+    .first_end        (t_first_end_reg),
+    .chain_z          (u_ends.chain_z),
+    .able             (t_able_reg),
+    .chain_a          (t_chain_a_reg),
+    .chain_b          (t_chain_b_reg)
 );
