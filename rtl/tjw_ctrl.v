@@ -113,6 +113,7 @@ module tjw_ctrl #(
     input wire                         ev_slow_tokenizer,
     input wire                         ev_slow_lanes,
     input wire [                  3:0] ev_tokens,
+    input wire [                  3:0] ev_bigrams,
     input wire [                  3:0] ev_slice_wait,
     input wire                         ev_norm_stall,
     input wire                         ev_verdict,
@@ -159,7 +160,7 @@ module tjw_ctrl #(
   // Two words per counter, from word 0x200 on
   localparam [6:0] COUNTER_LAST_WORD = 2 * `TJW_COUNTERS - 1;
 
-  localparam [31:0] BLOCK_ID = 32'h544A_5704;
+  localparam [31:0] BLOCK_ID = 32'h544A_5705;
   localparam [31:0] NO_ACTIVE_IMAGE = 32'h8000_0000;
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
@@ -662,6 +663,7 @@ module tjw_ctrl #(
       .ev_slow_tokenizer(ev_slow_tokenizer),
       .ev_slow_lanes    (ev_slow_lanes),
       .ev_tokens        (ev_tokens),
+      .ev_bigrams       (ev_bigrams),
       .ev_slice_wait    (ev_slice_wait),
       .ev_norm_stall    (ev_norm_stall),
       .ev_verdict       (ev_verdict),

@@ -18,6 +18,7 @@ module tjw_ctrl_counters #(
     input  wire                         ev_slow_tokenizer,
     input  wire                         ev_slow_lanes,
     input  wire [                  3:0] ev_tokens,
+    input  wire [                  3:0] ev_bigrams,
     input  wire [                  3:0] ev_slice_wait,
     input  wire                         ev_norm_stall,
     input  wire                         ev_verdict,
@@ -135,6 +136,7 @@ module tjw_ctrl_counters #(
         {(STEP_W - 1) {1'b0}}, ev_verdict && ev_verdict_flags[`TJW_FLAG_EARLY]
       };
       step_reg[`TJW_CNT_EARLY_ENDED] <= {{(STEP_W - 2) {1'b0}}, ev_early_ended};
+      step_reg[`TJW_CNT_BIGRAMS] <= {{(STEP_W - 4) {1'b0}}, ev_bigrams};
     end
   end
 
