@@ -64,12 +64,13 @@ module tjw_ctrl #(
     output wire irq,
 
     // Configuration
-    output wire [`TJW_DELIM_TABLE_W-1:0] cfg_delim,
-    output wire [       `TJW_MASK_W-1:0] cfg_section_mask,
-    output wire [  `TJW_TOKEN_LEN_W-1:0] cfg_min_len,
-    output wire [     `TJW_SCORES_W-1:0] cfg_thresh,
-    output wire [       `TJW_NORM_W-1:0] norm_ctrl,
-    output wire [      `TJW_EARLY_W-1:0] cfg_early,
+    output wire [ `TJW_DELIM_TABLE_W-1:0] cfg_delim,
+    output wire [        `TJW_MASK_W-1:0] cfg_section_mask,
+    output wire [   `TJW_TOKEN_LEN_W-1:0] cfg_min_len,
+    output wire [2*`TJW_BIGRAM_OPT_W-1:0] cfg_bigram,
+    output wire [      `TJW_SCORES_W-1:0] cfg_thresh,
+    output wire [        `TJW_NORM_W-1:0] norm_ctrl,
+    output wire [       `TJW_EARLY_W-1:0] cfg_early,
 
     // Images
     output wire                       dict_active_valid,
@@ -712,6 +713,8 @@ module tjw_ctrl #(
       .s_axi_dict_bresp  (s_axi_dict_bresp),
       .image_writable    (image_writable),
       .address_hold      (address_hold),
+      .commit_valid      (commit_go),
+      .commit_image      (commit_image_reg),
       .inject_enable     (ecc_inject_reg[31]),
       .inject_double     (ecc_inject_reg[15]),
       .inject_first      (ecc_inject_reg[6:0]),
@@ -731,7 +734,8 @@ module tjw_ctrl #(
       .cb_wr_valid       (cb_wr_valid),
       .cb_wr_image       (cb_wr_image),
       .cb_wr_vector      (cb_wr_vector),
-      .cb_wr_data        (cb_wr_data)
+      .cb_wr_data        (cb_wr_data),
+      .options           (cfg_bigram)
   );
 
   // Outputs
