@@ -185,6 +185,7 @@ module tjw_waf #(
   wire [          `TJW_DELIM_TABLE_W-1:0] cfg_delim;
   wire [                 `TJW_MASK_W-1:0] cfg_section_mask;
   wire [            `TJW_TOKEN_LEN_W-1:0] cfg_min_len;
+  wire [         2*`TJW_BIGRAM_OPT_W-1:0] cfg_bigram;
   wire [               `TJW_SCORES_W-1:0] cfg_thresh;
   wire [                 `TJW_NORM_W-1:0] norm_ctrl;
   wire [                `TJW_EARLY_W-1:0] cfg_early;
@@ -224,6 +225,7 @@ module tjw_waf #(
   wire                                    ev_slow_tokenizer;
   wire                                    ev_slow_lanes;
   wire [                             3:0] ev_tokens;
+  wire [                             3:0] ev_bigrams;
   wire [                             3:0] ev_slice_wait;
   wire                                    ev_norm_stall;
   wire                                    ev_verdict;
@@ -385,6 +387,7 @@ module tjw_waf #(
       .cfg_delim        (cfg_delim),
       .cfg_section_mask (cfg_section_mask),
       .cfg_min_len      (cfg_min_len),
+      .cfg_bigram       (cfg_bigram),
       .m_tok_valid      (tok_valid),
       .m_tok_ready      (tok_ready),
       .m_tok_data       (tok_data),
@@ -474,7 +477,8 @@ module tjw_waf #(
       .credit_return    (credit_return),
       .scrub_hold       (scrub_hold),
       .ev_slow          (ev_slow_lanes),
-      .ev_tokens        (ev_tokens)
+      .ev_tokens        (ev_tokens),
+      .ev_bigrams       (ev_bigrams)
   );
 
   // 7 dictionary lookup
@@ -638,6 +642,7 @@ module tjw_waf #(
       .cfg_delim         (cfg_delim),
       .cfg_section_mask  (cfg_section_mask),
       .cfg_min_len       (cfg_min_len),
+      .cfg_bigram        (cfg_bigram),
       .cfg_thresh        (cfg_thresh),
       .norm_ctrl         (norm_ctrl),
       .cfg_early         (cfg_early),
@@ -678,6 +683,7 @@ module tjw_waf #(
       .ev_slow_tokenizer (ev_slow_tokenizer),
       .ev_slow_lanes     (ev_slow_lanes),
       .ev_tokens         (ev_tokens),
+      .ev_bigrams        (ev_bigrams),
       .ev_slice_wait     (ev_slice_wait),
       .ev_norm_stall     (ev_norm_stall),
       .ev_verdict        (ev_verdict),
