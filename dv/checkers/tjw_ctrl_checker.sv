@@ -1,4 +1,4 @@
-// Bound assertions for tjw_ctrl: bus handshakes, reference counts, loader safety, EARLY_CTRL and the error log
+// Bound assertions for tjw_ctrl: bus handshakes, reference counts, loader safety, option words, EARLY_CTRL and the error log
 
 `include "tjw_defs.vh"
 
@@ -173,6 +173,87 @@ module tjw_ctrl_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) dict_wr_valid |-> !dict_wr_wait)
   else $error("dictionary write presented while the lookup waits");
 
+  a_codebook_vector_exists :
+  assert property (@(posedge clk) disable iff (!rst_n) cb_wr_valid |-> cb_wr_vector < `TJW_VECTORS)
+  else $error("codebook write to vector %0d", cb_wr_vector);
+
+  // Option words. Acceptance is judged here from the bus and the image
+  // state, apart from the loader's own judgement.
+  localparam int OPT_W = `TJW_BIGRAM_OPT_W;
+  localparam logic [18:0] IMAGE_END = 19'(`TJW_BIGRAM_OPT_OFFSET) + 19'd8;
+
+  wire dict_aw_fire = s_axi_dict_awvalid && s_axi_dict_awready;
+  wire aw_image = s_axi_dict_awaddr[17];
+  wire [18:0] aw_end = 19'(s_axi_dict_awaddr[16:0]) + 19'(s_axi_dict_awlen) * 19'd8 + 19'd8;
+  wire aw_legal = s_axi_dict_awburst == 2'b01 && s_axi_dict_awsize == 3'd3 &&
+      s_axi_dict_awaddr[2:0] == 3'd0 && aw_end <= IMAGE_END;
+  wire [1:0] image_in_use = {
+    dict_active_valid && dict_active_image || refcount1_reg != 0,
+    dict_active_valid && !dict_active_image || refcount0_reg != 0
+  };
+  wire burst_accepted = dict_aw_fire && aw_legal &&
+      (!dict_valid[aw_image] || !image_in_use[aw_image]);
+  wire commit_done = irq_set[`TJW_IRQ_COMMIT_DONE];
+
+  // Committed since the word was last cleared
+  logic [1:0] committed_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      committed_reg <= 2'b00;
+    end else begin
+      for (int image = 0; image < 2; image++) begin
+        if (commit_done && dict_active_image == image[0]) begin
+          committed_reg[image] <= 1'b1;
+        end else if (burst_accepted && aw_image == image[0]) begin
+          committed_reg[image] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  logic reset_last_reg;
+
+  always_ff @(posedge clk) reset_last_reg <= !rst_n;
+
+  a_option_reset :
+  assert property (@(posedge clk) rst_n && reset_last_reg |-> cfg_bigram == '0)
+  else $error("option words %0h after reset", $sampled(cfg_bigram));
+
+  for (genvar image = 0; image < 2; image++) begin : g_option
+    wire [OPT_W-1:0] word = cfg_bigram[OPT_W*image+:OPT_W];
+    wire clear = burst_accepted && aw_image == image && committed_reg[image];
+    wire write = option_write && option_image == image;
+
+    // Last cycle's word, use and cause of change
+    logic running_reg;
+    logic [OPT_W-1:0] word_last_reg;
+    logic in_use_last_reg;
+    logic loader_change_reg;
+
+    always_ff @(posedge clk) begin
+      running_reg       <= rst_n;
+      word_last_reg     <= word;
+      in_use_last_reg   <= image_in_use[image];
+      loader_change_reg <= write || clear;
+    end
+
+    wire changed = running_reg && word != word_last_reg;
+
+    a_option_cleared_after_commit :
+    assert property (@(posedge clk) disable iff (!rst_n) clear |=> word == '0)
+    else $error("option word of image %0d not cleared by the first burst after its commit", image);
+
+    a_option_stable_in_use :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        changed |-> !image_in_use[image] && !in_use_last_reg)
+    else $error("option word of image %0d changed while the image is active or referenced", image);
+
+    a_option_changed_by_loader :
+    assert property (@(posedge clk) disable iff (!rst_n) changed |-> loader_change_reg)
+    else $error("option word of image %0d changed without an option beat or a clear", image);
+  end
+
   // EARLY_CTRL
   localparam logic [9:0] WORD_EARLY_CTRL = 10'h013;
   wire early_write = write_go && aw_word_reg == WORD_EARLY_CTRL;
@@ -340,5 +421,7 @@ bind tjw_ctrl tjw_ctrl_checker #(
     .step_scrub_passes (u_counters.step_reg[`TJW_CNT_SCRUB_PASSES]),
     .step_scrub_holds  (u_counters.step_reg[`TJW_CNT_SCRUB_HOLDS]),
     .step_flag_early   (u_counters.step_reg[`TJW_CNT_FLAG_EARLY]),
-    .step_early_ended  (u_counters.step_reg[`TJW_CNT_EARLY_ENDED])
+    .step_early_ended  (u_counters.step_reg[`TJW_CNT_EARLY_ENDED]),
+    .option_write      (u_loader.option_write),
+    .option_image      (u_loader.beat_image)
 );

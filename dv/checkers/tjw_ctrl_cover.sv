@@ -1,4 +1,4 @@
-// Cover points on commits, release sweeps, register traffic, early verdicts, the error log and ECC events of the control unit
+// Cover points on commits, release sweeps, register traffic, option words, early verdicts, the error log and ECC events of the control unit
 
 `include "tjw_defs.vh"
 
@@ -153,6 +153,49 @@ module tjw_ctrl_cover #(
   c_dict_burst_refused :
   cover property (@(posedge clk) disable iff (!rst_n)
       s_axi_dict_bvalid && s_axi_dict_bready && s_axi_dict_bresp == 2'b10);
+
+  // Option words. A word drops to zero outside reset only by the clear of
+  // the first burst after a commit, unless an option beat writes zero.
+  localparam int OPT_W = `TJW_BIGRAM_OPT_W;
+  wire commit_done = irq_set[`TJW_IRQ_COMMIT_DONE];
+
+  for (genvar image = 0; image < 2; image++) begin : g_option
+    wire [OPT_W-1:0] word = cfg_bigram[OPT_W*image+:OPT_W];
+    wire write = option_write && option_image == image;
+    logic running_reg;
+    logic [OPT_W-1:0] word_last_reg;
+    logic write_last_reg;
+    // The last commit of the image had bigrams on, and no option beat came since
+    logic bigram_commit_reg;
+    logic written_reg;
+
+    always_ff @(posedge clk) begin
+      running_reg    <= rst_n;
+      word_last_reg  <= word;
+      write_last_reg <= write;
+      if (!rst_n) begin
+        bigram_commit_reg <= 1'b0;
+        written_reg       <= 1'b0;
+      end else if (commit_done && dict_active_image == image) begin
+        bigram_commit_reg <= word != '0;
+        written_reg       <= 1'b0;
+      end else if (write) begin
+        written_reg <= 1'b1;
+      end
+    end
+
+    c_option_cleared_by_burst :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        running_reg && word_last_reg != '0 && word == '0 && !write_last_reg);
+
+    c_option_written_nonzero :
+    cover property (@(posedge clk) disable iff (!rst_n) write_last_reg && word != '0);
+
+    c_option_legacy_load_after_bigrams :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        commit_done && dict_active_image == image && bigram_commit_reg && !written_reg &&
+        word == '0);
+  end
 
   // Injection
   c_inject_single :

@@ -104,4 +104,11 @@
     input logic [        5:0] step_scrub_passes,
     input logic [        5:0] step_scrub_holds,
     input logic [        5:0] step_flag_early,
-    input logic [        5:0] step_early_ended
+    input logic [        5:0] step_early_ended,
+
+    // Image option words and the loader's option beat
+    input logic [2*`TJW_BIGRAM_OPT_W-1:0] cfg_bigram,
+    input logic [                    1:0] dict_valid,
+    input logic [                    3:0] cb_wr_vector,
+    input logic                           option_write,
+    input logic                           option_image
