@@ -338,8 +338,8 @@ async def test_refused_dictionary_writes(dut):
             (regs.DICT_IMG0, words, 2, AxiBurstType.INCR),
             (regs.DICT_IMG0, words, None, AxiBurstType.FIXED),
             (regs.DICT_IMG0 + 4, words[:8], None, AxiBurstType.INCR),
-            (regs.DICT_IMG0 + 0x18040, words[:16], None, AxiBurstType.INCR),
-            (regs.DICT_IMG0 + 0x18048, words[:8], None, AxiBurstType.INCR),
+            (regs.DICT_IMG0 + 0x18048, words[:16], None, AxiBurstType.INCR),
+            (regs.DICT_IMG0 + 0x18050, words[:8], None, AxiBurstType.INCR),
             (regs.DICT_IMG0 + 0x19000, words[:8], None, AxiBurstType.INCR),
             (regs.DICT_IMG1 + 0x1F000, words[:8], None, AxiBurstType.INCR)):
         await env.dict_write(address, data, size=size, burst=burst)
