@@ -24,6 +24,8 @@ module loader_miter #(
 
     input wire [                  1:0] image_writable,
     input wire                         address_hold,
+    input wire                         commit_valid,
+    input wire                         commit_image,
     input wire                         inject_enable,
     input wire                         inject_double,
     input wire [`TJW_INJECT_POS_W-1:0] inject_first,
@@ -34,25 +36,26 @@ module loader_miter #(
 );
 
   // Outputs, index 0 the original and 1 the faulty copy
-  wire [                1:0] awready;
-  wire [                1:0] wready;
-  wire [                1:0] bvalid;
-  wire [  DICT_ID_WIDTH-1:0] bid          [0:1];
-  wire [                1:0] bresp        [0:1];
-  wire [                1:0] idle;
-  wire [                1:0] busy;
-  wire [                1:0] refused;
-  wire [                1:0] wr_valid;
-  wire [                1:0] wr_image;
-  wire [                1:0] wr_part      [0:1];
-  wire [DICT_ADDR_WIDTH-1:0] wr_addr      [0:1];
-  wire [    `TJW_CODE_W-1:0] wr_data      [0:1];
-  wire [    `TJW_CODE_W-1:0] wr_flip      [0:1];
-  wire [          LANES-1:0] wr_flip_lanes[0:1];
-  wire [                1:0] cb_valid;
-  wire [                1:0] cb_image;
-  wire [                3:0] cb_vector    [0:1];
-  wire [      `TJW_CB_W-1:0] cb_data      [0:1];
+  wire [                    1:0] awready;
+  wire [                    1:0] wready;
+  wire [                    1:0] bvalid;
+  wire [      DICT_ID_WIDTH-1:0] bid          [0:1];
+  wire [                    1:0] bresp        [0:1];
+  wire [                    1:0] idle;
+  wire [                    1:0] busy;
+  wire [                    1:0] refused;
+  wire [                    1:0] wr_valid;
+  wire [                    1:0] wr_image;
+  wire [                    1:0] wr_part      [0:1];
+  wire [    DICT_ADDR_WIDTH-1:0] wr_addr      [0:1];
+  wire [        `TJW_CODE_W-1:0] wr_data      [0:1];
+  wire [        `TJW_CODE_W-1:0] wr_flip      [0:1];
+  wire [              LANES-1:0] wr_flip_lanes[0:1];
+  wire [                    1:0] cb_valid;
+  wire [                    1:0] cb_image;
+  wire [                    3:0] cb_vector    [0:1];
+  wire [          `TJW_CB_W-1:0] cb_data      [0:1];
+  wire [2*`TJW_BIGRAM_OPT_W-1:0] options      [0:1];
 
   gold_loader u_gold (
       .*,
@@ -74,7 +77,8 @@ module loader_miter #(
       .cb_wr_valid       (cb_valid[0]),
       .cb_wr_image       (cb_image[0]),
       .cb_wr_vector      (cb_vector[0]),
-      .cb_wr_data        (cb_data[0])
+      .cb_wr_data        (cb_data[0]),
+      .options           (options[0])
   );
 
   gate_loader u_gate (
@@ -97,7 +101,8 @@ module loader_miter #(
       .cb_wr_valid       (cb_valid[1]),
       .cb_wr_image       (cb_image[1]),
       .cb_wr_vector      (cb_vector[1]),
-      .cb_wr_data        (cb_data[1])
+      .cb_wr_data        (cb_data[1]),
+      .options           (options[1])
   );
 
   // Reset in the first cycle, then anything but a wait in two cycles in a row
@@ -155,6 +160,8 @@ module loader_miter #(
       assume (u_gold.cb_wr_image_reg == u_gate.cb_wr_image_reg);
       assume (u_gold.cb_wr_vector_reg == u_gate.cb_wr_vector_reg);
       assume (u_gold.cb_wr_data_reg == u_gate.cb_wr_data_reg);
+      assume (u_gold.committed_reg == u_gate.committed_reg);
+      assume (u_gold.options_reg == u_gate.options_reg);
       for (entry = 0; entry < 4; entry = entry + 1) begin
         assume (u_gold.resp_entry_reg[entry] == u_gate.resp_entry_reg[entry]);
       end
@@ -183,6 +190,7 @@ module loader_miter #(
       assert (cb_image[0] == cb_image[1]);
       assert (cb_vector[0] == cb_vector[1]);
       assert (cb_data[0] == cb_data[1]);
+      assert (options[0] == options[1]);
     end
   end
 
