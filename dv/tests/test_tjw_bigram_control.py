@@ -22,7 +22,7 @@ def beat(value):
 
 
 def option_word(dut, image):
-    return (int(dut.u_ctrl.cfg_bigram.value) >> (16 * image)) & 0xFFFF
+    return (int(dut.cfg_bigram.value) >> (16 * image)) & 0xFFFF
 
 
 async def expect_words(env, word0, word1, what):
