@@ -64,12 +64,13 @@ module tjw_ctrl #(
     output wire irq,
 
     // Configuration
-    output wire [`TJW_DELIM_TABLE_W-1:0] cfg_delim,
-    output wire [       `TJW_MASK_W-1:0] cfg_section_mask,
-    output wire [  `TJW_TOKEN_LEN_W-1:0] cfg_min_len,
-    output wire [     `TJW_SCORES_W-1:0] cfg_thresh,
-    output wire [       `TJW_NORM_W-1:0] norm_ctrl,
-    output wire [      `TJW_EARLY_W-1:0] cfg_early,
+    output wire [ `TJW_DELIM_TABLE_W-1:0] cfg_delim,
+    output wire [        `TJW_MASK_W-1:0] cfg_section_mask,
+    output wire [   `TJW_TOKEN_LEN_W-1:0] cfg_min_len,
+    output wire [2*`TJW_BIGRAM_OPT_W-1:0] cfg_bigram,
+    output wire [      `TJW_SCORES_W-1:0] cfg_thresh,
+    output wire [        `TJW_NORM_W-1:0] norm_ctrl,
+    output wire [       `TJW_EARLY_W-1:0] cfg_early,
 
     // Images
     output wire                       dict_active_valid,
@@ -113,6 +114,7 @@ module tjw_ctrl #(
     input wire                         ev_slow_tokenizer,
     input wire                         ev_slow_lanes,
     input wire [                  3:0] ev_tokens,
+    input wire [                  3:0] ev_bigrams,
     input wire [                  3:0] ev_slice_wait,
     input wire                         ev_norm_stall,
     input wire                         ev_verdict,
@@ -159,7 +161,7 @@ module tjw_ctrl #(
   // Two words per counter, from word 0x200 on
   localparam [6:0] COUNTER_LAST_WORD = 2 * `TJW_COUNTERS - 1;
 
-  localparam [31:0] BLOCK_ID = 32'h544A_5704;
+  localparam [31:0] BLOCK_ID = 32'h544A_5705;
   localparam [31:0] NO_ACTIVE_IMAGE = 32'h8000_0000;
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
@@ -662,6 +664,7 @@ module tjw_ctrl #(
       .ev_slow_tokenizer(ev_slow_tokenizer),
       .ev_slow_lanes    (ev_slow_lanes),
       .ev_tokens        (ev_tokens),
+      .ev_bigrams       (ev_bigrams),
       .ev_slice_wait    (ev_slice_wait),
       .ev_norm_stall    (ev_norm_stall),
       .ev_verdict       (ev_verdict),
@@ -710,6 +713,8 @@ module tjw_ctrl #(
       .s_axi_dict_bresp  (s_axi_dict_bresp),
       .image_writable    (image_writable),
       .address_hold      (address_hold),
+      .commit_valid      (commit_go),
+      .commit_image      (commit_image_reg),
       .inject_enable     (ecc_inject_reg[31]),
       .inject_double     (ecc_inject_reg[15]),
       .inject_first      (ecc_inject_reg[6:0]),
@@ -729,7 +734,8 @@ module tjw_ctrl #(
       .cb_wr_valid       (cb_wr_valid),
       .cb_wr_image       (cb_wr_image),
       .cb_wr_vector      (cb_wr_vector),
-      .cb_wr_data        (cb_wr_data)
+      .cb_wr_data        (cb_wr_data),
+      .options           (cfg_bigram)
   );
 
   // Outputs
