@@ -496,6 +496,7 @@ async def test_chain_breaks(dut):
     env.send(segment(0x31, b"GET /?q=etc+pass", open=True))
     await quiet(env)
     await env.commit(1)
+    assert await env.write_options(0, 0) == regs.SLVERR, "option word written while a request holds its image"
     env.send(segment(0x31, b"wd+root HTTP/1.1\r\n\r\n", close=True))
     await quiet(env)
     before = await bigram_count(env)
@@ -517,9 +518,10 @@ async def test_chain_breaks(dut):
 
 @cocotb.test()
 async def test_ecc_on_bigrams(dut):
-    """Partition words stored with a corrected error in every lane in their first half and an
-    uncorrectable one in their last quarter: bigrams count their words in ECC_CORRECTED and
-    ECC_UNCORR, set DICT_ERROR and score corrected words exactly."""
+    """Partition words stored with a corrected error in every lane in the first half of each
+    partition, and with an uncorrectable one in the last 128 words of partition 2: bigrams count
+    their words in ECC_CORRECTED and ECC_UNCORR, set DICT_ERROR and score corrected words
+    exactly."""
     env = TjwEnv(dut, seed=509)
     await env.start()
     # The scrubber would repair the corrected copies behind the model's back
@@ -532,10 +534,10 @@ async def test_ecc_on_bigrams(dut):
             inject = 0
         elif offset < regs.PARTITION_STRIDE // 2:
             inject = regs.ecc_inject(5)
-        elif offset < regs.PARTITION_STRIDE * 3 // 4:
-            inject = 0
-        else:
+        elif address >= 3 * regs.PARTITION_STRIDE - 2048:
             inject = regs.ecc_inject(9, 61, double=True)
+        else:
+            inject = 0
         if inject != injected:
             await env.reg_write(regs.ECC_INJECT, inject)
             injected = inject
@@ -550,6 +552,7 @@ async def test_ecc_on_bigrams(dut):
     await finish(env)
     flagged = sum(1 for _, verdict in env.scoreboard.received if verdict.flags & regs.DICT_ERROR)
     dut._log.info("%d of %d verdicts with DICT_ERROR", flagged, len(env.scoreboard.received))
+    assert 0 < flagged < len(env.scoreboard.received)
     assert await env.read_counter(regs.CNT_ECC_CORRECTED) and await env.read_counter(regs.CNT_ECC_UNCORR)
 
 
@@ -601,14 +604,16 @@ async def test_commit_all_flows(dut):
     await env.load_and_commit(0, traffic.random_image(59, env.dict_addr_width,
                                                       option_word=traffic.option_word(regs.SECTION_QUERY, 2)))
     rng = env.rng
-    words = [word for word in http.WORDS if len(word) >= 3]
+    # Short words, bare LF and no version keep every flow's segment to one beat
+    words = [word for word in http.WORDS if 3 <= len(word) <= 5]
     pieces = {}
     for flow in range(env.flows):
         w = [rng.choice(words) for _ in range(8)]
         pieces[flow] = [
             b"GET /?q=" + w[0] + b"+" + w[1][:2],
-            w[1][2:] + b"+" + w[2] + b" HTTP/1.1\r\n\r\nGET /?" + w[3] + b"+" + w[4][:2],
-            w[4][2:] + b"+" + w[5] + b" HTTP/1.1\r\n\r\nGET /?" + w[6] + b"+" + w[7] + b" HTTP/1.1\r\n\r\n"]
+            w[1][2:] + b"+" + w[2] + b"\n\nGET /?" + w[3] + b"+" + w[4][:2],
+            w[4][2:] + b"+" + w[5] + b"\n\nGET /?" + w[6] + b"+" + w[7] + b"\n\n"]
+        assert max(len(piece) for piece in pieces[flow]) <= BEAT
     before = await bigram_count(env)
     for phase, image in enumerate((1, 0, None)):
         order = list(range(env.flows))
@@ -624,8 +629,10 @@ async def test_commit_all_flows(dut):
         await env.commit(image)
     await finish(env)
     assert await bigram_count(env) - before == 3 * env.flows
-    wrong = [flow for flow in range(env.flows)
-             if [(verdict.request, verdict.image) for verdict in env.verdicts(flow)] != [(0, 0), (1, 1), (2, 0)]]
+    held = {}
+    for _, verdict in env.scoreboard.received:
+        held.setdefault(verdict.flow, []).append((verdict.request, verdict.image))
+    wrong = [flow for flow in range(env.flows) if held.get(flow) != [(0, 0), (1, 1), (2, 0)]]
     assert not wrong, f"{len(wrong)} flows with requests on the wrong image, first {wrong[0]:#x}"
 
 
