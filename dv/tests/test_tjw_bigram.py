@@ -278,6 +278,12 @@ async def test_dense_lookup_beats(dut):
     env.set_backpressure(0.1)
     env.send(traffic.interleave(streams, rng, repeat=0.3))
     await finish(env)
+
+    # Beats of more than eight lookups need a second lane group, a full-rate exception
+    slow = 0
+    for index in (regs.CNT_SLOW_TOKENIZER, regs.CNT_SLOW_LANES):
+        slow += await env.read_counter(index, check=False)
+    assert slow, "beats of 16 and more lookups took no extra tokenizer or lane scheduler cycle"
     early = sum(1 for _, verdict in env.scoreboard.received if verdict.flags & regs.EARLY)
     dut._log.info("%d early of %d verdicts; lookups in full body beats: %s", early,
                   len(env.scoreboard.received), sorted(set(per_beat)))
