@@ -1,7 +1,6 @@
 #!/usr/bin/env bash
 # Unit-by-unit layout at layout size: pnr.sh OUT_DIR [UNIT ..]
 set -uo pipefail
-: "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts}"
 root=$(cd "$(dirname "$0")/.." && pwd)
 tools=$root/tools
 out=$(mkdir -p "${1:-build/pnr}" && cd "${1:-build/pnr}" && pwd)
@@ -9,58 +8,12 @@ shift || true
 units=${*:-waf ingress decision ctrl dict_lookup score lane_sched hash tokenizer normalizer framer}
 cores=${PNR_CORES:-$(nproc)}
 
-# Slow-corner cells, then the macros the RAM wrapper can pick
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
-libs=()
-for name in SIMPLE_RVT_SS_nldm_211120.lib.gz AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
-  INVBUF_RVT_SS_nldm_220122.lib.gz SEQ_RVT_SS_nldm_220123.lib; do
-  libs+=("$lib_dir/asap7sc7p5t_$name")
-done
-for macro in fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
-  fakeram7_64x256 fakeram_256x128 fakeram_256x64 fakeram_32x46; do
-  libs+=("$lib_dir/$macro.lib")
-done
-export PNR_LIBS="${libs[*]}"
+source "$tools/layout_env.sh"
 
-# Top parameters of the layout build that a unit declares
-unit_parameters() {
-  local file=$root/rtl/tjw_$1.v
-  sed -n 's/^-G//p' "$root/rtl/tjw_waf_layout.f" | while read -r setting; do
-    if grep -q "parameter *${setting%%=*}\b" "$file"; then
-      echo "$setting"
-    fi
-  done
-}
-
-# Parameter and library options of a unit's proofs, into the caller's parameters and lib_options
-proof_options() {
-  local setting lib
-  for setting in $(unit_parameters "$1"); do
-    parameters+=(-G "$setting")
-  done
-  for lib in "${libs[@]}"; do
-    lib_options+=(--lib "$lib")
-  done
-}
-
-# Routed netlist against the RTL. eqcheck refuses inputs in its working folder, so they go one folder below.
+# Routed netlist against the RTL
 prove_unit() {
-  local unit=$1 work=$2
-  local eq=$work/eq
-  local parameters=() lib_options=()
-  rm -rf "$eq"
-  mkdir -p "$eq/in"
-  proof_options "$unit"
-  (cd "$root" && gatesyn ref --top "tjw_$unit" "${lib_options[@]}" -I rtl -D TJW_ASAP7_MACROS=1 \
-    "${parameters[@]}" --findings "$eq/in/ref.found" -o "$eq/in/ref.v" \
-    -F rtl/tjw_common.f -F "rtl/tjw_$unit.f") > "$eq/ref.log" 2>&1 || return 4
-  cp "$work/results/asap7/$unit/base/6_final.v" "$eq/in/routed.v" || return 5
-  cp -r "$work/syn/stages" "$eq/in/stages"
-
-  python3 "$tools/eq_job.py" "$eq/job.yaml" --design in/ref.v,in/ref.v.boxes --design in/routed.v,in/ref.v.boxes \
-    --top "tjw_$unit" --top "tjw_$unit" "${lib_options[@]}" --findings "$eq/in/ref.found" --coarse-cells \
-    --clock clk --hints in/stages --routed --budget "${PNR_PROOF_SECONDS:-1800}" --threads "$cores" || return 6
-  (cd "$eq" && eqcheck --config job.yaml) > "$eq/run.log" 2>&1
+  prove_netlist "$2/eq" "$root" "$2/results/asap7/$1/base/6_final.v" "$2/syn/stages" "$1" --routed \
+    --budget "${PNR_PROOF_SECONDS:-1800}"
 }
 
 # Whole block at layout size: gate netlist, smoke test and reset from unknown values on the simulator
