@@ -19,7 +19,8 @@ ALL_TOP_TESTS := $(sort $(basename $(notdir $(wildcard dv/tests/test_*.py))))
 TOP_LONG := $(filter $(ALL_TOP_TESTS),$(LONG_TESTS))
 TOP_TESTS := $(TOP_LONG) $(filter-out $(LONG_TESTS),$(ALL_TOP_TESTS))
 
-.PHONY: all lint test model-test unit-test top-test sim-pool elab formal coverage mutants mutant-test synth pnr clean
+.PHONY: all lint test model-test unit-test top-test sim-pool elab formal coverage mutants mutant-test synth pnr \
+  release-eq clean
 all: lint test elab
 
 # Lint both shipped builds, and every RTL file in Verible's format
@@ -105,6 +106,10 @@ synth:
 # Unit-by-unit layout at layout size, each routed netlist proved against its RTL
 pnr:
 	$(PNR) $(BUILD)/pnr $(PNR_UNITS)
+
+# A unit whose RTL was only rewritten, proved equal to REVISION's at layout size
+release-eq:
+	$(EQ_RELEASE) $(BUILD)/release_eq $(REVISION) $(UNIT)
 
 clean:
 	rm -rf $(BUILD)

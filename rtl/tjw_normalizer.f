@@ -2,6 +2,7 @@ tjw_normalizer.v
 tjw_normalizer_count.v
 tjw_normalizer_route.v
 tjw_normalizer_compact.v
+tjw_normalizer_classes.v
 tjw_normalizer_escape.v
 tjw_normalizer_scan.v
 tjw_normalizer_values.v

@@ -7,6 +7,7 @@
 // half's per-flow state and sit in its context slice.
 
 `include "tjw_defs.vh"
+`include "tjw_normalizer.vh"
 
 module tjw_normalizer #(
     parameter FLOW_ID_WIDTH = 12
@@ -59,7 +60,7 @@ module tjw_normalizer #(
   localparam MARKERS = `TJW_MARKERS;
   localparam MK_W = `TJW_MK_W;
   localparam MK_ENCODED = `TJW_MK_FLAGS_LSB + `TJW_FLAG_ENCODED;
-  localparam TAG_W = 8;
+  localparam TAG_W = `TJW_TAG_W;
   localparam HOLD_W = TAIL * 8 + 4 + SEC_W + 3;
   localparam PREFIX_W = (BYTES + 1) * POS_W;
   localparam PRESET = 2;
@@ -68,27 +69,12 @@ module tjw_normalizer #(
   localparam PLUS = 8'h2B;
   localparam SPACE = 8'h20;
 
-  function [TAG_W-1:0] classes;
-    input [7:0] value;
-    begin
-      classes[0] = value == 8'h25;
-      classes[1] = ((value >= 8'h30) && (value <= 8'h39)) ||
-          ((value >= 8'h41) && (value <= 8'h46)) || ((value >= 8'h61) && (value <= 8'h66));
-      classes[2] = value == 8'h32;
-      classes[3] = value == 8'h35;
-      classes[4] = value == 8'h33;
-      classes[5] = (value == 8'h34) || (value == 8'h36);
-      classes[6] = (value >= 8'h30) && (value <= 8'h39);
-      classes[7] = (value >= 8'h31) && (value <= 8'h36);
-    end
-  endfunction
-
   // Surviving bytes, their classes and the dead lanes before each lane are
   // found ahead of the skid buffer, because compaction alone fills the cycle
   // behind it.
   reg     [`TJW_DATA_W-1:0] entry_data;
   reg     [      BYTES-1:0] entry_alive;
-  reg     [BYTES*TAG_W-1:0] entry_tag;
+  wire    [BYTES*TAG_W-1:0] entry_tag;
   wire    [   PREFIX_W-1:0] entry_dead;
   integer                   i;
 
@@ -97,9 +83,15 @@ module tjw_normalizer #(
       entry_alive[i] = s_byte_keep[i] && (s_byte_section[i*SEC_W+:SEC_W] != `TJW_SEC_DROP);
       entry_data[i*8+:8] = (s_byte_plus[i] && (s_byte_data[i*8+:8] == PLUS)) ? SPACE :
           s_byte_data[i*8+:8];
-      entry_tag[i*TAG_W+:TAG_W] = classes(entry_data[i*8+:8]);
     end
   end
+
+  tjw_normalizer_classes #(
+      .LANES(BYTES)
+  ) u_classes (
+      .data(entry_data),
+      .tag (entry_tag)
+  );
 
   tjw_normalizer_count #(
       .LANES(BYTES)
@@ -334,12 +326,12 @@ module tjw_normalizer #(
 
   // Escapes inside the beat. NORM_CTRL is sampled once per beat, here, and
   // travels with it, so a beat never mixes two settings.
-  wire             nested = norm_ctrl[`TJW_NORM_PCT_NESTED];
-  wire [  BYTES:0] scan_mark_at;
-  wire [BYTES-1:0] scan_run_break;
-  wire [BYTES-1:0] scan_escape_one;
-  wire [BYTES-1:0] scan_escape_two;
-  wire [    6-1:0] scan_level_one_hex;
+  wire                      nested = norm_ctrl[`TJW_NORM_PCT_NESTED];
+  wire [           BYTES:0] scan_mark_at;
+  wire [         BYTES-1:0] scan_run_break;
+  wire [         BYTES-1:0] scan_escape_one;
+  wire [         BYTES-1:0] scan_escape_two;
+  wire [`TJW_NORM_NEXT-1:0] scan_level_one_hex;
 
   tjw_normalizer_scan u_scan (
       .in_section   (packed_section),
@@ -355,25 +347,25 @@ module tjw_normalizer #(
   );
 
   // Stage X: compacted beat and its escapes
-  reg [  `TJW_DATA_W-1:0] x_data_reg;
-  reg [  BYTES*SEC_W-1:0] x_section_reg;
-  reg [        BYTES-1:0] x_image_reg;
-  reg [        BYTES-1:0] x_no_dict_reg;
-  reg [  BYTES*TAG_W-1:0] x_tag_reg;
-  reg [        POS_W-1:0] x_count_reg;
-  reg [          BYTES:0] x_mark_at_reg;
-  reg [        BYTES-1:0] x_run_break_reg;
-  reg [        BYTES-1:0] x_escape_one_reg;
-  reg [        BYTES-1:0] x_escape_two_reg;
-  reg [            6-1:0] x_level_one_hex_reg;
-  reg                     x_nested_reg;
-  reg [      MARKERS-1:0] x_mark_valid_reg;
-  reg [ MARKERS*MK_W-1:0] x_mark_reg;
-  reg [FLOW_ID_WIDTH-1:0] x_flow_reg;
-  reg                     x_first_reg;
-  reg                     x_last_reg;
-  reg                     x_init_reg;
-  reg                     x_close_reg;
+  reg [   `TJW_DATA_W-1:0] x_data_reg;
+  reg [   BYTES*SEC_W-1:0] x_section_reg;
+  reg [         BYTES-1:0] x_image_reg;
+  reg [         BYTES-1:0] x_no_dict_reg;
+  reg [   BYTES*TAG_W-1:0] x_tag_reg;
+  reg [         POS_W-1:0] x_count_reg;
+  reg [           BYTES:0] x_mark_at_reg;
+  reg [         BYTES-1:0] x_run_break_reg;
+  reg [         BYTES-1:0] x_escape_one_reg;
+  reg [         BYTES-1:0] x_escape_two_reg;
+  reg [`TJW_NORM_NEXT-1:0] x_level_one_hex_reg;
+  reg                      x_nested_reg;
+  reg [       MARKERS-1:0] x_mark_valid_reg;
+  reg [  MARKERS*MK_W-1:0] x_mark_reg;
+  reg [ FLOW_ID_WIDTH-1:0] x_flow_reg;
+  reg                      x_first_reg;
+  reg                      x_last_reg;
+  reg                      x_init_reg;
+  reg                      x_close_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -464,7 +456,7 @@ module tjw_normalizer #(
   reg [TAIL*TAG_W-1:0] h_first_tag_reg;
   reg [TAIL-1:0] h_first_break_reg;
   reg [TAIL-1:0] h_first_one_reg;
-  reg [6-1:0] h_first_hex_reg;
+  reg [`TJW_NORM_NEXT-1:0] h_first_hex_reg;
   reg [TAIL*4-1:0] h_first_value_reg;
   reg [TAIL*8-1:0] h_window_data_reg;
   reg [TAIL*TAG_W-1:0] h_window_tag_reg;

@@ -6,6 +6,7 @@
 // bytes of the run could still complete or change.
 
 `include "tjw_defs.vh"
+`include "tjw_normalizer.vh"
 
 module tjw_normalizer_decode #(
     parameter HOLD_W = 74
@@ -14,23 +15,23 @@ module tjw_normalizer_decode #(
     input wire              nested,
     input wire              flush,
 
-    input wire [  `TJW_POS_W-1:0] in_count,
-    input wire [         8*8-1:0] in_data,
-    input wire [         8*8-1:0] in_tag,
-    input wire [  `TJW_SEC_W-1:0] in_first_section,
-    input wire [           8-1:0] in_run_break,
-    input wire [           8-1:0] in_escape_one,
-    input wire [           6-1:0] in_level_one_hex,
-    input wire [         8*4-1:0] in_value,
-    input wire [         8*8-1:0] in_window_data,
-    input wire [         8*8-1:0] in_window_tag,
-    input wire [           8-1:0] in_window_break,
-    input wire [  `TJW_SEC_W-1:0] in_last_section,
-    input wire                    in_last_image,
-    input wire                    in_last_no_dict,
-    input wire [`TJW_MARKERS-1:0] in_mark_end,
-    input wire [`TJW_MARKERS-1:0] in_mark_encoded,
-    input wire                    in_encoded_after,
+    input wire [    `TJW_POS_W-1:0] in_count,
+    input wire [           8*8-1:0] in_data,
+    input wire [  8*`TJW_TAG_W-1:0] in_tag,
+    input wire [    `TJW_SEC_W-1:0] in_first_section,
+    input wire [             8-1:0] in_run_break,
+    input wire [             8-1:0] in_escape_one,
+    input wire [`TJW_NORM_NEXT-1:0] in_level_one_hex,
+    input wire [           8*4-1:0] in_value,
+    input wire [           8*8-1:0] in_window_data,
+    input wire [  8*`TJW_TAG_W-1:0] in_window_tag,
+    input wire [             8-1:0] in_window_break,
+    input wire [    `TJW_SEC_W-1:0] in_last_section,
+    input wire                      in_last_image,
+    input wire                      in_last_no_dict,
+    input wire [  `TJW_MARKERS-1:0] in_mark_end,
+    input wire [  `TJW_MARKERS-1:0] in_mark_encoded,
+    input wire                      in_encoded_after,
 
     output reg        [         8*8-1:0] tail_data,
     output reg        [           8-1:0] tail_alive,
@@ -48,7 +49,7 @@ module tjw_normalizer_decode #(
   localparam POS_W = `TJW_POS_W;
   localparam TAIL = 8;
   localparam ROW = 2 * TAIL;
-  localparam TAG_W = 8;
+  localparam TAG_W = `TJW_TAG_W;
 
   // Held tail fields
   localparam HOLD_DATA = 0;
@@ -57,31 +58,6 @@ module tjw_normalizer_decode #(
   localparam HOLD_IMAGE = HOLD_SECTION + SEC_W;
   localparam HOLD_NO_DICT = HOLD_IMAGE + 1;
   localparam HOLD_ENCODED = HOLD_NO_DICT + 1;
-
-  // Byte classes
-  localparam TAG_PERCENT = 0;
-  localparam TAG_HEX = 1;
-  localparam TAG_TWO = 2;
-  localparam TAG_FIVE = 3;
-  localparam TAG_THREE = 4;
-  localparam TAG_FOUR_SIX = 5;
-  localparam TAG_DECIMAL = 6;
-  localparam TAG_ONE_SIX = 7;
-
-  function [TAG_W-1:0] classes;
-    input [7:0] value;
-    begin
-      classes[TAG_PERCENT] = value == 8'h25;
-      classes[TAG_HEX] = ((value >= 8'h30) && (value <= 8'h39)) ||
-          ((value >= 8'h41) && (value <= 8'h46)) || ((value >= 8'h61) && (value <= 8'h66));
-      classes[TAG_TWO] = value == 8'h32;
-      classes[TAG_FIVE] = value == 8'h35;
-      classes[TAG_THREE] = value == 8'h33;
-      classes[TAG_FOUR_SIX] = (value == 8'h34) || (value == 8'h36);
-      classes[TAG_DECIMAL] = (value >= 8'h30) && (value <= 8'h39);
-      classes[TAG_ONE_SIX] = (value >= 8'h31) && (value <= 8'h36);
-    end
-  endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Hex digits differ in bits 6 and 3:0 only
@@ -103,6 +79,16 @@ module tjw_normalizer_decode #(
   // change of NORM_CTRL never lets an expire beat carry bytes
   wire keep = beat_empty && !flush;
 
+  // Classes of the held bytes
+  wire [TAIL*TAG_W-1:0] hold_tag;
+
+  tjw_normalizer_classes #(
+      .LANES(TAIL)
+  ) u_classes (
+      .data(hold_in[HOLD_DATA+:TAIL*8]),
+      .tag (hold_tag)
+  );
+
   // Row of tail and beat lanes
   reg [ROW*8-1:0] row_data;
   reg [ROW*TAG_W-1:0] row_tag;
@@ -118,7 +104,7 @@ module tjw_normalizer_decode #(
     for (t = 0; t < TAIL; t = t + 1) begin
       tail_valid[t] = ({1'b0, t[3:0]} + {1'b0, hold_length}) >= TAIL;
       if (tail_valid[t]) begin
-        row_tag[t*TAG_W+:TAG_W] = classes(hold_in[HOLD_DATA+t*8+:8]);
+        row_tag[t*TAG_W+:TAG_W] = hold_tag[t*TAG_W+:TAG_W];
       end
     end
   end
@@ -136,10 +122,10 @@ module tjw_normalizer_decode #(
       .LANES(TAIL)
   ) u_escape (
       .tag          (row_tag[(TAIL+2)*TAG_W-1:0]),
-      .run_break    (row_break[TAIL+6-1:0]),
+      .run_break    (row_break[TAIL+`TJW_NORM_NEXT-1:0]),
       .open         ({TAIL{hold_open}}),
       .nested       (nested),
-      .next_one     (in_escape_one[5:0]),
+      .next_one     (in_escape_one[`TJW_NORM_NEXT-1:0]),
       .next_one_hex (in_level_one_hex),
       .level_one    (tail_one),
       .level_one_hex(tail_one_hex),
@@ -158,7 +144,7 @@ module tjw_normalizer_decode #(
     value = {32'd0, in_value, {(TAIL * 4) {1'b0}}};
     for (t = 0; t < TAIL; t = t + 1) begin
       if (one[t]) begin
-        value[t*4+:4] = row_data[(t+2)*8+:4] + (row_tag[(t+1)*TAG_W+TAG_THREE] ? 4'd0 : 4'd9);
+        value[t*4+:4] = row_data[(t+2)*8+:4] + (row_tag[(t+1)*TAG_W+`TJW_TAG_THREE] ? 4'd0 : 4'd9);
       end else begin
         value[t*4+:4] = hex_value(row_data[t*8+:8]);
       end
@@ -259,14 +245,14 @@ module tjw_normalizer_decode #(
     w_decimal  = {(2 * TAIL) {1'b0}};
     w_one_six  = {(2 * TAIL) {1'b0}};
     for (w = 0; w < TAIL; w = w + 1) begin
-      w_percent[w]  = window_tag[w*TAG_W+TAG_PERCENT];
-      w_hex[w]      = window_tag[w*TAG_W+TAG_HEX];
-      w_two[w]      = window_tag[w*TAG_W+TAG_TWO];
-      w_five[w]     = window_tag[w*TAG_W+TAG_FIVE];
-      w_three[w]    = window_tag[w*TAG_W+TAG_THREE];
-      w_four_six[w] = window_tag[w*TAG_W+TAG_FOUR_SIX];
-      w_decimal[w]  = window_tag[w*TAG_W+TAG_DECIMAL];
-      w_one_six[w]  = window_tag[w*TAG_W+TAG_ONE_SIX];
+      w_percent[w]  = window_tag[w*TAG_W+`TJW_TAG_PERCENT];
+      w_hex[w]      = window_tag[w*TAG_W+`TJW_TAG_HEX];
+      w_two[w]      = window_tag[w*TAG_W+`TJW_TAG_TWO];
+      w_five[w]     = window_tag[w*TAG_W+`TJW_TAG_FIVE];
+      w_three[w]    = window_tag[w*TAG_W+`TJW_TAG_THREE];
+      w_four_six[w] = window_tag[w*TAG_W+`TJW_TAG_FOUR_SIX];
+      w_decimal[w]  = window_tag[w*TAG_W+`TJW_TAG_DECIMAL];
+      w_one_six[w]  = window_tag[w*TAG_W+`TJW_TAG_ONE_SIX];
     end
 
     // Level-1 byte at each lane: complete escape, could still be hex, or

@@ -4,55 +4,46 @@
 // level-1 escape, so its digits lie at one of four offsets and we check all
 // four. The level-1 results of the six lanes behind the row come from outside.
 
-`include "tjw_defs.vh"
+`include "tjw_normalizer.vh"
 
 module tjw_normalizer_escape #(
     parameter LANES = 32
 ) (
-    input wire [(LANES+2)*8-1:0] tag,
+    input wire [(LANES+2)*`TJW_TAG_W-1:0] tag,
     /* verilator lint_off UNUSEDSIGNAL */
     // A lane's own break never stops the escape that starts there
-    input wire [    LANES+6-1:0] run_break,
+    input wire [LANES+`TJW_NORM_NEXT-1:0] run_break,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [      LANES-1:0] open,
-    input wire                   nested,
-    input wire [          6-1:0] next_one,
-    input wire [          6-1:0] next_one_hex,
+    input wire [               LANES-1:0] open,
+    input wire                            nested,
+    input wire [      `TJW_NORM_NEXT-1:0] next_one,
+    input wire [      `TJW_NORM_NEXT-1:0] next_one_hex,
 
     output wire [LANES-1:0] level_one,
     output wire [LANES-1:0] level_one_hex,
     output reg  [LANES-1:0] level_two
 );
 
-  localparam TAG_W = 8;
+  localparam TAG_W = `TJW_TAG_W;
 
-  // Byte classes
-  localparam TAG_PERCENT = 0;
-  localparam TAG_HEX = 1;
-  localparam TAG_TWO = 2;
-  localparam TAG_FIVE = 3;
-  localparam TAG_THREE = 4;
-  localparam TAG_FOUR_SIX = 5;
-  localparam TAG_DECIMAL = 6;
-  localparam TAG_ONE_SIX = 7;
-
-  reg     [  LANES-1:0] one_percent;
-  reg     [LANES+6-1:0] one;
-  reg     [LANES+6-1:0] one_hex;
-  integer               k;
+  reg     [               LANES-1:0] one_percent;
+  reg     [LANES+`TJW_NORM_NEXT-1:0] one;
+  reg     [LANES+`TJW_NORM_NEXT-1:0] one_hex;
+  integer                            k;
 
   // Level 1
   always @* begin
     one     = {next_one, {LANES{1'b0}}};
     one_hex = {next_one_hex, {LANES{1'b0}}};
     for (k = 0; k < LANES; k = k + 1) begin
-      one[k] = tag[k*TAG_W+TAG_PERCENT] && open[k] && tag[(k+1)*TAG_W+TAG_HEX] &&
-          tag[(k+2)*TAG_W+TAG_HEX] && !run_break[k+1] && !run_break[k+2];
-      one_hex[k] = one[k] ? ((tag[(k+1)*TAG_W+TAG_THREE] && tag[(k+2)*TAG_W+TAG_DECIMAL]) ||
-          (tag[(k+1)*TAG_W+TAG_FOUR_SIX] && tag[(k+2)*TAG_W+TAG_ONE_SIX])) :
-          tag[k*TAG_W+TAG_HEX];
-      one_percent[k] = tag[k*TAG_W+TAG_PERCENT] &&
-          (!one[k] || (tag[(k+1)*TAG_W+TAG_TWO] && tag[(k+2)*TAG_W+TAG_FIVE]));
+      one[k] = tag[k*TAG_W+`TJW_TAG_PERCENT] && open[k] && tag[(k+1)*TAG_W+`TJW_TAG_HEX] &&
+          tag[(k+2)*TAG_W+`TJW_TAG_HEX] && !run_break[k+1] && !run_break[k+2];
+      one_hex[k] = one[k] ?
+          ((tag[(k+1)*TAG_W+`TJW_TAG_THREE] && tag[(k+2)*TAG_W+`TJW_TAG_DECIMAL]) ||
+          (tag[(k+1)*TAG_W+`TJW_TAG_FOUR_SIX] && tag[(k+2)*TAG_W+`TJW_TAG_ONE_SIX])) :
+          tag[k*TAG_W+`TJW_TAG_HEX];
+      one_percent[k] = tag[k*TAG_W+`TJW_TAG_PERCENT] &&
+          (!one[k] || (tag[(k+1)*TAG_W+`TJW_TAG_TWO] && tag[(k+2)*TAG_W+`TJW_TAG_FIVE]));
     end
   end
 

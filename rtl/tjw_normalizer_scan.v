@@ -3,10 +3,11 @@
 // held bytes.
 
 `include "tjw_defs.vh"
+`include "tjw_normalizer.vh"
 
 module tjw_normalizer_scan (
     input  wire [`TJW_BEAT_BYTES*`TJW_SEC_W-1:0] in_section,
-    input  wire [         `TJW_BEAT_BYTES*8-1:0] in_tag,
+    input  wire [`TJW_BEAT_BYTES*`TJW_TAG_W-1:0] in_tag,
     input  wire [              `TJW_MARKERS-1:0] in_mark_valid,
     input  wire [    `TJW_MARKERS*`TJW_MK_W-1:0] in_mark,
     input  wire                                  nested,
@@ -14,15 +15,15 @@ module tjw_normalizer_scan (
     output reg  [           `TJW_BEAT_BYTES-1:0] run_break,
     output wire [           `TJW_BEAT_BYTES-1:0] escape_one,
     output wire [           `TJW_BEAT_BYTES-1:0] escape_two,
-    output wire [                         6-1:0] level_one_hex
+    output wire [            `TJW_NORM_NEXT-1:0] level_one_hex
 );
 
   localparam BYTES = `TJW_BEAT_BYTES;
   localparam SEC_W = `TJW_SEC_W;
   localparam POS_W = `TJW_POS_W;
   localparam MK_W = `TJW_MK_W;
-  localparam TAG_W = 8;
-  localparam PAD = 6;
+  localparam TAG_W = `TJW_TAG_W;
+  localparam PAD = `TJW_NORM_NEXT;
 
   reg     [(BYTES+2)*TAG_W-1:0] tag;
   reg     [      BYTES+PAD-1:0] broken;
@@ -54,7 +55,7 @@ module tjw_normalizer_scan (
   // Escapes, with nothing after the beat
   wire [BYTES-1:0] open;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the first six lanes' level-1 hex flags leave the beat
+  // Only the level-1 hex flags of the lanes that a held tail reads leave the beat
   wire [BYTES-1:0] one_hex;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -72,13 +73,13 @@ module tjw_normalizer_scan (
       .run_break    (broken),
       .open         (open),
       .nested       (nested),
-      .next_one     (6'd0),
-      .next_one_hex (6'd0),
+      .next_one     ({PAD{1'b0}}),
+      .next_one_hex ({PAD{1'b0}}),
       .level_one    (escape_one),
       .level_one_hex(one_hex),
       .level_two    (escape_two)
   );
 
-  assign level_one_hex = one_hex[5:0];
+  assign level_one_hex = one_hex[PAD-1:0];
 
 endmodule

@@ -4,10 +4,11 @@
 // picked out here too, because that is where a held tail can start.
 
 `include "tjw_defs.vh"
+`include "tjw_normalizer.vh"
 
 module tjw_normalizer_values (
     input wire [               `TJW_DATA_W-1:0] in_data,
-    input wire [         `TJW_BEAT_BYTES*8-1:0] in_tag,
+    input wire [`TJW_BEAT_BYTES*`TJW_TAG_W-1:0] in_tag,
     input wire [`TJW_BEAT_BYTES*`TJW_SEC_W-1:0] in_section,
     input wire [           `TJW_BEAT_BYTES-1:0] in_image,
     input wire [           `TJW_BEAT_BYTES-1:0] in_no_dict,
@@ -24,7 +25,7 @@ module tjw_normalizer_values (
     output wire [(`TJW_BEAT_BYTES+1)*`TJW_POS_W-1:0] out_before,
     output reg  [                           8*4-1:0] out_first_value,
     output wire [                           8*8-1:0] out_window_data,
-    output wire [                           8*8-1:0] out_window_tag,
+    output wire [                  8*`TJW_TAG_W-1:0] out_window_tag,
     output wire [                             8-1:0] out_window_break,
     output wire [                    `TJW_SEC_W-1:0] out_last_section,
     output wire                                      out_last_image,
@@ -40,10 +41,9 @@ module tjw_normalizer_values (
   localparam MK_W = `TJW_MK_W;
   localparam MARKERS = `TJW_MARKERS;
   localparam POS_LANES = 1 << POS_W;
-  localparam TAG_W = 8;
+  localparam TAG_W = `TJW_TAG_W;
   localparam TAIL = 8;
   localparam PAD = 8;
-  localparam TAG_THREE = 4;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Hex digits differ in bits 6 and 3:0 only
@@ -71,7 +71,7 @@ module tjw_normalizer_values (
     value = {((BYTES + PAD) * 4) {1'b0}};
     for (k = 0; k < BYTES; k = k + 1) begin
       if (one[k]) begin
-        value[k*4+:4] = data[(k+2)*8+:4] + (tag[(k+1)*TAG_W+TAG_THREE] ? 4'd0 : 4'd9);
+        value[k*4+:4] = data[(k+2)*8+:4] + (tag[(k+1)*TAG_W+`TJW_TAG_THREE] ? 4'd0 : 4'd9);
       end else begin
         value[k*4+:4] = hex_value(data[k*8+:8]);
       end
