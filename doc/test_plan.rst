@@ -1142,6 +1142,8 @@ Bound checkers
      - No read and write of one memory in a cycle, ``dict_wr_wait`` never high in two cycles in a row, group delay, idle lanes zero
    * - ``tjw_score_checker``
      - Segment start spacing, group shape, score records dense, delayed and known, exactly one verdict per request followed per flow, a skipped end only after an early verdict, EARLY only on a check that sends a verdict, no end flags on an early verdict
+   * - ``tjw_early_checker``
+     - EARLY_SENT against the records at segment starts, in the working registers and in stores (all but the older store of a back-to-back segment), one verdict per request, the records behind a check kept to its request, and every segment start that reads the slice finding its flow's newest stored EARLY_SENT while no newer state of the flow waits in the working registers
    * - ``tjw_decision_checker``
      - FIFO room, no skipped record written into the FIFO, credits returned equal to records taken plus records skipped, the exact credit count, a fall-through only into an empty FIFO, held verdicts, reserved bits zero, releases of skipped ends and none for an early verdict, the early-ended count, events, verdict order against the records. ``tjw_decision_credit_checker`` adds that credits held, markers in flight, FIFO entries and credits on their way back make ``TJW_CREDITS``
    * - ``tjw_ctrl_checker``
@@ -1171,7 +1173,7 @@ Formal proofs
      - Verdicts leave in record order through the FIFO, its fall-through and the output path, no skipped record enters the FIFO, and the credits upstream, in the FIFO and on their way back (up to three a cycle) always add up to the FIFO depth. The cover task reaches a fall-through beside a written second record
      - abc pdr, unbounded, four flows, four-record FIFO
    * - ``formal/early``
-     - The scoring and decision units together, with free lane groups that keep the lane group rules (a check the last marker of its segment, only a request end ends a request), free winners, thresholds, ``EARLY_CTRL`` and verdict ready. One record per marker, four cycles after its group. For every flow, a record sends a verdict only while its request has had none, and an end is skipped only after an early verdict. For one freely picked request, at most one verdict, its end once and last, and its verdict in order. EARLY_SENT at a segment start (after a start and behind a switch) equals what the flow's previous segment left, including a check judged in the cycle of the store, and never two slice lookups or stores in consecutive cycles
+     - The scoring and decision units together, with free lane groups that keep the lane group rules (a check the last marker of its segment, only a request end ends a request), free winners, thresholds, ``EARLY_CTRL`` and verdict ready. One record per marker, four cycles after its group. For every flow, a record sends a verdict only while its request has had none, and an end is skipped only after an early verdict. For one freely picked request, at most one verdict, its end once and last, and its verdict in order. EARLY_SENT at a segment start (after a start and behind a switch) equals what the flow's previous segment left, including a check judged in the cycle of the store. A segment start that reads the slice finds its flow's newest EARLY_SENT there, never the older store that a back-to-back segment of the flow leaves while its newer state is in the working registers. Never two slice lookups or stores in consecutive cycles
      - ``bmc``: abc bmc3, bounded at 17 cycles from reset, with the real slice. ``cover``: five covers reached. Four flows, two lanes, four credits. The unbounded task ``prove`` (run only by name, on a slice stand-in that ``formal/ctx_slice`` justifies under the asserted spacing) proved 28 of its 40 assertions, all but the picked request's own and the verdict port's, and did not finish in 17 minutes
    * - ``formal/normalizer_repack``
      - The repacker's residual always holds fewer than 32 bytes, with every input free, for 49-lane chunks with survivor flags and distances. Its cover task reaches a stall

@@ -33,7 +33,10 @@ module tjw_early_checker #(
     input logic                     work_early,
     input logic                     store_valid,
     input logic [FLOW_ID_WIDTH-1:0] store_flow,
-    input logic                     store_early
+    input logic                     store_early,
+
+    input logic first_from_slice,
+    input logic slice_early
 );
 
   localparam FLOWS = 1 << FLOW_ID_WIDTH;
@@ -213,6 +216,57 @@ module tjw_early_checker #(
       store_valid && !(active && work_flow == store_flow) |-> store_early == at_store.sent)
   else $error("flow %0h: stored EARLY_SENT is not what the records say", store_flow);
 
+  // Each flow's last stored EARLY_SENT. A store that leaves a segment of its
+  // own flow behind in the working registers is older than that state, so
+  // the flow's newest EARLY_SENT is in the slice only once the working
+  // registers have moved to another flow. A lookup's result is taken into
+  // stage 3 the cycle before its group's accumulate, with a store of that
+  // cycle forwarded.
+  logic [FLOWS-1:0] stored_reg;
+  logic [FLOWS-1:0] stored_early_reg;
+  logic read_stored_reg;
+  logic read_newest_reg;
+  logic read_early_reg;
+
+  wire [FLOW_ID_WIDTH-1:0] read_flow = start_reg[ACCUMULATE-2] ? flow_reg[ACCUMULATE-2] :
+      switch_flow_reg[ACCUMULATE-2];
+  wire read_store = store_valid && store_flow == read_flow;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stored_reg <= '0;
+    end else if (store_valid) begin
+      stored_reg[store_flow] <= 1'b1;
+    end
+    if (store_valid) begin
+      stored_early_reg[store_flow] <= store_early;
+    end
+    read_stored_reg <= stored_reg[read_flow] || read_store;
+    read_newest_reg <= !(active && work_flow == read_flow);
+    read_early_reg  <= read_store ? store_early : stored_early_reg[read_flow];
+  end
+
+  wire slice_read = start_now && first_from_slice || switch_now;
+
+  // Every segment start that reads the slice finds its flow's newest
+  // EARLY_SENT there, never the older store of a back-to-back segment
+  a_slice_newest :
+  assert property (@(posedge clk) disable iff (!rst_n) slice_read |-> read_newest_reg)
+  else
+    $error(
+        "flow %0h: segment start reads the slice before its newest state is stored",
+        start_now ? start_flow : switch_flow
+    );
+
+  a_slice_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slice_read && read_stored_reg |-> slice_early == read_early_reg)
+  else
+    $error(
+        "flow %0h: segment start reads an EARLY_SENT that is not the newest stored",
+        start_now ? start_flow : switch_flow
+    );
+
   genvar slot;
   generate
     for (slot = 0; slot < 2; slot++) begin : g_record
@@ -285,5 +339,7 @@ bind tjw_score tjw_early_checker #(
     .work_early       (work_early),
     .store_valid      (store_valid_reg),
     .store_flow       (store_flow_reg),
-    .store_early      (store_early)
+    .store_early      (store_early),
+    .first_from_slice (first_ctx3_reg),
+    .slice_early      (ctx_early)
 );

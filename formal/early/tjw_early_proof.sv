@@ -492,6 +492,29 @@ module tjw_early_proof (
     end
   end
 
+  // Each flow's last stored EARLY_SENT, and for the lookup whose result
+  // stage 3 takes in this cycle, whether its flow's newest state had left the
+  // working registers and the last stored bit, with a store of that cycle
+  reg [FLOWS-1:0] stored_early_reg;
+  reg read_stored_reg;
+  reg read_newest_reg;
+  reg read_early_reg;
+
+  wire [1:0] read_flow = start_delay[ACCUMULATE-2] ? flow_delay[ACCUMULATE-2] :
+      switch_flow_delay[ACCUMULATE-2];
+  wire read_store = u_score.store_valid_reg && u_score.store_flow_reg == read_flow;
+  wire slice_read = start_delay[ACCUMULATE-1] && !init_delay[ACCUMULATE-1] &&
+      u_score.first_ctx3_reg || switch_delay[ACCUMULATE-1] && !switch_init_delay[ACCUMULATE-1];
+
+  always @(posedge clk) begin
+    if (u_score.store_valid_reg) begin
+      stored_early_reg[u_score.store_flow_reg] <= u_score.store_early;
+    end
+    read_stored_reg <= stored_reg[read_flow] || read_store;
+    read_newest_reg <= !(u_score.active_reg && u_score.work_flow_reg == read_flow);
+    read_early_reg  <= read_store ? u_score.store_early : stored_early_reg[read_flow];
+  end
+
   // Slice traffic of the cycle before
   reg lookup_before_reg;
   reg store_before_reg;
@@ -603,6 +626,15 @@ module tjw_early_proof (
       end
       if (sr_valid[1]) begin
         assert (u_score.sent1 == sent_before[1][record_flow[1]]);
+      end
+
+      // A segment start that reads the slice finds its flow's newest
+      // EARLY_SENT there, never the older store of a back-to-back segment
+      if (slice_read) begin
+        assert (read_newest_reg);
+        if (read_stored_reg) begin
+          assert (u_score.ctx_early == read_early_reg);
+        end
       end
 
       // The picked request has had its early verdict exactly when its flow
