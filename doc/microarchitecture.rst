@@ -31,9 +31,10 @@ Units
                        sampling
 3  ``tjw_normalizer``  DROP removal, plus-to-space, percent-decoding, references,   156 bits 9
                        repacking into dense beats
-4  ``tjw_tokenizer``   Delimiters, token starts and ends, lengths, minimum length,  22 bits  4
-                       section mask
-5  ``tjw_hash``        CRC-32 and CRC-32C per token, three indices                  64 bits  6
+4  ``tjw_tokenizer``   Delimiters, token starts and ends, lengths, minimum length,  26 bits  4
+                       section mask, bigram slots
+5  ``tjw_hash``        CRC-32 and CRC-32C per token, three indices per token and    86 bits  6
+                       bigram
 6  ``tjw_lane_sched``  Token queue, lane groups, credits                            none     3
 7  ``tjw_dict_lookup`` Dictionary memories, decoders, AND, level encoders, scrubber none     3
 8  ``tjw_score``       Codebooks, multipliers, adder trees, accumulators, judging   275 bits 5
@@ -151,8 +152,8 @@ The tokenizer classifies every byte against ``DELIM_CLASS`` and finds the
 token ends inside the beat in stage D, where the end of the beat is found
 from the keep flags so that no end waits for a select by the byte count, counts the listed ends and measures
 the token spans in stage T, and fills the end slots from the open token in
-its output register. A beat with more than 16 listed ends leaves in pieces,
-one per cycle.
+its output register. A beat whose ends and reserved bigram slots need more
+than 16 slots leaves in pieces, one per cycle (see Term bigrams).
 
 The hash engine runs the byte chains of both CRCs in four stages of eight
 bytes, each stage a flat xor tree per position rather than a byte-by-byte
@@ -211,17 +212,22 @@ Normalized beat (normalizer to tokenizer)
 Token beat (tokenizer to hash engine)
     ``data`` and ``keep`` as in the normalized beat. ``member[i]``: byte i
     belongs to a token of a masked-in section. ``start[i]``: byte i is a
-    token's first byte. Up to 16 token ends, valid bits dense from slot 0,
-    each with ``TJW_TE_POS`` p ("after the first p bytes", 0 when the token
-    lies wholly in earlier beats), the saturated length, ``KEEP`` (masked-in
-    and long enough), image and no-dictionary. Ends of tokens that are not
-    kept may be listed with ``KEEP`` clear or left out. Marker position p is
-    the number of listed ends before the marker.
+    token's first byte. Up to 16 lookup slots, valid bits dense from slot 0.
+    A token slot has ``TJW_TE_POS`` p ("after the first p bytes", 0 when the
+    token lies wholly in earlier beats), the saturated length, ``KEEP``
+    (masked-in and long enough), image and no-dictionary. Ends of tokens
+    that are not kept may be listed with ``KEEP`` clear or left out. A slot
+    with ``TJW_TE_BIGRAM`` is the bigram of the token in the slot before it,
+    or of the token in slot 15 of the previous piece when it is slot 0. It
+    has its token's position, image and no-dictionary, and ``KEEP`` when the
+    pair formed. Marker position p is the number of slots before the
+    marker, and a marker never separates a token from its bigram slot.
 
 Token records (hash engine to lane scheduler)
-    One output beat per input beat. Slot k is valid when end slot k was kept,
+    One output beat per input beat. Slot k is valid when slot k was kept,
     and holds ``idx0``, ``idx1``, ``idx2`` (DAW bits each, ``idx0`` lowest),
-    image and no-dictionary (``TJW_TR_*``). Markers are passed unchanged.
+    image, no-dictionary and the bigram bit (``TJW_TR_*``). Markers are
+    passed unchanged.
 
 Lane group (lane scheduler to lookup to scoring)
     No ready. ``lane_valid`` is dense from lane 0 and lanes are in stream
@@ -241,11 +247,12 @@ Lane group (lane scheduler to lookup to scoring)
     segment appears, even with no tokens.
 
 Lookup result (lookup to scoring)
-    The lane group delayed by the lookup latency, and per lane a 43-bit hit
+    The lane group delayed by the lookup latency, and per lane a 44-bit hit
     record: bits 4v+3 (hit) and 4v+2:4v (level) for vector v = 0 to 8,
     then bit 36 + p (``TJW_HIT_CORRECTED``) when partition p's word had a
     corrected error and bit 39 + p (``TJW_HIT_UNCORRECTABLE``) when it was
-    uncorrectable, and ``TJW_HIT_IMAGE`` in bit 42. An uncorrectable word
+    uncorrectable, ``TJW_HIT_IMAGE`` in bit 42 and ``TJW_HIT_BIGRAM`` in
+    bit 43, which keeps the lane out of the token count. An uncorrectable word
     takes part in the AND as zero. A NO_DICT lane is all zero. Scoring sets
     DICT_ERROR on a request with an uncorrectable bit in any of its lanes,
     and the corrected bits change nothing in the scores.
@@ -345,6 +352,7 @@ Signal                           From, to     Meaning
 ``cfg_delim``                    ctrl, tok    ``DELIM_CLASS[b]`` in bits 5b+4:5b
 ``cfg_section_mask``             ctrl, tok    ``SECTION_MASK``
 ``cfg_min_len``                  ctrl, tok    ``MIN_TOKEN_LEN``
+``cfg_bigram``                   ctrl, tok    Option word of image i in bits 16i+15:16i
 ``cfg_thresh``                   ctrl, score  ``THRESH[c]`` in bits 32c+31:32c, registered in
                                               scoring ahead of the judge
 ``cfg_early``                    ctrl, framer ``EARLY_CTRL`` (bit 0 always 0); the framer makes
@@ -448,6 +456,82 @@ Control. ``EARLY_CTRL`` keeps bits 7:1, ``cfg_early`` is the register with a
 zero below it, and the reference counts add up to three releases a cycle
 per image. Counter 41 counts verdicts with EARLY and counter 42 the
 ``ev_early_ended`` count.
+
+Term bigrams
+------------
+
+A bigram is one more lookup slot behind its second token, so it rides the
+token path from the tokenizer on and no stream gets a new kind of item.
+The tokenizer decides which ends pair and gives every lookup its slot, the
+hash engine turns a bigram slot into three indices, and the units after it
+see one more bit per lane.
+
+Tokenizer. Stage D reserves a bigram slot after every listed end whose
+token can pair under its image's option word: the end is kept, its section
+is in the bigram mask, the request has an image, and the token is at least
+the bigram minimum long. The length test uses windows of too-short lengths
+per image, built ahead of the input register and tested against the link
+flags, which is shallower than comparing spans. The token of the beat's
+first run can still grow from the carried token, so it is reserved whenever
+its section is in the mask and byte 0 can continue the carried token. The
+carried token that ends at position 0 takes 0, 1 or 2 slots, which the last
+stage knows from the registered carry. So the slot count of every inner end
+is 1 or 2 and known in stage D, and the prefix count and piece cut keep
+their structure, counting slots instead of ends. A reserved slot whose pair
+does not form goes out with ``KEEP`` clear, and a bigram whose token lands
+in slot 15 goes to slot 0 of the next piece.
+
+Whether a pair forms is a scan over the ends of the beat. Each kept end sets
+the chain to "can pair" or "cannot pair", a break (a SEP byte, a section
+change or a request end between two bytes) clears it, and any other end
+passes it on. Stage D computes for each end the pair (A, B) of the scan up
+to it, so the chain before the end is A | (B & c), where c is the chain
+after the first run's end. The last stage only applies the carried chain
+bit, the first run's kept and can-pair flags from the carried length, and
+the end at position 0. The context slice grows from 22 to 26 bits: a chain
+bit and the section of the flow's last byte, both cleared by ``init``.
+Once either image has a mask bit set, a beat with 15 or 16 (or 31 or 32)
+inner slots costs one bubble, because the piece check was moved a stage
+earlier. ``MIN_TOKEN_LEN`` is now sampled with the beat as it enters stage
+D.
+
+Hash engine. A bigram's CRCs are affine in the two tokens' hashes, so each
+is the XOR of a part from A, a part from B and a constant, and only the low
+``DICT_ADDR_WIDTH`` bits of each are needed. ``tjw_hash_pair_terms`` forms
+every slot's A part and B part in one XOR step from the slot's final CRC
+state and length. Its coefficient rows come from constant functions that
+run the bitwise CRCs at elaboration, so there is no table. In stage 5
+``tjw_hash_pair`` registers one-hot selects: for each bigram slot, the
+nearest kept token two or more slots back, or else the working register. In
+stage 6 a bigram slot ORs in its selected A part, XORs it with the B part
+of the slot before and goes through the adds that form a token's indices,
+so no stage is added. Slot 0 takes A and B from the working registers (the
+last kept token and the A part of the one before it). The A part of a
+flow's last kept token is kept in a second context slice of 22 bits, looked
+up in stage 4, because it exists only in stage 6, after the carry slice is
+written. Widening the carry slice instead would put a second bypass level
+in the carry loop. A lookup waits for both slices, and ``ev_slice_wait``
+counts the cycles in which either holds the beat.
+
+Lane scheduler, lookup and scoring. The bigram bit rides in the token
+record through the flattening, window and cut with nothing added.
+``ev_tokens`` counts the issued lanes without it and ``ev_bigrams`` those
+with it, both picked by the cut's one-hot select from counts made from
+flops. The lookup stages the bit beside the image bit into hit bit 43, and
+scoring leaves bigram lanes out of the per-piece token counts while their
+scores, DICT_ERROR and SATURATED count like a token's.
+
+Control. The loader keeps the two option words (``cfg_bigram``). A beat at
+offset 0x18048 of an image writes its word instead of a codebook vector.
+Per image, a bit set by a commit of that image marks that the next accepted
+burst to it clears its word, as the burst's address is taken and ahead of
+every beat of it. A commit and an accepted address never meet in one cycle,
+because addresses are held while a commit is pending. Counter 43 adds
+``ev_bigrams``.
+
+Latency. The path stays at 44 cycles. A request end behind a last beat with
+more than 8 lookups moves to a later lane group, which the latency targets
+measure.
 
 Dictionary ECC and scrubbing
 ----------------------------
@@ -557,8 +641,9 @@ RAM                  Words x bits (full size) Instances Macros at full size
 Dictionary partition 2,048 x 80               48        3 x fakeram7_2048x39 each
 Framer slice         2 banks of 2,048 x 189   1         2 x 5
 Score slice          2 banks of 2,048 x 275   1         2 x 8
-Hash and tokenizer   2 banks of 2,048 x 64    1 each    2 x 2 and 2 x 1
-slices               and 22
+Hash slices          2 banks of 2,048 x 64    1 each    2 x 2 and 2 x 1
+                     and 22
+Tokenizer slice      2 banks of 2,048 x 26    1         2 x 1
 Normalizer front and 2 banks of 2,048 x 74    1 each    2 x 2 and 2 x 3
 back slices          and 82
 ==================== ======================== ========= =========================
@@ -570,7 +655,7 @@ the dictionary partitions, with three macros each (144 in all), do not.
 Counters
 --------
 
-The 43 event counters are 64 bits wide, held as a low and a high 32-bit
+The 44 event counters are 64 bits wide, held as a low and a high 32-bit
 register. Each counter adds in four 16-bit pieces. A piece's carry reaches
 the next piece one cycle later through a carry register, so no carry chain
 is longer than 16 bits. The value of a counter is therefore its two words
@@ -587,7 +672,7 @@ than others and the population count stays off the counter's add path.
 
 A counter read captures both words and the pending carries of the counter
 in one cycle. The counter is picked by a one-hot register that is set when
-the read address is taken, so the 43-way select is plain AND-OR logic with
+the read address is taken, so the 44-way select is plain AND-OR logic with
 no address decode in front of it. The low word is returned with the carry
 into bit 16 added. A low word read also loads the high word latch, with the
 other carries and the low word's wrap added. The latch finishes its upper half one cycle
