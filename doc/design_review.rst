@@ -7,7 +7,8 @@ second reading of the plan added five cases, and one more was found while the
 control unit was designed. The dictionary's error-correcting code and
 scrubber were planned later and reviewed the same way, which added five
 rows, and so was the nested percent, overlong UTF-8 and character-reference
-decoding, which added five more. The early verdict added the last two. Each row below is a case that
+decoding, which added five more. The early verdict added two, and term
+bigrams the last five. Each row below is a case that
 broke the plan as it stood, with the change that was made and the run that
 now covers it. Test names are cocotb tests under ``dv/tests`` (run by
 ``make test``) unless a proof is named.
@@ -287,3 +288,71 @@ now covers it. Test names are cocotb tests under ``dv/tests`` (run by
        with ``EARLY_CTRL`` = 0xFE at both scrub intervals
        (``test_tjw_targets``, ``test_tjw_scrub_targets``), the decision
        checker's credit assertion, ``formal/decision``
+   * - 4,096 flows send 1,460-byte form bodies of 3-byte names and values
+       (``usr=abc&pwd=xyz&...``): 8 token ends in every beat, within the
+       first throughput target's condition, and every token paired under a
+       bigram image. That is 16 lookups a beat, two lane groups, so the
+       input runs at half rate, the 1% allowance is gone after a few such
+       segments, and verdicts wait longer. The plan had assumed the corpus
+       load's 5 lookups a beat.
+     - serious
+     - No design with 8 lanes avoids this, so it is stated in the
+       specification's throughput note and listed against the first target
+       for bigram images. The corpus load must still reach 99% and 48
+       cycles with bigrams on, and a stress run measures the bound.
+     - ``test_tjw_bigram_targets.test_accept_rate_and_latency`` and
+       ``test_accept_rate_and_latency_short_interval`` (bigram image in all
+       sections, minimum length 2, ``NORM_CTRL`` = 7),
+       ``test_tjw_bigram_targets.test_paired_token_stress`` (figures in the
+       README's known issues)
+   * - The plan allowed a hash stage for the bigram indices if a cycle came
+       back elsewhere, but no unit has one left, and with a last beat of
+       more than 8 lookups moving its request end to a later group, the
+       worst verdict at the shortest scrub interval reaches 48. Any added
+       stage makes it 49.
+     - serious
+     - No stage is added. The bigram's CRCs are fixed XORs of the two
+       tokens' hashes, formed per slot in the hash engine's index stage from
+       parts made one stage earlier, and then go through a token's adds.
+       The path stays at 44 cycles.
+     - ``make synth`` (the hash engine's figure before repair beside
+       release 1.3's), the path stated in ``doc/microarchitecture.rst``,
+       the worst latency of ``test_tjw_bigram_targets`` at both scrub
+       intervals, unit/hash
+   * - With each token record carrying an optional bigram, the lane
+       scheduler's flattening, its failing path before repair, would need
+       a 16-way prefix count of one-or-two lookups ahead of its slot
+       shifter, which does not close at 384 MHz without a stage.
+     - serious
+     - The tokenizer gives every lookup its own slot, a bigram in the slot
+       right after its token, at most 16 a beat, and places markers by
+       slot count. The hash engine fills the bigram slots, and the lane
+       scheduler takes slots one to one as before.
+     - ``make synth`` (the lane scheduler's figure before repair),
+       ``test_tjw_bigram.test_dense_lookup_beats`` (beats of exactly 16 and
+       of 17 to 32 lookups with request ends and checks among them),
+       unit/tokenizer ``test_bigram_slot_counts``, unit/lane_sched,
+       ``formal/lane_sched`` with the bigram bit
+   * - A body ``a b c d ...`` under an image built with a minimum length of 1:
+       16 one-character tokens a beat, all paired across beats, is 32
+       lookups a beat and four groups, 25% of line rate against the 50%
+       one-character target, which has no configuration exception.
+     - serious
+     - The bigram minimum length counts as 2 for any value below 2, in the
+       RTL and the model, and the builder refuses less. One-character
+       tokens never pair.
+     - ``test_tjw_bigram_targets.test_one_character_tokens`` and
+       ``test_one_character_tokens_short_interval`` with a bigram image in
+       all sections, ``test_tjw_bigram.test_option_minimum_length``
+       (minimum lengths 0, 1 and 2)
+   * - Image 1 held a bigram image. Software reloads it with a release 1.3
+       file, which ends at 0x18047 and never writes the option word, and
+       commits. Only reset cleared the word, so the new image forms
+       bigrams whose lookups hit Bloom false positives and change the
+       scores, and a model that reads a missing word as 0 disagrees.
+     - moderate
+     - The option word is cleared by reset and when the first burst to its
+       image after that image's last commit is accepted.
+     - ``test_tjw_bigram.test_release_13_reload``,
+       ``test_tjw_bigram_control.test_option_word_clearing``, the control
+       checker's clearing assertions
