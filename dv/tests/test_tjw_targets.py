@@ -87,9 +87,9 @@ def corpus_requests(env, minimum=32):
             if len(data) >= minimum and http.token_ends_per_window(data) <= MAX_TOKEN_ENDS - 1]
 
 
-async def start_encoded(env, image=0, bigram_sections=0):
+async def start_encoded(env, image=0):
     """Reset, the corpus image loaded and committed, NORM_CTRL set."""
-    _, _, data, _ = encoded_corpus(env.dict_addr_width, bigram_sections)
+    _, _, data, _ = encoded_corpus(env.dict_addr_width)
     await env.start()
     await env.load_and_commit(image, data)
     await env.reg_write(regs.NORM_CTRL, NORM)
@@ -156,9 +156,9 @@ def one_char_request(env):
 
 
 async def one_character_tokens(dut, configure=None, window=ONE_CHAR_WINDOW, label="one-character tokens",
-                               counters=regs.MODEL_COUNTERS, bigram_sections=0):
+                               counters=regs.MODEL_COUNTERS):
     env = TjwEnv(dut, seed=72)
-    await start_encoded(env, bigram_sections=bigram_sections)
+    await start_encoded(env)
     if configure:
         await configure(env)
     streams = FlowStreams(env, lambda: one_char_request(env))
