@@ -1174,7 +1174,7 @@ Formal proofs
      - abc pdr, unbounded, four flows, four-record FIFO
    * - ``formal/early``
      - The scoring and decision units together, with free lane groups that keep the lane group rules (a check the last marker of its segment, only a request end ends a request), free winners, thresholds, ``EARLY_CTRL`` and verdict ready. One record per marker, four cycles after its group. For every flow, a record sends a verdict only while its request has had none, and an end is skipped only after an early verdict. For one freely picked request, at most one verdict, its end once and last, and its verdict in order. EARLY_SENT at a segment start (after a start and behind a switch) equals what the flow's previous segment left, including a check judged in the cycle of the store. A segment start that reads the slice finds its flow's newest EARLY_SENT there, never the older store that a back-to-back segment of the flow leaves while its newer state is in the working registers. Never two slice lookups or stores in consecutive cycles
-     - ``bmc``: abc bmc3, bounded at 17 cycles from reset, with the real slice. ``cover``: five covers reached. Four flows, two lanes, four credits. The unbounded task ``prove`` (run only by name, on a slice stand-in that ``formal/ctx_slice`` justifies under the asserted spacing) proved 28 of its 40 assertions, all but the picked request's own and the verdict port's, and did not finish in 17 minutes
+     - ``bmc``: abc bmc3, bounded at 17 cycles from reset, with the real slice. ``cover``: five covers reached. Four flows, two lanes, four credits. The unbounded task ``prove`` (run only by name, on a slice stand-in that ``formal/ctx_slice`` justifies under the asserted spacing) adds invariants: the scoring unit's stages hold the delay lines' markers, the decision unit holds exactly the verdicts the records sent with the picked one at its place in line, the credits add up to the FIFO depth, and the picked request's markers come in order with one end. In one run of 40 minutes it proved 64 of its 68 assertions. The four left are the picked request's skipped end after its early verdict (both slots), its end after its verdict, and its flow's EARLY_SENT against its verdict
    * - ``formal/normalizer_repack``
      - The repacker's residual always holds fewer than 32 bytes, with every input free, for 49-lane chunks with survivor flags and distances. Its cover task reaches a stall
      - abc pdr, unbounded, four flows

@@ -529,6 +529,133 @@ module tjw_early_proof (
     end
   end
 
+  // Invariants that make the unbounded proof inductive. The scoring unit's
+  // stages hold the markers of the delay lines, the decision unit holds the
+  // verdicts that the records sent, oldest first in its output register, its
+  // skid register and its FIFO from the read pointer, and every credit is
+  // with the scheduler, a marker on its way, a FIFO entry or the return.
+  localparam TAG_W = MK_W - 6;
+  localparam TAG_CHECK = `TJW_MK_CHECK - 6;
+  localparam QUEUE = DEPTH + 2;
+
+  wire [1:0] stage_valid[0:2];
+  wire [2*TAG_W-1:0] stage_mark[0:2];
+
+  assign stage_valid[0] = u_score.mark_valid1_reg;
+  assign stage_valid[1] = u_score.mark_valid2_reg;
+  assign stage_valid[2] = u_score.mark_valid3_reg;
+  assign stage_mark[0]  = u_score.mark1_reg;
+  assign stage_mark[1]  = u_score.mark2_reg;
+  assign stage_mark[2]  = u_score.mark3_reg;
+
+  wire [2:0] fifo_count = u_decision.write_ptr_reg - u_decision.read_ptr_reg;
+  wire out_valid = u_decision.u_output.out_valid_reg;
+  wire skid_valid = u_decision.u_output.skid_valid_reg;
+  wire [1:0] buffered = {1'b0, out_valid} + {1'b0, skid_valid};
+
+  reg [3:0] in_flight;
+  reg [3:0] mine_count;
+  reg [3:0] mine_position;
+  reg mine_entry_ok;
+  reg [1:0] queue_flow;
+  reg queue_mine;
+  reg queue_early;
+  reg [SR_W-1:0] queue_record;
+  reg [`TJW_VERDICT_W-1:0] queue_verdict;
+  reg [1:0] queue_index;
+  reg [2:0] mine_ends;
+  reg mine_after_end;
+  reg mine_on_way;
+
+  always @(*) begin
+    in_flight = 4'd0;
+    for (int stage = 0; stage < DELAY; stage++) begin
+      in_flight = in_flight + {3'd0, mark_valid_delay[stage][0]} + {3'd0, mark_valid_delay[stage][1]};
+    end
+
+    mine_count = 4'd0;
+    mine_position = 4'd0;
+    mine_entry_ok = 1'b1;
+    for (int position = 0; position < QUEUE; position++) begin
+      queue_verdict = position == 0 ? u_decision.u_output.out_data_reg :
+          u_decision.u_output.skid_data_reg;
+      queue_index = u_decision.read_ptr_reg[1:0] + 2'(position) - buffered;
+      queue_record = u_decision.fifo_reg[0+:SR_W];
+      for (int entry = 1; entry < DEPTH; entry++) begin
+        if (queue_index == 2'(entry)) begin
+          queue_record = u_decision.fifo_reg[entry*SR_W+:SR_W];
+        end
+      end
+      if (position < buffered) begin
+        queue_flow  = queue_verdict[1:0];
+        queue_mine  = queue_verdict[16];
+        queue_early = queue_verdict[64+`TJW_FLAG_EARLY];
+      end else begin
+        queue_flow  = queue_record[1:0];
+        queue_mine  = queue_record[FLOW_ID_WIDTH];
+        queue_early = queue_record[`TJW_SR_FLAGS(FLOW_ID_WIDTH)] >> `TJW_FLAG_EARLY;
+      end
+      if (position < held_reg && queue_mine) begin
+        mine_count = mine_count + 4'd1;
+        mine_position = 4'(position);
+        mine_entry_ok = mine_entry_ok && queue_flow == watch_reg && queue_early == verdict_early_reg;
+      end
+    end
+
+    // The picked request's ends on their way, and any of its markers behind one
+    mine_ends = 3'd0;
+    mine_after_end = 1'b0;
+    mine_on_way = 1'b0;
+    for (int stage = DELAY - 1; stage >= 0; stage--) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        if (mark_valid_delay[stage][slot] && mine_delay[stage][slot]) begin
+          mine_after_end = mine_after_end || mine_ends != 3'd0 || end_in_reg;
+          mine_on_way = 1'b1;
+          if (!mark_check_delay[stage][slot]) begin
+            mine_ends = mine_ends + 3'd1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    if (started && rst_n) begin
+      for (int stage = 0; stage < ACCUMULATE; stage++) begin
+        assert (stage_valid[stage] == mark_valid_delay[stage]);
+        for (int slot = 0; slot < 2; slot++) begin
+          if (mark_valid_delay[stage][slot]) begin
+            assert (stage_mark[stage][slot*TAG_W] == mine_delay[stage][slot]);
+            assert (stage_mark[stage][slot*TAG_W+TAG_CHECK] == mark_check_delay[stage][slot]);
+          end
+        end
+      end
+
+      assert (!skid_valid || out_valid);
+      assert (fifo_count <= DEPTH);
+      assert (held_reg == {1'b0, fifo_count} + {2'd0, buffered});
+      assert ({1'b0, credits_reg} + {2'd0, u_decision.credit_reg} + in_flight + {1'b0, fifo_count} == DEPTH);
+
+      if (verdict_in_reg && !verdict_out_reg) begin
+        assert (mine_count == 4'd1 && mine_position == ahead_reg && mine_entry_ok);
+      end else begin
+        assert (mine_count == 4'd0);
+      end
+
+      assert ((picked_reg == ENDED) == (end_in_reg || mine_ends != 3'd0));
+      assert (mine_ends <= 3'd1 && !mine_after_end);
+      if (picked_reg == WAITING) begin
+        assert (!seen_reg && !verdict_in_reg && !mine_on_way);
+      end
+      if (!seen_reg) begin
+        assert (!verdict_in_reg && !end_in_reg && !verdict_out_reg);
+      end
+      if (verdict_out_reg) begin
+        assert (verdict_in_reg);
+      end
+    end
+  end
+
   // Properties
   always @(*) begin
     if (started && rst_n) begin
