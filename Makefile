@@ -20,7 +20,7 @@ TOP_LONG := $(filter $(ALL_TOP_TESTS),$(LONG_TESTS))
 TOP_TESTS := $(TOP_LONG) $(filter-out $(LONG_TESTS),$(ALL_TOP_TESTS))
 
 .PHONY: all lint test model-test unit-test top-test sim-pool elab formal coverage mutants mutant-test synth pnr \
-  release-eq clean
+  release-eq checker-faults clean
 all: lint test elab
 
 # Lint both shipped builds, and every RTL file in Verible's format
@@ -82,12 +82,18 @@ coverage:
 mutants:
 	python3 dv/mutants/mutate.py run --jobs $(shell nproc)
 
-# One mutant's run: MUTANT_TEST is unit/NAME or top/MODULE; a listed known failure kills nothing
+# Planted faults that a checker must report by its assertion's name
+checker-faults:
+	python3 dv/mutants/checker_faults.py --build $(abspath $(BUILD))/checker_faults
+
+# One mutant's run: MUTANT_TEST is unit/NAME or top/MODULE, MUTANT_FILTER picks its cases; a listed
+# known failure kills nothing
 mutant-test:
 	$(SIM_COCOTB) -t $(if $(filter unit/%,$(MUTANT_TEST)),tjw_$(notdir $(MUTANT_TEST)),tjw_waf) \
 	  -m test_$(patsubst test_%,%,$(notdir $(MUTANT_TEST))) \
 	  -p $(if $(filter unit/%,$(MUTANT_TEST)),dv/unit/$(notdir $(MUTANT_TEST)):dv/tb:dv/model,$(PY_PATH)) \
-	  -b $(MUTANT_BUILD) -s $(SEED) -R $(SEED) -x $(KNOWN) -f $(MUTANT_RTL)/tjw_waf.f -f $(CHECKERS_F)
+	  -b $(MUTANT_BUILD) -s $(SEED) -R $(SEED) -x $(KNOWN) -f $(MUTANT_RTL)/tjw_waf.f -f $(CHECKERS_F) \
+	  $(if $(MUTANT_FILTER),-k $(MUTANT_FILTER))
 
 # Proofs side by side, each into its own log, printed in order
 formal:

@@ -549,6 +549,9 @@ Where operations meet
    * - Two skipped ends and a verdict releasing images in one cycle
      - ``test_tjw_early_covers.test_two_skipped_ends_beside_a_verdict``
      - ``tjw_ctrl_cover.c_release_three``, ``tjw_decision_cover.c_three_releases``
+   * - A request with an early verdict ended by an open of its flow on an empty beat, which starts a life with no request
+     - ``test_tjw_early_covers.test_empty_reopen_after_an_early_verdict``
+     - ``tjw_decision_cover.c_skipped_end_truncated``
 
 Corner cases
 ------------
@@ -1149,7 +1152,7 @@ Bound checkers
    * - ``tjw_ctrl_checker``
      - AXI rules on both slaves, reference counts never below zero with up to three releases a cycle, no write to a referenced or active image, ``EARLY_CTRL`` bit 0 never set and changed only by a write, the steps of counters 41 and 42
    * - ``tjw_waf_checker``
-     - Ports quiet in reset, known handshakes, held verdicts and responses, verdict fields (an early verdict has ATTACK and no end flag), per flow the request numbers of the verdicts consecutive with none twice (``verdict_request_order``), responses only for taken transfers
+     - Ports quiet in reset, known handshakes, held verdicts and responses, verdict fields (an early verdict has ATTACK and no end flag), per flow the request numbers of the verdicts consecutive with none twice (``verdict_request_order``, where a request 0 needs a life of the flow, an open or a beat of a closed flow, that carried a byte and has had no request 0 yet), responses only for taken transfers
    * - ``tjw_*_cover``
      - The cover points of this plan, no assertions
 
@@ -1249,6 +1252,27 @@ that only ride along to the hit outputs.
 m33 starts the scrubber's due timer two cycles late after reset. It is
 caught by unit/dict_lookup ``test_scrub_due_after_reset``, which times the
 first scrub read after reset on an idle lookup.
+
+Faults for the checkers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A few planted faults must be caught by one named checker assertion, not just
+by the scoreboard. They are listed in ``dv/mutants/checker_faults.tsv``, in
+the format of the mutants table plus the test case and the assertion, and
+``make checker-faults`` applies each to a copy of ``rtl/``, runs its one test
+case and passes only if the simulator log reports that assertion.
+
+====== ===================================================== ================================================
+Fault  Change                                                Case and assertion
+====== ===================================================== ================================================
+c01    The scoring unit never skips a request end, so a      ``test_tjw_early_covers.test_empty_reopen_after_an_early_verdict``,
+       request with an early verdict gets a second verdict   ``tjw_waf_checker.verdict_request_order``
+====== ===================================================== ================================================
+
+In c01's case each request's end comes from an open of its flow on an empty
+beat, so the duplicate request 0 follows an empty reopen. The checker of
+release 1.3 gave that empty life an allowance for request 0 and passed the
+duplicate, which only the scoreboard and the unit checkers reported.
 
 .. list-table::
    :header-rows: 1

@@ -9,12 +9,13 @@ module tjw_waf_checker #(
     input wire clk,
     input wire rst_n,
 
-    input wire                      s_axis_seg_tvalid,
-    input wire                      s_axis_seg_tready,
-    input wire [ FLOW_ID_WIDTH+4:0] s_axis_seg_tuser,
-    input wire                      m_axis_verdict_tvalid,
-    input wire                      m_axis_verdict_tready,
-    input wire [`TJW_VERDICT_W-1:0] m_axis_verdict_tdata,
+    input wire                       s_axis_seg_tvalid,
+    input wire                       s_axis_seg_tready,
+    input wire [`TJW_BEAT_BYTES-1:0] s_axis_seg_tkeep,
+    input wire [  FLOW_ID_WIDTH+4:0] s_axis_seg_tuser,
+    input wire                       m_axis_verdict_tvalid,
+    input wire                       m_axis_verdict_tready,
+    input wire [ `TJW_VERDICT_W-1:0] m_axis_verdict_tdata,
 
     input wire        s_axil_awvalid,
     input wire        s_axil_awready,
@@ -163,8 +164,9 @@ module tjw_waf_checker #(
 
   // Request numbers per flow. Each open of a flow, explicit or implicit,
   // starts a life numbered from 0, and a life may end with no request at all.
-  // So a verdict numbered 0 takes one of the flow's pending lives, and any
-  // other verdict must follow the flow's previous one.
+  // A life that never carries a byte can't hold a request, so only lives
+  // with payload are counted. A verdict numbered 0 takes one of the flow's
+  // counted lives, and any other verdict must follow the flow's previous one.
   wire verdict_fire = m_axis_verdict_tvalid && m_axis_verdict_tready;
   wire [FLOW_ID_WIDTH-1:0] verdict_flow = m_axis_verdict_tdata[FLOW_ID_WIDTH-1:0];
   wire [REQNUM_W-1:0] verdict_reqnum = m_axis_verdict_tdata[`TJW_VD_REQNUM];
@@ -177,14 +179,18 @@ module tjw_waf_checker #(
   wire seg_abort = s_axis_seg_tuser[FLOW_ID_WIDTH+4];
 
   reg flow_open_reg[0:FLOWS-1];
+  reg payload_reg[0:FLOWS-1];
   reg [REQNUM_W-1:0] lives_reg[0:FLOWS-1];
   reg numbered_reg[0:FLOWS-1];
   reg [REQNUM_W-1:0] next_reqnum_reg[0:FLOWS-1];
 
-  // An open on any beat starts a life, as does any beat of a closed flow
+  // An open on any beat starts a life, as does any beat of a closed flow. A
+  // life is counted at its first byte.
+  wire seg_payload = |s_axis_seg_tkeep;
   wire life_start = seg_fire && (seg_open || !flow_open_reg[seg_flow]);
+  wire life_counts = seg_fire && seg_payload && (life_start || !payload_reg[seg_flow]);
   wire [REQNUM_W-1:0] verdict_lives = lives_reg[verdict_flow] +
-      REQNUM_W'(life_start && seg_flow == verdict_flow);
+      REQNUM_W'(life_counts && seg_flow == verdict_flow);
   wire takes_life = verdict_reqnum == 0 && verdict_lives != 0;
   wire follows = numbered_reg[verdict_flow] && verdict_reqnum == next_reqnum_reg[verdict_flow];
 
@@ -194,6 +200,7 @@ module tjw_waf_checker #(
     if (!rst_n) begin
       for (flow = 0; flow < FLOWS; flow = flow + 1) begin
         flow_open_reg[flow] <= 1'b0;
+        payload_reg[flow] <= 1'b0;
         lives_reg[flow] <= 0;
         numbered_reg[flow] <= 1'b0;
         next_reqnum_reg[flow] <= 0;
@@ -201,7 +208,8 @@ module tjw_waf_checker #(
     end else begin
       if (seg_fire) begin
         flow_open_reg[seg_flow] <= !(seg_last && (seg_close || seg_abort));
-        if (life_start) lives_reg[seg_flow] <= lives_reg[seg_flow] + 1'b1;
+        payload_reg[seg_flow]   <= seg_payload || (payload_reg[seg_flow] && !life_start);
+        if (life_counts) lives_reg[seg_flow] <= lives_reg[seg_flow] + 1'b1;
       end
       // Written after the beat's update, so that it wins for the same flow
       if (verdict_fire) begin
@@ -319,6 +327,7 @@ bind tjw_waf tjw_waf_checker #(
     .rst_n                (rst_n),
     .s_axis_seg_tvalid    (s_axis_seg_tvalid),
     .s_axis_seg_tready    (s_axis_seg_tready),
+    .s_axis_seg_tkeep     (s_axis_seg_tkeep),
     .s_axis_seg_tuser     (s_axis_seg_tuser),
     .m_axis_verdict_tvalid(m_axis_verdict_tvalid),
     .m_axis_verdict_tready(m_axis_verdict_tready),

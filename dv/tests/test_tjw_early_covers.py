@@ -159,6 +159,29 @@ async def test_two_skipped_ends_beside_a_verdict(dut):
     assert await env.read_counter(regs.CNT_EARLY_ENDED) == len(requests)
 
 
+@cocotb.test()
+async def test_empty_reopen_after_an_early_verdict(dut):
+    """Requests whose check fires, then an open of each flow on an empty beat that also closes
+    it. The open ends the request, whose end sends nothing, and the empty life sends nothing. The
+    port checker counts the empty life as one that can't hold a request 0."""
+    env = TjwEnv(dut, seed=508)
+    await start(env)
+    flows = pick_flows(env, 8)
+    for index, flow in enumerate(flows):
+        request, cut = sql_form(b"v=1", rest_tokens(index))
+        env.send(segment(flow, request[:cut], open=True))
+    await env.drain()
+
+    for flow in flows:
+        env.send(segment(flow, b"", open=True, close=True))
+    await finish(env)
+    for flow in flows:
+        verdicts = env.verdicts(flow)
+        assert [(verdict.request, early(verdict)) for verdict in verdicts] == [(0, True)], \
+            f"flow {flow:#x}: {verdicts}"
+    assert await env.read_counter(regs.CNT_EARLY_ENDED) == len(flows)
+
+
 # Ends after an early verdict
 
 def cut_cases():
