@@ -549,6 +549,9 @@ Where operations meet
    * - Two skipped ends and a verdict releasing images in one cycle
      - ``test_tjw_early_covers.test_two_skipped_ends_beside_a_verdict``
      - ``tjw_ctrl_cover.c_release_three``, ``tjw_decision_cover.c_three_releases``
+   * - Two skipped ends in one lane group while the FIFO drains at one verdict a cycle, so three credits come back and three references are released in one cycle (by construction, counted by the test)
+     - ``test_tjw_early_covers.test_three_credits_and_releases_in_one_cycle``
+     - ``tjw_decision_cover.c_three_credits``, ``c_three_releases``, ``tjw_lane_sched_cover.c_three_credits_returned``, ``tjw_ctrl_cover.c_release_three``
    * - A request with an early verdict ended by an open of its flow on an empty beat, which starts a life with no request
      - ``test_tjw_early_covers.test_empty_reopen_after_an_early_verdict``
      - ``tjw_decision_cover.c_skipped_end_truncated``

@@ -1,6 +1,7 @@
 """Directed early verdict cases for releases, credits and markers that meet in one cycle."""
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 import tjw_regs as regs
 import tjw_traffic as traffic
@@ -11,6 +12,9 @@ from tjw_env import TjwEnv
 # Class 2 wins every request with a counted token, and its score saturates after 66,052 tokens
 IMAGE_WEIGHTS = ([1, 2, 255, 3, 1, 2, 1, 3], [2, 1, 200, 1, 3, 1, 2, 1])
 SATURATING_TOKENS = 66100
+
+# Verdict FIFO entries and credits (TJW_CREDITS)
+CREDITS = 64
 
 
 async def start(env, early_ctrl=1 << 2):
@@ -180,6 +184,83 @@ async def test_empty_reopen_after_an_early_verdict(dut):
         assert [(verdict.request, early(verdict)) for verdict in verdicts] == [(0, True)], \
             f"flow {flow:#x}: {verdicts}"
     assert await env.read_counter(regs.CNT_EARLY_ENDED) == len(flows)
+
+
+# Three credits and three releases in one cycle
+
+def fifo_count(dut):
+    """Records in the decision unit's FIFO, from its pointers, which run over twice its depth."""
+    write = dut.u_decision.write_ptr_reg.value
+    read = dut.u_decision.read_ptr_reg.value
+    if not (write.is_resolvable and read.is_resolvable):
+        return 0
+    return (int(write) - int(read)) % (2 * CREDITS)
+
+
+async def count_three_in_a_cycle(dut, counts):
+    """Cycles in which the decision unit returns three credits and releases three references."""
+    while True:
+        await RisingEdge(dut.clk)
+        credits = dut.u_decision.credit_return.value
+        releases = dut.u_decision.img_release.value
+        if credits.is_resolvable and int(credits) == 3:
+            counts["credits"] += 1
+        if releases.is_resolvable and int(releases) == 0b111:
+            counts["releases"] += 1
+
+
+@cocotb.test()
+async def test_three_credits_and_releases_in_one_cycle(dut):
+    """Pairs of early-verdicted requests end in back-to-back segments. The first segment holds 65
+    to 71 one-character tokens, more than the lane scheduler takes at the rate they come, so the
+    second segment, a single token, waits in its window and joins the first one's last group, and
+    both skipped ends reach the decision unit in one cycle. Before each pair, tiny requests fill the
+    verdict FIFO to two credits short while the port is held, and the port opens once the pair is
+    in. A verdict then leaves and another is taken in every cycle for longer than the pair's way
+    through the pipeline, so the pair's group returns three credits and releases three image
+    references in one cycle."""
+    env = TjwEnv(dut, seed=509)
+    await start(env)
+    count = 7
+    flows = pick_flows(env, 2 * count + count * CREDITS)
+    pairs = [(flows[2 * number], flows[2 * number + 1]) for number in range(count)]
+    fillers = iter(flows[2 * count:])
+    requests = {}
+    for number, (first, second) in enumerate(pairs):
+        requests[first] = sql_form(b"v=1", rest_tokens(64 + number))
+        requests[second] = sql_form(b"w=2", b"&")
+    for flow, (request, cut) in requests.items():
+        env.send(segment(flow, request[:cut], open=True))
+    await env.drain()
+
+    counts = {"credits": 0, "releases": 0}
+    cocotb.start_soon(count_three_in_a_cycle(dut, counts))
+    for first, second in pairs:
+        # Two of the tiny requests wait in the output buffer, whose credits are back
+        env.sink.pause = True
+        for _ in range(CREDITS):
+            env.send(segment(next(fillers), b"A\n\n", open=True, close=True))
+        for _ in range(4000):
+            if fifo_count(dut) >= CREDITS - 2:
+                break
+            await env.wait_cycles(1)
+        assert fifo_count(dut) >= CREDITS - 2, f"{fifo_count(dut)} verdicts in the FIFO"
+
+        beats = []
+        for flow in (first, second):
+            request, cut = requests[flow]
+            beats += segment(flow, request[cut:])
+        await env.send_wait(beats)
+        env.set_backpressure(0)
+        await env.drain()
+    await finish(env)
+
+    for flow in requests:
+        verdicts = env.verdicts(flow)
+        assert [early(verdict) for verdict in verdicts] == [True], f"flow {flow:#x}: {verdicts}"
+    assert await env.read_counter(regs.CNT_EARLY_ENDED) == len(requests)
+    dut._log.info("three credits in %d cycles, three releases in %d", counts["credits"], counts["releases"])
+    assert counts["credits"] >= count and counts["releases"] >= count, f"{counts}"
 
 
 # Ends after an early verdict
