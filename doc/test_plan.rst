@@ -918,6 +918,15 @@ leave, and ``test_tjw_control.test_early_ctrl_register`` checks the
 register from the control unit's side.
 
 The release 1.2 tests run unchanged at the reset setting of ``EARLY_CTRL``.
+The model test ``test_early.test_reset_setting_is_release_1_2`` also runs a
+mixed stream at the reset setting and compares a digest of its verdicts and
+counters with the one that release 1.2's model and dictionary builder give.
+Its image is built with the builder's k-means replaced by a split of each
+vector's values into levels of about equal weight in plain Python, so the
+digest does not depend on how the installed NumPy rounds inside the k-means.
+``test_builder_levels_are_lloyd_fixed_points`` checks the builder's own
+k-means on the same training set, with tolerances: every value sits at its
+nearest center, and every center is the weighted mean of its values.
 
 Unit testbenches with checks: the framer's ``test_early_checks`` (checks
 mid-header and mid-body, none between requests, after a close, an abort, a

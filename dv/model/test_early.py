@@ -1,10 +1,12 @@
 """Self-tests of the early verdict checks."""
 
 import hashlib
+import math
 import os
 import random
 import sys
 
+import numpy as np
 import pytest
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -424,17 +426,49 @@ def test_record_packs_flag_ten():
 
 # A mixed stream at EARLY_CTRL = 0 is release 1.2's, and checks leave the final outcome alone
 
+import tjw_dict  # noqa: E402
 from tjw_corpus import generate  # noqa: E402
-from tjw_dict import build  # noqa: E402
+from tjw_dict import Statistics, build, lloyd, select_terms  # noqa: E402
 
-# sha256 of the packed verdicts and the 41 counters of release 1.2's model on mixed_stream()
-RELEASE_1_2_DIGEST = "757964bbb1ab12cd9fc6a926a104da4b4b5584494515bbc85cd7521a9e8ff104"
+# sha256 of the packed verdicts and the 41 counters of release 1.2's model and builder on
+# mixed_stream(), with plain_levels() in place of the builder's k-means
+RELEASE_1_2_DIGEST = "74d41d3a2e3d3fba1b2224f4bfe09d939ffe5de47130893eac2e88460482b4a2"
+
+
+def plain_levels(values, weights, levels):
+    """Levels of about equal weight by value, in plain Python, so that the image does not follow
+    the floating-point details of NumPy's k-means. Same results as lloyd(): sorted centers and
+    each value's level."""
+    values = [float(value) for value in values]
+    distinct = sorted(set(values))
+    weight_of = dict.fromkeys(distinct, 0.0)
+    for value, weight in zip(values, weights):
+        weight_of[value] += float(weight)
+    total = math.fsum(weight_of.values())
+    slot_of = {}
+    before = 0.0
+    for value in distinct:
+        if len(distinct) > levels:
+            slot_of[value] = min(levels - 1, int(before * levels / total))
+        else:
+            slot_of[value] = len(slot_of)
+        before += weight_of[value]
+    slots = sorted(set(slot_of.values()))
+    level_of = {value: slots.index(slot) for value, slot in slot_of.items()}
+    centers = []
+    for level in range(len(slots)):
+        members = [value for value in distinct if level_of[value] == level]
+        centers.append(math.fsum(value * weight_of[value] for value in members)
+                       / math.fsum(weight_of[value] for value in members))
+    return np.array(centers), np.array([level_of[value] for value in values])
 
 
 def mixed_inputs():
     """An image built under NORM_CTRL = 7 and a list of requests, encoded and malformed ones among them."""
     train = generate("train", 30)
-    image, _, _ = build(train, norm_ctrl=NORM_ALL)
+    with pytest.MonkeyPatch.context() as patch:
+        patch.setattr(tjw_dict, "lloyd", plain_levels)
+        image, _, _ = build(train, norm_ctrl=NORM_ALL)
     requests = [data for _, data in generate("heldout", 12, encoded=True)]
     requests += [
         b"GET /?a=" + b"x" * 8300 + b" HTTP/1.1\r\n\r\n",
@@ -505,6 +539,36 @@ def test_reset_setting_is_release_1_2(stream_inputs):
     assert len(verdicts) == 101
     assert stream_digest(model, verdicts) == RELEASE_1_2_DIGEST
     assert model.counters[CNT_FLAG_EARLY] == model.counters[CNT_EARLY_ENDED] == 0
+
+
+def test_builder_levels_are_lloyd_fixed_points():
+    """The builder's own k-means on the same training set: every value sits at its nearest
+    center, and every center is the weighted mean of its values to the builder's stopping
+    tolerance, whatever NumPy rounds differently."""
+    stats = Statistics(generate("train", 30), NORM_ALL)
+    chosen = select_terms(stats, 4096)
+    vectors = [stats.idf[chosen]] + [stats.weights[cls, chosen] for cls in range(8)]
+    counts = [stats.class_counts[:, chosen].sum(axis=0)]
+    counts += [stats.class_counts[cls, chosen] for cls in range(8)]
+    for vector, count in zip(vectors, counts):
+        present = vector > 0
+        values = [float(value) for value in vector[present]]
+        weights = [float(weight) for weight in count[present]]
+        if not values:
+            continue
+        centers, assignment = lloyd(vector[present], count[present], 8)
+        centers = [float(center) for center in centers]
+        assert centers == sorted(set(centers)) and len(centers) <= 8
+        for value, level in zip(values, assignment):
+            nearest = min(abs(value - center) for center in centers)
+            assert math.isclose(abs(value - centers[level]), nearest, rel_tol=1e-12, abs_tol=1e-15)
+        for level, center in enumerate(centers):
+            members = [(value, weight) for value, weight, at in zip(values, weights, assignment)
+                       if at == level]
+            if not members:
+                continue
+            mean = math.fsum(v * w for v, w in members) / math.fsum(w for _, w in members)
+            assert math.isclose(center, mean, rel_tol=2e-5, abs_tol=2e-8)
 
 
 def test_checks_keep_final_outcomes(stream_inputs):
