@@ -549,6 +549,12 @@ Where operations meet
    * - Two skipped ends and a verdict releasing images in one cycle
      - ``test_tjw_early_covers.test_two_skipped_ends_beside_a_verdict``
      - ``tjw_ctrl_cover.c_release_three``, ``tjw_decision_cover.c_three_releases``
+   * - Two skipped ends in one lane group while the FIFO drains at one verdict a cycle, so three credits come back and three references are released in one cycle (by construction, counted by the test)
+     - ``test_tjw_early_covers.test_three_credits_and_releases_in_one_cycle``
+     - ``tjw_decision_cover.c_three_credits``, ``c_three_releases``, ``tjw_lane_sched_cover.c_three_credits_returned``, ``tjw_ctrl_cover.c_release_three``
+   * - A request with an early verdict ended by an open of its flow on an empty beat, which starts a life with no request
+     - ``test_tjw_early_covers.test_empty_reopen_after_an_early_verdict``
+     - ``tjw_decision_cover.c_skipped_end_truncated``
 
 Corner cases
 ------------
@@ -912,6 +918,15 @@ leave, and ``test_tjw_control.test_early_ctrl_register`` checks the
 register from the control unit's side.
 
 The release 1.2 tests run unchanged at the reset setting of ``EARLY_CTRL``.
+The model test ``test_early.test_reset_setting_is_release_1_2`` also runs a
+mixed stream at the reset setting and compares a digest of its verdicts and
+counters with the one that release 1.2's model and dictionary builder give.
+Its image is built with the builder's k-means replaced by a split of each
+vector's values into levels of about equal weight in plain Python, so the
+digest does not depend on how the installed NumPy rounds inside the k-means.
+``test_builder_levels_are_lloyd_fixed_points`` checks the builder's own
+k-means on the same training set, with tolerances: every value sits at its
+nearest center, and every center is the weighted mean of its values.
 
 Unit testbenches with checks: the framer's ``test_early_checks`` (checks
 mid-header and mid-body, none between requests, after a close, an abort, a
@@ -1149,7 +1164,7 @@ Bound checkers
    * - ``tjw_ctrl_checker``
      - AXI rules on both slaves, reference counts never below zero with up to three releases a cycle, no write to a referenced or active image, ``EARLY_CTRL`` bit 0 never set and changed only by a write, the steps of counters 41 and 42
    * - ``tjw_waf_checker``
-     - Ports quiet in reset, known handshakes, held verdicts and responses, verdict fields (an early verdict has ATTACK and no end flag), per flow the request numbers of the verdicts consecutive with none twice (``verdict_request_order``), responses only for taken transfers
+     - Ports quiet in reset, known handshakes, held verdicts and responses, verdict fields (an early verdict has ATTACK and no end flag), per flow the request numbers of the verdicts consecutive with none twice (``verdict_request_order``, where a request 0 needs a life of the flow, an open or a beat of a closed flow, that carried a byte and has had no request 0 yet), responses only for taken transfers
    * - ``tjw_*_cover``
      - The cover points of this plan, no assertions
 
@@ -1174,7 +1189,7 @@ Formal proofs
      - abc pdr, unbounded, four flows, four-record FIFO
    * - ``formal/early``
      - The scoring and decision units together, with free lane groups that keep the lane group rules (a check the last marker of its segment, only a request end ends a request), free winners, thresholds, ``EARLY_CTRL`` and verdict ready. One record per marker, four cycles after its group. For every flow, a record sends a verdict only while its request has had none, and an end is skipped only after an early verdict. For one freely picked request, at most one verdict, its end once and last, and its verdict in order. EARLY_SENT at a segment start (after a start and behind a switch) equals what the flow's previous segment left, including a check judged in the cycle of the store. A segment start that reads the slice finds its flow's newest EARLY_SENT there, never the older store that a back-to-back segment of the flow leaves while its newer state is in the working registers. Never two slice lookups or stores in consecutive cycles
-     - ``bmc``: abc bmc3, bounded at 17 cycles from reset, with the real slice. ``cover``: five covers reached. Four flows, two lanes, four credits. The unbounded task ``prove`` (run only by name, on a slice stand-in that ``formal/ctx_slice`` justifies under the asserted spacing) proved 28 of its 40 assertions, all but the picked request's own and the verdict port's, and did not finish in 17 minutes
+     - ``bmc``: abc bmc3, bounded at 17 cycles from reset, with the real slice. ``cover``: five covers reached. Four flows, two lanes, four credits. The unbounded task ``prove`` (run only by name, on a slice stand-in that ``formal/ctx_slice`` justifies under the asserted spacing) adds invariants: the scoring unit's stages hold the delay lines' markers, the decision unit holds exactly the verdicts the records sent with the picked one at its place in line, the credits add up to the FIFO depth, and the picked request's markers come in order with one end. In one run of 40 minutes it proved 64 of its 68 assertions. The four left are the picked request's skipped end after its early verdict (both slots), its end after its verdict, and its flow's EARLY_SENT against its verdict
    * - ``formal/normalizer_repack``
      - The repacker's residual always holds fewer than 32 bytes, with every input free, for 49-lane chunks with survivor flags and distances. Its cover task reaches a stall
      - abc pdr, unbounded, four flows
@@ -1249,6 +1264,27 @@ that only ride along to the hit outputs.
 m33 starts the scrubber's due timer two cycles late after reset. It is
 caught by unit/dict_lookup ``test_scrub_due_after_reset``, which times the
 first scrub read after reset on an idle lookup.
+
+Faults for the checkers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A few planted faults must be caught by one named checker assertion, not just
+by the scoreboard. They are listed in ``dv/mutants/checker_faults.tsv``, in
+the format of the mutants table plus the test case and the assertion, and
+``make checker-faults`` applies each to a copy of ``rtl/``, runs its one test
+case and passes only if the simulator log reports that assertion.
+
+====== ===================================================== ================================================
+Fault  Change                                                Case and assertion
+====== ===================================================== ================================================
+c01    The scoring unit never skips a request end, so a      ``test_tjw_early_covers.test_empty_reopen_after_an_early_verdict``,
+       request with an early verdict gets a second verdict   ``tjw_waf_checker.verdict_request_order``
+====== ===================================================== ================================================
+
+In c01's case each request's end comes from an open of its flow on an empty
+beat, so the duplicate request 0 follows an empty reopen. The checker of
+release 1.3 gave that empty life an allowance for request 0 and passed the
+duplicate, which only the scoreboard and the unit checkers reported.
 
 .. list-table::
    :header-rows: 1
