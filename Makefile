@@ -81,6 +81,7 @@ coverage:
 # Planted faults of the units whose own tests pass, each on a copy of rtl/
 mutants:
 	python3 dv/mutants/mutate.py run --jobs $(shell nproc)
+	$(MAKE) -s checker-faults
 
 # Planted faults that a checker must report by its assertion's name
 checker-faults:
