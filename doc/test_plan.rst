@@ -19,17 +19,23 @@ proof is named as such. A cover point is ``checker.name``, the checker being
 a file of ``dv/checkers`` without ``.sv``, and a covergroup bin is
 ``checker.group.coverpoint.bin``. The tests were matched to the rows by their names and
 descriptions, and checked against the test modules that hit each cover point
-in the last coverage run (coverage is counted per module, not per test). Whether a test really reaches its case is shown by the cover
-point in ``make coverage``, which fails when any cover point or bin was never
-hit.
+in the last coverage run (coverage is counted per module, not per test).
+The term bigram rows were matched by name and description only, because no
+coverage run has yet been checked against them. Whether a test really
+reaches its case is shown by the cover point in ``make coverage``, which
+fails when any cover point or bin was never hit.
 
 Cover points
 ------------
 
-The cover checkers (``tjw_<unit>_cover.sv``) read only the ports of the unit
-they are bound to, so they stay valid however the unit's insides change. Most
-points are cover properties. Where a value range matters, a covergroup gives
-one bin per value. Verilator counts plain bins and crosses but ignores
+The cover checkers (``tjw_<unit>_cover.sv``) mostly read the ports of the
+unit they are bound to, so they stay valid however the unit's insides change.
+The tokenizer's cover also reads the carry and the pair flags of its last
+stage, and the scoring unit's reads the stage 2 lane masks, because the
+place of a bigram's first token and the piece a bigram lane is summed into
+never show at the ports. Those points must follow any change to the
+registers named in their binds. Most points are cover properties. Where a
+value range matters, a covergroup gives one bin per value. Verilator counts plain bins and crosses but ignores
 ``binsof`` and returns 0 from ``get_coverage()``, so ``summary.py`` reads the
 bins from the coverage data and fails on any bin left at zero.
 
@@ -262,6 +268,40 @@ in, with a full beat among them, samples the ``over_four`` or
      - ``EARLY_CTRL`` changes while checks are between the framer and the judge, and in the cycle a check leaves the framer
    * - ``tjw_waf_cover.c_flag_early``, ``c_flag_early_saturated``
      - An early verdict, and one with SATURATED, at the port
+   * - ``tjw_tokenizer_cover.c_pair_at_position_zero``
+     - The carried token ends at position 0 of a beat and forms a pair with the token before it
+   * - ``tjw_tokenizer_cover.c_pair_continued_first_run``
+     - The beat's first run continues the carried token, ends in the beat and forms a pair
+   * - ``tjw_tokenizer_cover.c_pair_in_beat``
+     - A pair whose first token ends earlier in the same beat
+   * - ``tjw_tokenizer_cover.c_pair_from_carry``
+     - A pair whose first token ended before the beat, with the chain carried into it
+   * - ``tjw_tokenizer_cover.c_pair_across_segment``
+     - A pair at the first beat of a segment, its first token in the flow's previous segment
+   * - ``tjw_tokenizer_cover.c_pair_across_check``
+     - A chain left open at a check at a segment end forms a pair in the flow's next segment
+   * - ``tjw_tokenizer_cover.c_reserved_slot_unpaired``
+     - The token ending at position 0 had a bigram slot reserved, but no pair formed, so the slot leaves with KEEP clear
+   * - ``tjw_tokenizer_cover.c_chain_cut_by_request_end``
+     - A request end cuts an open chain
+   * - ``tjw_tokenizer_cover.c_bigram_in_slot_zero``
+     - A kept bigram opens a piece, its token in slot 15 of the piece before
+   * - ``tjw_lane_sched_cover.c_group_with_bigram``
+     - A lane group holds token and bigram lanes
+   * - ``tjw_lane_sched_cover.c_bigram_first_lane``
+     - A bigram leaves in lane 0, its token in the group before
+   * - ``tjw_dict_lookup_checker.c_bigram_hit``
+     - A bigram lookup in lane 0 hits the idf vector
+   * - ``tjw_score_cover.c_bigram_in_piece``, ``c_bigram_and_token_in_piece``
+     - Bigram lanes are summed into a piece, and bigram and token lanes into one piece
+   * - ``tjw_score_cover.c_bigram_in_both_heads``
+     - Both head pieces of a group (pieces 0 and 2) hold bigram lanes
+   * - ``tjw_ctrl_cover.g_option[i].c_option_written_nonzero``
+     - An option beat writes a nonzero word into image i
+   * - ``tjw_ctrl_cover.g_option[i].c_option_cleared_by_burst``
+     - Image i's option word drops to zero without an option beat, which only the first accepted burst after a commit does
+   * - ``tjw_ctrl_cover.g_option[i].c_option_legacy_load_after_bigrams``
+     - Image i is committed with its option word at zero, after a commit with bigrams on and no option beat since (a release 1.3 file loaded over a bigram image)
 
 The 14 section changes are LINE to SEP and back, SEP to URI and back, SEP to
 QUERY and back, SEP to HDR and back, SEP to BODY, SEP to DROP (a chunk-size
@@ -455,6 +495,12 @@ Features
    * - Early verdict: checks at segment ends, per-class enables, EARLY, ``EARLY_ENDED``, the reference kept to the end
      - ``test_tjw_early`` (every test), ``test_tjw_early_covers``, ``test_tjw_early_targets``
      - ``tjw_score_cover.c_check_fires``, ``tjw_waf_cover.c_flag_early``, ``tjw_decision_cover.c_skipped_end_plain``
+   * - Term bigrams: the pairing rule, bigram hashes, scoring and DICT_ERROR like a token, ``BIGRAMS``, none for NO_DICT
+     - ``test_tjw_bigram`` (every test), ``test_tjw_bigram_targets``, unit/tokenizer ``test_bigram_pairs``, unit/hash ``test_bigrams_random``, unit/score ``test_bigram_groups``
+     - ``tjw_tokenizer_cover.c_pair_in_beat``, ``tjw_lane_sched_cover.c_group_with_bigram``, ``tjw_dict_lookup_checker.c_bigram_hit``, ``tjw_score_cover.c_bigram_in_piece``
+   * - Image option word: its range, bits 63:16 ignored, minimum length below 2, clearing by the first burst after a commit, reset, the ID
+     - ``test_tjw_bigram_control.test_id_range_and_counter``, ``test_tjw_bigram_control.test_option_word_clearing``, ``test_tjw_bigram.test_option_minimum_length``
+     - ``tjw_ctrl_cover.g_option[i].c_option_written_nonzero``, ``c_option_cleared_by_burst``
 
 Error table
 -----------
@@ -555,6 +601,24 @@ Where operations meet
    * - A request with an early verdict ended by an open of its flow on an empty beat, which starts a life with no request
      - ``test_tjw_early_covers.test_empty_reopen_after_an_early_verdict``
      - ``tjw_decision_cover.c_skipped_end_truncated``
+   * - A commit between two requests of one flow, switching between an image with bigrams and one without, while every flow is in the middle of a chain
+     - ``test_tjw_bigram.test_commit_all_flows``
+     - ``tjw_ctrl_cover.c_commit_with_open_requests``
+   * - A release 1.3 file loaded into an image that held a bigram image, then committed
+     - ``test_tjw_bigram.test_release_13_reload``, ``test_tjw_bigram_control.test_option_word_clearing``
+     - ``tjw_ctrl_cover.g_option[i].c_option_legacy_load_after_bigrams``, ``c_option_cleared_by_burst``
+   * - A check between A and B of a bigram, one that fires and one that sends nothing
+     - ``test_tjw_bigram.test_pairs_across_boundaries``, unit/tokenizer ``test_bigram_pairs``
+     - ``tjw_tokenizer_cover.c_pair_across_check``
+   * - A close or abort with B open, on the segment's last beat or on an empty beat after it, with checks off and on
+     - ``test_tjw_bigram.test_chain_breaks``
+     - ``tjw_framer_cover.c_close_mid_token``, ``c_abort_mid_token``
+   * - A release sweep that ends a request in the middle of its chain
+     - ``test_tjw_bigram.test_chain_breaks``
+     - ``tjw_waf_cover.c_flag_expired``
+   * - An option word write while a request holds its image
+     - ``test_tjw_bigram.test_chain_breaks``, ``test_tjw_bigram_control.test_option_word_clearing``
+     - ``tjw_ctrl_cover.c_dict_burst_refused``
 
 Corner cases
 ------------
@@ -658,6 +722,21 @@ cover point.
    * - No-verdict records, the judge moved into the scoring unit, credits under a stalled port with two records a cycle
      - ``test_tjw_early.test_stalled_port_uses_every_credit``, ``test_tjw_early_targets``, ``formal/decision``, ``tjw_decision_checker.a_skip_not_written0/1``, ``tjw_decision_credit_checker.a_credits_conserved``
      - ``tjw_decision_cover.c_three_credits``, ``c_two_skipped``
+   * - Bodies of 3-byte names and values on 4,096 flows, 8 paired token ends a beat, so 16 lookups and two lane groups a beat
+     - ``test_tjw_bigram_targets.test_accept_rate_and_latency``, ``test_accept_rate_and_latency_short_interval``, ``test_paired_token_stress``
+     - ``tjw_lane_sched_cover.c_group_with_bigram``
+   * - No hash stage for the bigram indices, and the worst latency at 48 cycles with request ends moved to a later group
+     - ``test_tjw_bigram_targets`` latency at both scrub intervals, unit/hash ``test_bigrams_random``, ``test_bigrams_short_tokens``, ``test_bigrams_back_to_back``, ``test_bigrams_one_flow``
+     - ``tjw_dict_lookup_checker.c_bigram_hit``
+   * - Every lookup in its own slot of the token beat, at most 16 a piece, so the lane scheduler takes slots one to one
+     - ``test_tjw_bigram.test_dense_lookup_beats`` (beats of 16 and of 17 to 22 lookups), unit/tokenizer ``test_bigram_slot_counts``, unit/lane_sched ``test_bigram_full_beats``, ``formal/lane_sched``
+     - ``tjw_tokenizer_cover.c_bigram_in_slot_zero``, ``tjw_lane_sched_cover.c_bigram_first_lane``
+   * - A bigram minimum length below 2 counts as 2, so one-character tokens never pair
+     - ``test_tjw_bigram_targets.test_one_character_tokens``, ``test_one_character_tokens_short_interval``, ``test_tjw_bigram.test_option_minimum_length``
+     - ``tjw_lane_sched_cover.c_switch_inside_group``
+   * - A release 1.3 file reloaded over a bigram image clears the option word
+     - ``test_tjw_bigram.test_release_13_reload``, ``test_tjw_bigram_control.test_option_word_clearing``, ``tjw_ctrl_checker`` assertions ``a_option_cleared_after_commit``, ``a_option_changed_by_loader``
+     - ``tjw_ctrl_cover.g_option[i].c_option_legacy_load_after_bigrams``
 
 Load, reset and boundary tests
 ------------------------------
@@ -944,6 +1023,121 @@ a switch to another flow and back at the shortest spacing, two checks of
 one request) and ``test_random_checks``, against the unit test's own
 reference of the judging rule.
 
+Term bigrams at the top level
+-----------------------------
+
+``test_tjw_bigram`` drives term bigrams through the whole block from a
+random start state and compares every verdict with the model, which forms
+each request's bigrams from the option word of the image it holds. Most
+tests also read ``BIGRAMS`` (counter 43) around their traffic and compare
+the step with the pairs that the model's ``request_terms`` lists, so a pair
+that is lost or formed twice shows even where it does not change a verdict.
+``test_pairs_across_boundaries`` uses a uniform image in which every term
+adds its class weight, so each verdict's scores count its tokens and
+bigrams together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_option_minimum_length``
+     - Bigram minimum lengths 0, 1 and 2 in the option word (the last written alone with bits 63:16 set): the same traffic gives the same verdicts under each, and no one-character token pairs
+   * - ``test_release_13_reload``
+     - A bigram image committed and its option beat refused, then a commit of the other image, and the first reloaded from a file that stops at 0x18047 and committed: no bigrams, and the verdicts of that file alone. An option word written before an image's first commit stays through a load without one
+   * - ``test_dense_lookup_beats``
+     - Form bodies of 1- to 3-byte tokens on 12 flows, pipelined and cut at random bytes, with checks on and other flows between: full beats of exactly 16 lookups and of 17 to 22 must occur, and ``SLOW_TOKENIZER`` or ``SLOW_LANES`` must count
+   * - ``test_pairs_across_boundaries``
+     - The examples of the interface's Term bigrams section with the option word 0x0214: a pair across a beat end at every byte of a request, across segments with other flows between, across a check that fires and one that sends nothing, across held normalizer tails (``NORM_CTRL`` = 7, with and without checks) and across chunk framing with the segment cut at 16 places
+   * - ``test_chain_breaks``
+     - A SEP byte, a section change into a trailer, a request end with three requests in one beat, a short kept token, and a token too short to be kept, which breaks nothing. NO_DICT requests before any image. A close and an abort with B open, on the last beat or an empty beat after it. A release sweep in the middle of a chain, with the option beat refused while a request holds its image
+   * - ``test_ecc_on_bigrams``
+     - Words stored with a corrected error in every lane in the first half of each partition and an uncorrectable one in the last 128 words of partition 2, with the scrubber off: bigrams count in ``ECC_CORRECTED`` and ``ECC_UNCORR``, set DICT_ERROR and score corrected words exactly
+   * - ``test_verdict_stall``
+     - The verdict port held under pair-heavy traffic on 48 flows until the input has stalled for 500 cycles, then random backpressure: nothing lost, no hang
+   * - ``test_commit_all_flows``
+     - Every flow holds an open request in the middle of a chain while the active image changes from one with QUERY bigrams to one without, and back: each request is scored under its own image, three bigrams per flow, none joining two requests
+   * - ``test_random_bigrams``
+     - Five phases of random traffic on 40 flows with random ``NORM_CTRL``, ``SECTION_MASK``, ``MIN_TOKEN_LEN``, ``EARLY_CTRL`` and thresholds. Between phases the option word is rewritten alone, with the codebook, or left to the first burst's clear, and requests stay open across commits and release sweeps. Random backpressure and input gaps, counters compared with the model after each phase
+
+``test_tjw_bigram_control`` checks the loader's side with little traffic,
+reading ``cfg_bigram`` directly. ``test_id_range_and_counter`` covers the ID
+0x544A5705, an option beat alone and behind codebook vector 8, bits 63:16
+ignored, bursts that start at or cross 0x18050 refused, and counter 43
+mapped while the word after it is not. ``test_option_word_clearing``
+covers the clearing rules: bursts before an image's first commit leave its
+word alone, the first accepted burst after a commit clears it and later
+ones do not, a refused burst clears nothing, an option beat that is itself
+the first burst after a commit is cleared and then written, and reset
+clears both words.
+
+``test_tjw_bigram_targets`` measures the targets under an image built from
+the training set with bigrams in all five sections at the builder's default
+minimum length of 2, with ``NORM_CTRL`` = 7 and the encoded corpus of
+``test_tjw_targets``. The image's words are written into every lane's copy
+through the testbench's back door, as in the scrubber's targets, and its
+codebook and option word go through ``s_axi_dict``. The input queue is
+topped up during each window rather than filled ahead, so little is left to
+drain at rates near one half. The accept rate and latency are measured over
+20,000 cycles at the default scrub interval and over 8,000 at ``INTERVAL``
+1, and one-character tokens over 8,000 cycles at both. Label agreement is
+measured at the default interval only, against the cosine reference with
+the same bigram features, and the test also scores that reference against
+the corpus labels with and without bigrams.
+
+``test_paired_token_stress`` sends form bodies of 3-letter names and values,
+8 paired token ends in every 32 bytes, at the default interval. The
+interface's throughput note expects about half the line rate there, so the
+test logs its rate and latency and asserts neither. Few requests end inside
+its 8,000-cycle window, so its latency is taken over the whole run.
+
+Figures from one run of ``make test`` (``test_tjw_bigram_targets``):
+
+=========================================== ============= ============= ===========
+Figure                                      INTERVAL 4096 INTERVAL 1    Target
+=========================================== ============= ============= ===========
+Beats accepted                              99.96%        99.99%        99% or more
+Window of that rate                         20,000 cycles 8,000 cycles
+Worst verdict latency                       48 cycles     47 cycles     48 cycles
+One-character tokens, share of line rate    56.55%        56.55%        50% or more
+Label agreement, 800 held-out requests      95.25%        not measured  95% or more
+=========================================== ============= ============= ===========
+
+The 38 requests on which the block and the reference disagree are listed in
+the log. The cosine reference agrees with the corpus labels on 87.50% of the
+held-out requests with bigram features and on 86.88% without them. The
+stress run accepted beats on 55.59% of its 8,000 cycles, and its worst
+verdict latency over the whole run was 94 cycles.
+
+Some cases are not reached. A pair needs two tokens of at least 2 bytes, so
+a 32-byte beat holds at most 22 lookups, and beats of 23 to 32 lookups
+cannot be made from the ports. unit/tokenizer ``test_bigram_slot_counts``
+drives beats of more slots directly, with reserved slots whose pairs do not
+form. Bigrams across a framing repair and across a ``NORM_CTRL`` change with
+a chain open are not tested. The targets module loads the image words
+through the back door, so the loader writes of a bigram image are run only
+by the images of ``test_tjw_bigram``.
+
+The model's own tests (``dv/model/test_bigram.py``, ``make model-test``)
+type each example of the interface's Term bigrams section, each break of
+the chain, the charging rules, the option word's clearing rules and the
+builder's images, and check the CRC packages against bitwise CRCs.
+
+Unit testbenches with bigrams: the tokenizer's ``test_bigram_pairs``,
+``test_bigram_slot_counts`` and ``test_bigram_random`` (see Tokenizer unit
+testbench); the hash engine's ``test_bigrams_random``,
+``test_bigrams_short_tokens`` (bigram slots in slot 0 after their token in
+slot 15 of the beat before), ``test_bigrams_back_to_back`` (one-beat
+segments of two flows on one bank at full rate) and
+``test_bigrams_one_flow``, which compare each bigram record's indices with
+the interface's hash, written out in the test; the lane scheduler's
+``test_bigram_streams`` (order, the bigram bit and the two events under
+stalls, sparse credits and scrub holds), ``test_bigram_full_beats`` and
+``test_bigram_pair_first_lanes``; the lookup's ``test_bigram_lanes``; and
+the scoring unit's ``test_bigram_groups``, ``test_bigram_dict_error`` (a
+request of bigram lanes alone) and ``test_bigram_saturation``.
+
 Scrubber
 --------
 
@@ -1063,6 +1257,14 @@ not kept may be missing, as the token beat allows. Input valid and output
 ready are random, the configuration changes only while the tokenizer is
 empty, and every run starts from a random register state.
 
+For bigrams the testbench writes the interface's rule out itself instead of
+taking it from the model. A flow's last kept token is held as a pair
+candidate until a request end, a SEP byte, a change of section or the
+flow's start drops it. A reserved slot whose pair did not form may be
+missing, and every bigram slot must come right after its token with the
+token's place, image and NO_DICT, or open a piece after a token in slot 15
+of the piece before.
+
 .. list-table::
    :header-rows: 1
    :widths: 35 65
@@ -1094,6 +1296,20 @@ empty, and every run starts from a random register state.
        between, minimum lengths around 65,535
    * - ``test_reset_mid_traffic``
      - Reset with beats in flight, then fresh flows
+   * - ``test_bigram_pairs``
+     - Pairs within beats, across beats, across segments with other flows
+       between and across checks, broken by SEP, section changes, request
+       ends, short kept tokens and ``init``, under bigram minimum lengths 0
+       to 4, with an image without bigrams and NO_DICT requests
+   * - ``test_bigram_slot_counts``
+     - Beats of exactly 16 slots and of 17 to more than 32, some behind a
+       beat that leaves a token to end at position 0, with request ends and
+       checks among the slots. A beat of 16 slots and a bigram slot in slot 0
+       of a piece must occur
+   * - ``test_bigram_random``
+     - Random option words, delimiter tables, section masks and minimum
+       lengths over random streams of interleaved flows with checks, closes
+       and stalls
 
 Dictionary lookup unit testbench
 --------------------------------
@@ -1127,6 +1343,10 @@ test takes the cycle before each read enable as the slot.
        8,192 cycles after the last cycle of reset. ``ENABLE`` cleared for a
        cycle and set again with ``INTERVAL`` 16: slots 16, 32 and 48 cycles
        after the cycle in which it rose (planted fault m33)
+   * - ``test_bigram_lanes``
+     - Groups on back-to-back cycles with token and bigram lanes of both
+       images, NO_DICT lanes and empty lanes: each hit record carries its
+       own lane's bigram bit, and NO_DICT and empty lanes stay all zero
 
 Bound checkers
 --------------
@@ -1146,15 +1366,15 @@ Bound checkers
    * - ``tjw_normalizer_back_checker``
      - The back tail at most 9 bytes and starting a sequence, bytes conserved per chunk and per segment, the repacker's residual under 32 bytes, a stall only for a third beat or a full FIFO with surplus beats
    * - ``tjw_tokenizer_checker``
-     - Held output, token beat format, ends and markers in order, one flow per segment, markers passed unchanged, a check ends no token and sits after its segment's last byte
+     - Held output, token beat format, ends and markers in order, one flow per segment, markers passed unchanged, a check ends no token and sits after its segment's last byte. A bigram slot comes right after its token's slot with the token's place, image and NO_DICT, or opens a piece after a token in slot 15, a kept bigram follows a kept token and never pairs the first kept token after a request end, and a beat has at most 16 slots
    * - ``tjw_hash_checker``
-     - Held output, keep and starts, ends dense, buffer bounds, slice lookup and store order
+     - Held output, keep and starts, ends dense, buffer bounds, slice lookup and store order. A kept bigram slot at the input, and a bigram record at the output, comes right after a token of its segment, and the second slice's lookups and stores move with the beat
    * - ``tjw_lane_sched_checker``
-     - Group shape, segment spacing, credits (exact against markers issued and up to three returned a cycle), items conserved, queue bounds, progress
+     - Group shape, segment spacing, credits (exact against markers issued and up to three returned a cycle), items conserved, queue bounds, progress. ``ev_tokens`` and ``ev_bigrams`` count each group's token and bigram lanes, and token and bigram lookups are conserved apart: never more out than in, and equal whenever the scheduler is empty
    * - ``tjw_ctx_slice_checker``
      - Write buffer order and retirement, ``lookup_ready`` and ``wait_event``, the newest stored value is read
    * - ``tjw_dict_lookup_checker``
-     - No read and write of one memory in a cycle, ``dict_wr_wait`` never high in two cycles in a row, group delay, idle lanes zero
+     - No read and write of one memory in a cycle, ``dict_wr_wait`` never high in two cycles in a row, group delay, idle lanes zero, each hit record's bigram bit that of its lane's token record (zero for a NO_DICT lane)
    * - ``tjw_score_checker``
      - Segment start spacing, group shape, score records dense, delayed and known, exactly one verdict per request followed per flow, a skipped end only after an early verdict, EARLY only on a check that sends a verdict, no end flags on an early verdict
    * - ``tjw_early_checker``
@@ -1162,7 +1382,7 @@ Bound checkers
    * - ``tjw_decision_checker``
      - FIFO room, no skipped record written into the FIFO, credits returned equal to records taken plus records skipped, the exact credit count, a fall-through only into an empty FIFO, held verdicts, reserved bits zero, releases of skipped ends and none for an early verdict, the early-ended count, events, verdict order against the records. ``tjw_decision_credit_checker`` adds that credits held, markers in flight, FIFO entries and credits on their way back make ``TJW_CREDITS``
    * - ``tjw_ctrl_checker``
-     - AXI rules on both slaves, reference counts never below zero with up to three releases a cycle, no write to a referenced or active image, ``EARLY_CTRL`` bit 0 never set and changed only by a write, the steps of counters 41 and 42
+     - AXI rules on both slaves, reference counts never below zero with up to three releases a cycle, no write to a referenced or active image, ``EARLY_CTRL`` bit 0 never set and changed only by a write, the steps of counters 41 and 42, no codebook write past vector 8. Option words are zero after reset, cleared by the first accepted burst after their image's commit, changed only by an option beat or that clear, and never changed while their image is active or referenced (``a_option_cleared_after_commit``, ``a_option_changed_by_loader``, ``a_option_stable_in_use``), with acceptance judged from the bus and the image state apart from the loader
    * - ``tjw_waf_checker``
      - Ports quiet in reset, known handshakes, held verdicts and responses, verdict fields (an early verdict has ATTACK and no end flag), per flow the request numbers of the verdicts consecutive with none twice (``verdict_request_order``, where a request 0 needs a life of the flow, an open or a beat of a closed flow, that carried a byte and has had no request 0 yet), responses only for taken transfers
    * - ``tjw_*_cover``
@@ -1182,8 +1402,8 @@ Formal proofs
      - The slice returns the newest value stored for the flow, through the bypass and with a full write buffer, and spaced lookups never wait
      - abc pdr, unbounded, four flows
    * - ``formal/lane_sched``
-     - Nothing created or lost, credits never negative, segment starts two cycles apart, waiting items leave, a group without a start keeps its flow; items leave in order with their payload
-     - abc pdr, unbounded (counts); induction at depth 2, unbounded (order); four flows, two lanes
+     - Nothing created or lost, credits never negative, segment starts two cycles apart, waiting items leave, a group without a start keeps its flow. Items leave in order with their payload, the free bigram bit of a token record included, so bigram lookups are conserved and kept in order like any other. In both tasks ``ev_tokens`` and ``ev_bigrams`` equal each group's token and bigram lanes. The cover task reaches a watched bigram leaving beside a marker and a group with both kinds. With the bigram bit, all three tasks passed (``make formal``)
+     - ``counts``: induction at depth 4, unbounded. ``order``: induction at depth 2, unbounded. Four flows, two lanes
    * - ``formal/decision``
      - Verdicts leave in record order through the FIFO, its fall-through and the output path, no skipped record enters the FIFO, and the credits upstream, in the FIFO and on their way back (up to three a cycle) always add up to the FIFO depth. The cover task reaches a fall-through beside a written second record
      - abc pdr, unbounded, four flows, four-record FIFO
@@ -1203,10 +1423,18 @@ Formal proofs
      - No memory gets a scrub access together with a lookup read or a loader write, no memory is read and written in one cycle, no write-back reaches an image after a loader write to it within the same visit, and ``dict_wr_wait`` is never high two cycles running. The cover task reaches a write-back, a held loader write and a dropped visit
      - abc pdr, unbounded, two lanes, four words per partition, memory contents free
 
+The normalizer's release 1.3 RTL was rewritten to name its byte classes
+and escape widths in one header (``rtl/tjw_normalizer.vh``), with the byte
+class test in its own module. The equivalence checker proved the rewritten
+normalizer equal to release 1.3's at layout size (``make release-eq``), and
+``formal/normalizer_front`` reads the header and the new module.
+
 Planted faults
 --------------
 
-``dv/mutants/mutants.tsv`` holds 47 planted faults, deliberate test bugs,
+``dv/mutants/mutants.tsv`` is the source for the planted faults and their
+counts, and the figures here are those of its rows when this section was
+written. It holds 47 planted faults, deliberate test bugs,
 each a change of one RTL line, with the test that should catch it. The first
 30 were drawn over the whole design. m31 to m36 were drawn with the same
 script over the lines that the dictionary code and scrubber added
@@ -1235,7 +1463,12 @@ passes the empty verdict FIFO unless the verdict port stalls or two records
 arrive together, which ``test_tjw_control`` never makes.
 ``make mutants`` applies each one to a copy of ``rtl/`` and runs that test
 with the known-failures list, so a case listed as failing on the design
-kills nothing.
+kills nothing. A row whose line no longer reads as the row says is
+reported as gone and not run. The term bigram change moved lines in the
+tokenizer, hash engine, lane scheduler, lookup and scoring unit, and the
+rows of m10 to m22, m43, m46 and m47 still name their release 1.3 lines,
+so they are reported as gone until the table follows. No row of the table
+lies on a line that the bigrams added.
 ``dv/mutants/proved.txt`` lists the faults proved equal to the design by
 the scripts in ``dv/mutants/proofs``, which ``make mutants`` runs in place
 of a simulation. ``dv/mutants/survivors.txt`` lists the faults that no test
@@ -1273,6 +1506,7 @@ by the scoreboard. They are listed in ``dv/mutants/checker_faults.tsv``, in
 the format of the mutants table plus the test case and the assertion, and
 ``make checker-faults`` applies each to a copy of ``rtl/``, runs its one test
 case and passes only if the simulator log reports that assertion.
+``make mutants`` runs them after the mutants.
 
 ====== ===================================================== ================================================
 Fault  Change                                                Case and assertion
