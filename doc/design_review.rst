@@ -330,7 +330,8 @@ now covers it. Test names are cocotb tests under ``dv/tests`` (run by
        scheduler takes slots one to one as before.
      - ``make synth`` (the lane scheduler's figure before repair),
        ``test_tjw_bigram.test_dense_lookup_beats`` (beats of exactly 16 and
-       of 17 to 32 lookups with request ends and checks among them),
+       of 17 to 22 lookups, the most a 32-byte beat holds, with request ends
+       and checks among them),
        unit/tokenizer ``test_bigram_slot_counts``, unit/lane_sched,
        ``formal/lane_sched`` with the bigram bit
    * - A body ``a b c d ...`` under an image built with a minimum length of 1:

@@ -34,7 +34,7 @@ async def expect_words(env, word0, word1, what):
 
 
 async def write_option(env, image, value, expect_resp):
-    # The model of this release knows no option word, so these bursts are judged here alone
+    # These bursts are judged from the specification here, apart from the model
     resp = await env.dict_write(regs.image_base(image) + OPTION, beat(value), model=False,
                                 expect_resp=expect_resp)
     assert resp == expect_resp, f"option word of image {image}: bresp {resp}, expected {expect_resp}"
