@@ -220,39 +220,58 @@ module tjw_ctrl_checker #(
   assert property (@(posedge clk) rst_n && reset_last_reg |-> cfg_bigram == '0)
   else $error("option words %0h after reset", $sampled(cfg_bigram));
 
-  for (genvar image = 0; image < 2; image++) begin : g_option
-    wire [OPT_W-1:0] word = cfg_bigram[OPT_W*image+:OPT_W];
-    wire clear = burst_accepted && aw_image == image && committed_reg[image];
-    wire write = option_write && option_image == image;
+  // Written out per image, without a generate loop, because Verilator gave
+  // the assertions of both loop iterations one iteration's signals.
+  wire [1:0] option_clear = {
+    burst_accepted && aw_image && committed_reg[1], burst_accepted && !aw_image && committed_reg[0]
+  };
+  wire [1:0] option_load = {option_write && option_image, option_write && !option_image};
+  wire [OPT_W-1:0] word0 = cfg_bigram[OPT_W-1:0];
+  wire [OPT_W-1:0] word1 = cfg_bigram[2*OPT_W-1:OPT_W];
 
-    // Last cycle's word, use and cause of change
-    logic running_reg;
-    logic [OPT_W-1:0] word_last_reg;
-    logic in_use_last_reg;
-    logic loader_change_reg;
+  // Last cycle's words, use and causes of change
+  logic running_reg;
+  logic [2*OPT_W-1:0] words_last_reg;
+  logic [1:0] in_use_last_reg;
+  logic [1:0] loader_change_reg;
 
-    always_ff @(posedge clk) begin
-      running_reg       <= rst_n;
-      word_last_reg     <= word;
-      in_use_last_reg   <= image_in_use[image];
-      loader_change_reg <= write || clear;
-    end
-
-    wire changed = running_reg && word != word_last_reg;
-
-    a_option_cleared_after_commit :
-    assert property (@(posedge clk) disable iff (!rst_n) clear |=> word == '0)
-    else $error("option word of image %0d not cleared by the first burst after its commit", image);
-
-    a_option_stable_in_use :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        changed |-> !image_in_use[image] && !in_use_last_reg)
-    else $error("option word of image %0d changed while the image is active or referenced", image);
-
-    a_option_changed_by_loader :
-    assert property (@(posedge clk) disable iff (!rst_n) changed |-> loader_change_reg)
-    else $error("option word of image %0d changed without an option beat or a clear", image);
+  always_ff @(posedge clk) begin
+    running_reg       <= rst_n;
+    words_last_reg    <= cfg_bigram;
+    in_use_last_reg   <= image_in_use;
+    loader_change_reg <= option_clear | option_load;
   end
+
+  wire [1:0] changed = {
+    running_reg && word1 != words_last_reg[2*OPT_W-1:OPT_W],
+    running_reg && word0 != words_last_reg[OPT_W-1:0]
+  };
+
+  a_option0_cleared_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) option_clear[0] |=> word0 == '0)
+  else $error("option word of image 0 not cleared by the first burst after its commit");
+
+  a_option1_cleared_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) option_clear[1] |=> word1 == '0)
+  else $error("option word of image 1 not cleared by the first burst after its commit");
+
+  a_option0_stable_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      changed[0] |-> !image_in_use[0] && !in_use_last_reg[0])
+  else $error("option word of image 0 changed while the image is active or referenced");
+
+  a_option1_stable_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      changed[1] |-> !image_in_use[1] && !in_use_last_reg[1])
+  else $error("option word of image 1 changed while the image is active or referenced");
+
+  a_option0_changed_by_loader :
+  assert property (@(posedge clk) disable iff (!rst_n) changed[0] |-> loader_change_reg[0])
+  else $error("option word of image 0 changed without an option beat or a clear");
+
+  a_option1_changed_by_loader :
+  assert property (@(posedge clk) disable iff (!rst_n) changed[1] |-> loader_change_reg[1])
+  else $error("option word of image 1 changed without an option beat or a clear");
 
   // EARLY_CTRL
   localparam logic [9:0] WORD_EARLY_CTRL = 10'h013;

@@ -155,47 +155,62 @@ module tjw_ctrl_cover #(
       s_axi_dict_bvalid && s_axi_dict_bready && s_axi_dict_bresp == 2'b10);
 
   // Option words. A word drops to zero outside reset only by the clear of
-  // the first burst after a commit, unless an option beat writes zero.
+  // the first burst after a commit, unless an option beat writes zero. Each
+  // image is written out, as in the checker, to keep Verilator from mixing
+  // up the iterations of a generate loop.
   localparam int OPT_W = `TJW_BIGRAM_OPT_W;
   wire commit_done = irq_set[`TJW_IRQ_COMMIT_DONE];
+  wire [1:0] option_load = {option_write && option_image, option_write && !option_image};
+  wire [1:0] committed_now = {commit_done && dict_active_image, commit_done && !dict_active_image};
+  wire [1:0] word_zero = {cfg_bigram[2*OPT_W-1:OPT_W] == '0, cfg_bigram[OPT_W-1:0] == '0};
 
-  for (genvar image = 0; image < 2; image++) begin : g_option
-    wire [OPT_W-1:0] word = cfg_bigram[OPT_W*image+:OPT_W];
-    wire write = option_write && option_image == image;
-    logic running_reg;
-    logic [OPT_W-1:0] word_last_reg;
-    logic write_last_reg;
-    // The last commit of the image had bigrams on, and no option beat came since
-    logic bigram_commit_reg;
-    logic written_reg;
+  logic option_running_reg;
+  logic [1:0] zero_last_reg;
+  logic [1:0] load_last_reg;
+  // The last commit of the image had bigrams on, and no option beat came since
+  logic [1:0] bigram_commit_reg;
+  logic [1:0] option_written_reg;
 
-    always_ff @(posedge clk) begin
-      running_reg    <= rst_n;
-      word_last_reg  <= word;
-      write_last_reg <= write;
-      if (!rst_n) begin
-        bigram_commit_reg <= 1'b0;
-        written_reg       <= 1'b0;
-      end else if (commit_done && dict_active_image == image) begin
-        bigram_commit_reg <= word != '0;
-        written_reg       <= 1'b0;
-      end else if (write) begin
-        written_reg <= 1'b1;
+  always_ff @(posedge clk) begin
+    option_running_reg <= rst_n;
+    zero_last_reg      <= word_zero;
+    load_last_reg      <= option_load;
+    if (!rst_n) begin
+      bigram_commit_reg  <= 2'b00;
+      option_written_reg <= 2'b00;
+    end else begin
+      for (int image = 0; image < 2; image++) begin
+        if (committed_now[image]) begin
+          bigram_commit_reg[image]  <= !word_zero[image];
+          option_written_reg[image] <= 1'b0;
+        end else if (option_load[image]) begin
+          option_written_reg[image] <= 1'b1;
+        end
       end
     end
-
-    c_option_cleared_by_burst :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        running_reg && word_last_reg != '0 && word == '0 && !write_last_reg);
-
-    c_option_written_nonzero :
-    cover property (@(posedge clk) disable iff (!rst_n) write_last_reg && word != '0);
-
-    c_option_legacy_load_after_bigrams :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        commit_done && dict_active_image == image && bigram_commit_reg && !written_reg &&
-        word == '0);
   end
+
+  wire [1:0] cleared = option_running_reg ? ~zero_last_reg & word_zero & ~load_last_reg : 2'b00;
+  wire [1:0] written_nonzero = load_last_reg & ~word_zero;
+  wire [1:0] legacy_load = committed_now & bigram_commit_reg & ~option_written_reg & word_zero;
+
+  c_option0_cleared_by_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) cleared[0]);
+
+  c_option1_cleared_by_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) cleared[1]);
+
+  c_option0_written_nonzero :
+  cover property (@(posedge clk) disable iff (!rst_n) written_nonzero[0]);
+
+  c_option1_written_nonzero :
+  cover property (@(posedge clk) disable iff (!rst_n) written_nonzero[1]);
+
+  c_option0_legacy_load_after_bigrams :
+  cover property (@(posedge clk) disable iff (!rst_n) legacy_load[0]);
+
+  c_option1_legacy_load_after_bigrams :
+  cover property (@(posedge clk) disable iff (!rst_n) legacy_load[1]);
 
   // Injection
   c_inject_single :
