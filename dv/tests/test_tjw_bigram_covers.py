@@ -129,3 +129,33 @@ async def test_legacy_reload_after_bigram_commit(dut):
     assert await bigram_count(env) == before, "bigrams after a release 1.3 reload of a bigram image"
     assert [verdict.image for verdict in env.verdicts(0x400) + env.verdicts(0x401)] == [0, 0]
     await finish(env)
+
+
+# Slots at a piece cut and at position 0
+
+@cocotb.test()
+async def test_slot_spill_and_unpaired_reserve(dut):
+    """Form bodies repeat a 32-byte unit of ten two-character tokens and one one-character token,
+    which sits at a different place in each flow. Every beat then holds 21 slots, and the single
+    one-slot end shifts the paired tokens by one, so in most beats a token lands in slot 15 and its
+    bigram opens the second piece. In another flow a long token crosses a beat after a
+    one-character token, so it ends at position 0 of the next beat with its bigram slot reserved
+    and no pair."""
+    env = TjwEnv(dut, seed=604)
+    option = traffic.option_word(regs.SECTION_BODY, 2)
+    await env.setup(data=uniform(env, option))
+    bodies = {0x500 + place: (b"ab&" * place + b"x&" + b"ab&" * (10 - place)) * 4 + b"end" for place in range(7)}
+    bodies[0x510] = b"x&" + b"q" * 30 + b"&ab+cd"
+    assert all(len(body) > traffic.BEAT_BYTES for body in bodies.values())
+    wrong = []
+    for flow, body in bodies.items():
+        request = form_head(len(body)) + body
+        tokens, pairs = term_counts(request, option)
+        before = await bigram_count(env)
+        env.send(segment(flow, form_head(len(body)), open=True))
+        env.send(segment(flow, body, close=True))
+        await quiet(env)
+        assert await bigram_count(env) - before == len(pairs), f"flow {flow:#x}"
+        wrong += wrong_scores(env, flow, [(tokens, tokens + len(pairs), 0)])
+    await finish(env)
+    assert not wrong, "\n".join(wrong)
