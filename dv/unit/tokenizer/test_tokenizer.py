@@ -1113,3 +1113,40 @@ async def test_bigram_random(dut):
                           change_rate=rng.choice([0.0, 0.1, 0.3]))
         await bench.run(rng.choice([0.6, 0.9, 1.0]), rng.choice([0.4, 0.8, 1.0]))
     dut._log.info(f"{bench.pairs} pairs, {bench.spills} spilled, {bench.slow} slow cycles")
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_min_len_at_beat_width(dut):
+    """Tokens of 30 to 32 bytes ending at position 32 by a request end or a close, starting
+    fresh or continuing a token of the beat before, under minimum lengths 31, 32 and 33."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 23)
+    rng = bench.rng
+    flows = flow_ids(rng, 3)
+    sources = {flow: Source(rng) for flow in flows}
+    for number, min_len in enumerate((31, 32, 33, 32)):
+        bench.configure(list(DEFAULT_DELIM_CLASS), 0x1F, min_len, random_options(rng))
+        for _ in range(30):
+            flow = rng.choice(flows)
+            source = sources[flow]
+            section = rng.choice(TOKEN_SECTIONS)
+            beats = []
+            lead = rng.choice(["none", "delimiter", "delimiter", "carried"])
+            if lead != "none":
+                items = phrase_items(rng, rng.randint(1, BEAT_BYTES - 1))
+                if lead == "delimiter":
+                    items.append((rng.choice(DELIM_VALUES), section))
+                else:
+                    items.append((token_value(rng), section))
+                beats.append(make_beat(source, items, []))
+
+            # A 32-byte token starts at byte 0, so its span in the beat is the whole beat
+            length = rng.choice([BEAT_BYTES, BEAT_BYTES, BEAT_BYTES - 1, BEAT_BYTES - 2])
+            items = [(rng.choice(DELIM_VALUES), section) for _ in range(BEAT_BYTES - length)]
+            items += [(token_value(rng), section) for _ in range(length)]
+            close = rng.random() < 0.25
+            beats.append(make_beat(source, items, [] if close else [BEAT_BYTES]))
+            bench.add(flow, beats, init=not source.started, close=close)
+            source.started = not close
+            if close:
+                sources[flow] = Source(rng)
+        await bench.run(*((1.0, 1.0), (0.9, 0.7), (1.0, 0.5), (0.7, 1.0))[number])
