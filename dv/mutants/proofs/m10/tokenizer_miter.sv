@@ -23,6 +23,7 @@ module tokenizer_miter #(
     input wire [        `TJW_DELIM_TABLE_W-1:0] cfg_delim,
     input wire [               `TJW_MASK_W-1:0] cfg_section_mask,
     input wire [          `TJW_TOKEN_LEN_W-1:0] cfg_min_len,
+    input wire [       2*`TJW_BIGRAM_OPT_W-1:0] cfg_bigram,
     input wire                                  m_tok_ready
 );
 
