@@ -449,8 +449,7 @@ never enters the FIFO and returns its credit at once. When it also has
 ``img_release`` and counts in ``EARLY_ENDED``. A verdict that leaves
 releases its image unless it is an early verdict, so up to three releases
 reach the control unit in one cycle. The judge stage's outputs feed the
-FIFO's write enables and the output register directly, which is the
-decision unit's worst path in ``make synth`` (see the README).
+FIFO's write enables and the output register directly (see Timing).
 
 Control. ``EARLY_CTRL`` keeps bits 7:1, ``cfg_early`` is the register with a
 zero below it, and the reference counts add up to three releases a cycle
@@ -626,6 +625,93 @@ clear before the cycle's candidate, so an error in the cycle of the clear
 lands in the emptied entry. Its valid bit, overflow bit and entry change on
 one clock edge, and a register read samples them in one cycle, so a read
 sees the old or the new entry whole.
+
+Timing
+------
+
+The layout estimate of ``make synth`` has met 2.604 ns at every release:
+2 ps to spare at release 1.0, 11 ps at 1.1, 9 ps at 1.2, 40 ps at 1.3 and
+34 ps at 1.4. Before any repair, with ideal clocks and wire loads estimated
+from the whole chip, several units show negative slack. These figures move
+by a few hundred picoseconds from run to run for logic that did not change,
+so only large moves mean much.
+
+================= ============== ============== =====================================
+Unit              1.4 (ps)       1.3 (ps)       Worst path in the 1.4 run
+================= ============== ============== =====================================
+framer            -683           -870           Line tables into the table stage
+normalizer        -406           -782           Back slice's result into stage M's
+                                                distances
+lane scheduler    -337           -161           Hash engine's record register into
+                                                the flattened items
+tokenizer         -289           -350           Link flags through the slot prefix
+                                                count in stage D
+hash engine       -36            -61            Chain stage into a slot register
+scoring           -32            -14            Lookup result into a piece sum
+control           -15            +288           ``s_axi_dict_wvalid`` into the
+                                                loader's burst address
+ingress           +139           -167           Release sweep's flow counter
+decision          +163           -107           Judge stage from the scoring unit's
+                                                record registers into the FIFO
+dictionary lookup +175           +93            Error log selection
+================= ============== ============== =====================================
+
+The judge stage of the early verdict has no register of its own: the two
+``tjw_winner`` instances work from the scoring unit's record registers
+straight into the decision unit's FIFO write enables and output register,
+which keeps the request-end path at 44 cycles. It stays unregistered while
+the layout estimate and the layout at layout size meet the clock, because
+timing is judged after repair. If a whole-chip layout misses there, the
+judged records can be registered in the scoring unit (path 45 cycles), or
+only the FIFO writes can go through a register.
+
+The normalizer's back half is the worst path of its unit: from stage M's
+registers and the back slice's result, which stage M uses without a
+register of its own, through the joined tail's survivor count into the
+distances and the repacker's dead-lane drop. Restructurings of stage M
+reached -266 ps in the back half's own synthesis without helping the
+repacker path. Closing it needs a parallel survivor count that synthesis
+keeps or one more cycle.
+
+The hash engine and the framer's pack stage take their output buffer's
+ready before its ``rst_n`` gate (``s_ready_ungated`` of ``tjw_skid``). The
+dictionary lookup's error log selection across 24 decoded copies is its
+worst path, and it could move one cycle later, since the log is not on the
+verdict path. ``rst_n`` has the same 800 ps input budget as every other
+input and gates the valid and ready of every skid buffer, so it starts
+some handshake and enable paths.
+
+The context slice keeps copies of its port registers per macro through a
+synthesis keep attribute, so each macro gets its own address mux and enable
+gates.
+
+Layout at layout size, from ``make pnr`` (slacks in ps at the slow corner
+WC and the fast corner BC). Each unit gets its own 800 ps budget at every
+port, so the judge path between the scoring and the decision unit is
+checked in two halves. The sum of the two routed arrivals at release 1.3
+was 2,653 ps against 2,807 ps required, about +154 ps, an estimate and not
+a sign-off figure.
+
+================= ======= ====== ====== === ======== ======= ======== ======= ====== =======
+Unit              Cells   Macros Routed DRC Setup WC Hold WC Setup BC Hold BC Proved Release
+================= ======= ====== ====== === ======== ======= ======== ======= ====== =======
+ingress           5,429   0      yes    0   894      28      950      22      yes    1.0
+framer            162,310 6      yes    0   173      56      646      13      yes    1.3
+normalizer        90,312  8      yes    0   161      50      658      25      yes    1.4
+tokenizer         75,144  0      yes    0   780      67      907      32      yes    1.4
+hash engine       147,076 2      yes    0   382      57      717      12      yes    1.4
+lane scheduler    67,794  0      yes    0   174      67      851      30      yes    1.4
+dictionary lookup 29,015  96     yes    0   326      47      1147     15      yes    1.4
+scoring           51,556  10     yes    0   455      47      1127     9       yes    1.4
+decision          74,278  0      yes    0   640      74      832      34      yes    1.3
+control           24,423  0      yes    0   706      65      881      31      yes    1.4
+================= ======= ====== ====== === ======== ======= ======== ======= ====== =======
+
+A row's release is the one whose RTL it was laid out from. The ingress,
+framer and decision unit did not change after that release. The hash
+engine's second context slice holds 2,816 bits at layout size, below the
+4,096 bits at which the RAM wrapper uses a macro, so it is built of flops
+there.
 
 RAMs
 ----
