@@ -784,8 +784,8 @@ async def test_settings_written_under_traffic(dut):
 
 @cocotb.test()
 async def test_early_registers(dut):
-    """EARLY_CTRL resets to 0 and keeps bits 7:1, the ID is version 4, counters 41 and 42 read
-    back and the address past them is unmapped."""
+    """EARLY_CTRL resets to 0 and keeps bits 7:1, the ID is this release's, counters 41 and 42 read
+    back and the address past the last counter is unmapped."""
     env = TjwEnv(dut, seed=410)
     await env.start()
     assert await env.reg_read(regs.ID) == (RELEASE_ID, regs.OKAY)
@@ -801,8 +801,8 @@ async def test_early_registers(dut):
     for index in EARLY_COUNTERS:
         assert await env.reg_read(regs.counter(index)) == (0, regs.OKAY), f"counter {index} low word"
         assert await env.reg_read(regs.counter(index) + 4) == (0, regs.OKAY), f"counter {index} high word"
-    assert (await env.reg_read(regs.counter(EARLY_COUNTERS[-1] + 1)))[1] == regs.SLVERR
-    assert (await env.reg_read(regs.counter(EARLY_COUNTERS[-1] + 1) + 4))[1] == regs.SLVERR
+    assert (await env.reg_read(regs.counter(regs.COUNTERS)))[1] == regs.SLVERR
+    assert (await env.reg_read(regs.counter(regs.COUNTERS) + 4))[1] == regs.SLVERR
 
     # One early verdict: counted in FLAG_EARLY and the verdict counters, then its end in EARLY_ENDED
     await env.load_and_commit(0, uniform(env))
