@@ -1433,8 +1433,7 @@ Planted faults
 --------------
 
 ``dv/mutants/mutants.tsv`` is the source for the planted faults and their
-counts, and the figures here are those of its rows when this section was
-written. It holds 47 planted faults, deliberate test bugs,
+counts. It holds 51 planted faults, deliberate test bugs,
 each a change of one RTL line, with the test that should catch it. The first
 30 were drawn over the whole design. m31 to m36 were drawn with the same
 script over the lines that the dictionary code and scrubber added
@@ -1465,29 +1464,37 @@ arrive together, which ``test_tjw_control`` never makes.
 with the known-failures list, so a case listed as failing on the design
 kills nothing. A row whose line no longer reads as the row says is
 reported as gone and not run. The term bigram change moved lines in the
-tokenizer, hash engine, lane scheduler, lookup and scoring unit, and the
-rows of m10 to m22, m43, m46 and m47 still name their release 1.3 lines,
-so they are reported as gone until the table follows. No row of the table
-lies on a line that the bigrams added.
+tokenizer, hash engine, lane scheduler, lookup, scoring and control units,
+and the rows on them follow their lines. m11 and m12 left the table,
+because their lines (the tokenizer's first and second piece flags) are
+gone. m49 to m54 were drawn over the lines that the bigrams added
+(``mutate.py draw --count 6 --seed 14 --since`` release 1.3's last commit
+``--units tokenizer hash lane_sched dict_lookup score ctrl``), three of them
+in control logic, and the table was committed before any run. The lookup
+had no line the script could fault, so the spare rows went to the
+tokenizer. m52 (the loader's option word loop run once more) is proved
+equal by ``proofs/m52/m52.ys``, and m54 survived unit/tokenizer and is
+caught by ``test_min_len_at_beat_width``, written for it. m20, m43, m44 and
+m45 run on the unit testbenches of their units, and m26 on
+``test_tjw_bigram_control``, whose cases reach the bus watchdog within the
+runner's time limit.
 ``dv/mutants/proved.txt`` lists the faults proved equal to the design by
 the scripts in ``dv/mutants/proofs``, which ``make mutants`` runs in place
 of a simulation. ``dv/mutants/survivors.txt`` lists the faults that no test
 catches yet and no proof settles, each with what was tried.
 ``dv/mutants/waived.txt`` lists m22, waived as equivalent under the lane
-group rules with its reason and proof.
+group rules with its reason and proof, and m10, whose miter, now driving
+the option words, gets no answer within the runner's time, waived on the
+reasoning given there.
 
-m11 is caught by unit/tokenizer ``test_thirty_two_ends``, and by none of
-the top-level tests tried on it. It needs a
-beat with 32 token ends inside it and one more at position 0, followed at
-once by another beat, and only a change of section at nearly every lane
-gives that many ends. The framer makes no such beat. The m10 proof cuts the
+Until this release the m10 proof cut the
 delimiter lookup, so that both copies take the same arbitrary token flag for
 every lane, and starts the registers that reset leaves alone at zero in
 both copies. Its markers carry the position, the check bit and request
 number bit 0 as free inputs and hold the rest of the payload at zero,
 because the tokenizer moves bits 32:6 as one field, and latch
-correspondence runs over two cycles. It finishes in 222 to 339 s, inside
-the runner's 900 s, so m10 is back in ``proved.txt``. The m34 proof assumes that ``dict_wr_wait`` is never high in
+correspondence runs over two cycles. It finished in 222 to 339 s at
+release 1.3, and with the bigram logic it no longer finishes. The m34 proof assumes that ``dict_wr_wait`` is never high in
 two cycles in a row, which a second script in its folder proves of the
 lookup at the design's sizes, and starts both copies of the loader in the
 same arbitrary state. That script runs the ``formal/dict_scrub`` harness
