@@ -13,3 +13,8 @@ public_flat_rw -module "tjw_dict_lookup" -var "scrub_status_*"
 public_flat_rw -module "tjw_dict_lookup" -var "cfg_scrub_*"
 public_flat_rw -module "tjw_dict_lookup" -var "dict_valid"
 public_flat_rw -module "tjw_ram_sp" -var "mem"
+// and counts the verdict FIFO's entries, credits and releases for the three-in-one-cycle test
+public_flat_rw -module "tjw_decision" -var "write_ptr_reg"
+public_flat_rw -module "tjw_decision" -var "read_ptr_reg"
+public_flat_rw -module "tjw_decision" -var "credit_return"
+public_flat_rw -module "tjw_decision" -var "img_release"
