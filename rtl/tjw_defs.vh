@@ -17,6 +17,7 @@
 `define TJW_SEC_QUERY 3'd4
 `define TJW_SEC_HDR 3'd5
 `define TJW_SEC_BODY 3'd6
+`define TJW_SEC_HOST 3'd7
 
 // SECTION_MASK and DELIM_CLASS bit of a section is its code minus two
 `define TJW_MASK_W 5
@@ -25,11 +26,16 @@
 `define TJW_MASK_QUERY 2
 `define TJW_MASK_HDR 3
 `define TJW_MASK_BODY 4
-`define TJW_DELIM_TABLE_W 1280
+
+// HOST has a delimiter column of its own but is kept and paired under HDR
+`define TJW_DELIM_HOST 5
+`define TJW_DELIM_W 6
+`define TJW_DELIM_TABLE_W 1536
 
 // Verdict flags. The framer sets the first nine, the normalizer ENCODED and
-// the scoring unit EARLY. Markers carry the first ten.
-`define TJW_FLAG_W 11
+// the scoring unit EARLY. Markers carry the first ten in their flag field
+// and the virtual host flags in fields of their own.
+`define TJW_FLAG_W 14
 `define TJW_MK_FLAG_W 10
 `define TJW_FRAMER_FLAG_W 9
 `define TJW_FLAG_TRUNCATED 0
@@ -43,6 +49,9 @@
 `define TJW_FLAG_NO_DICT 8
 `define TJW_FLAG_ENCODED 9
 `define TJW_FLAG_EARLY 10
+`define TJW_FLAG_VHOST_MISMATCH 11
+`define TJW_FLAG_HOST_DUPLICATE 12
+`define TJW_FLAG_VHOST_ABSENT 13
 
 // EARLY_CTRL, one enable per class, bit 0 always clear
 `define TJW_EARLY_W 8
@@ -55,6 +64,23 @@
 `define TJW_BIGRAM_MIN_LEN_W 8
 `define TJW_BIGRAM_MIN_FLOOR 2
 `define TJW_BIGRAM_OPT_OFFSET 18'h18048
+
+// Virtual hosts. Image i's vhost mask is in bits 16i+15:16i of cfg_vhost_mask,
+// bit 0 always set. Alias n is key bits 32n+31:32n, vhost bits 4n+3:4n.
+`define TJW_VHOST_W 4
+`define TJW_VHOSTS 16
+`define TJW_VHOST_MASK_W 16
+`define TJW_VHOST_OPT_OFFSET 18'h18050
+`define TJW_ALIASES 32
+`define TJW_ALIAS_KEY_W 32
+
+// Vhost report of a request, as in verdict bits 46:37: vhost used, whether
+// a Host key was seen, whether it matched an alias, and the vhost it named
+`define TJW_VH_W 10
+`define TJW_VH_USED 3:0
+`define TJW_VH_SEEN 4
+`define TJW_VH_MATCH 5
+`define TJW_VH_NAMED 9:6
 
 // NORM_CTRL enables
 `define TJW_NORM_W 3
@@ -71,13 +97,19 @@
 // Request-end and check markers, all streams up to the token records. A
 // check marker judges the open request at a segment end and ends nothing.
 `define TJW_MARKERS 4
-`define TJW_MK_W 34
+`define TJW_MK_W 47
 `define TJW_MK_POS 5:0
 `define TJW_MK_REQNUM 21:6
 `define TJW_MK_IMAGE 22
 `define TJW_MK_FLAGS 32:23
 `define TJW_MK_FLAGS_LSB 23
 `define TJW_MK_CHECK 33
+// The framer sets HOST_DUPLICATE, the hash engine the vhost fields
+`define TJW_MK_HOST_DUPLICATE 34
+`define TJW_MK_VH 44:35
+`define TJW_MK_VH_LSB 35
+`define TJW_MK_VHOST_ABSENT 45
+`define TJW_MK_VHOST_MISMATCH 46
 // In a lane group, bit 5 of the position says the marker follows the switch
 `define TJW_MK_AFTER_SWITCH 5
 `define TJW_GROUP_MARKERS 2
@@ -85,21 +117,27 @@
 // Lookup slot in the token beat: a token end, or with BIGRAM the bigram of
 // the token in the slot before it (slot 15 of the previous piece for slot 0).
 // A bigram slot carries its token's position, image and no-dictionary, and
-// KEEP when the pair formed.
+// KEEP when the pair formed. KEY marks a request's first HOST token, and a
+// KEY slot without KEEP is key-only: hashed for the Host key, never looked up.
 `define TJW_TOKEN_ENDS 16
-`define TJW_TE_W 26
+`define TJW_TE_W 27
 `define TJW_TE_POS 5:0
 `define TJW_TE_LEN 21:6
 `define TJW_TE_KEEP 22
 `define TJW_TE_IMAGE 23
 `define TJW_TE_NO_DICT 24
 `define TJW_TE_BIGRAM 25
+`define TJW_TE_KEY 26
 
-// Token record and lane: three indices, image, no-dictionary, bigram
-`define TJW_TR_W(daw) (3 * (daw) + 3)
+// Token record and lane: three unsalted indices, image, no-dictionary,
+// bigram, the request's effective vhost, and NULL for a key-only slot
+`define TJW_TR_W(daw) (3 * (daw) + 8)
 `define TJW_TR_IMAGE(daw) (3 * (daw))
 `define TJW_TR_NO_DICT(daw) (3 * (daw) + 1)
 `define TJW_TR_BIGRAM(daw) (3 * (daw) + 2)
+`define TJW_TR_VHOST(daw) (3 * (daw) + 6):(3 * (daw) + 3)
+`define TJW_TR_VHOST_LSB(daw) (3 * (daw) + 3)
+`define TJW_TR_NULL(daw) (3 * (daw) + 7)
 
 // Lane group position of a switch or marker: lanes before it
 `define TJW_LANE_POS_W 4
@@ -118,12 +156,14 @@
 `define TJW_SYNDROME_W 8
 
 // Hit record of one lane: per vector {hit, level}, then per partition
-// corrected and uncorrectable bits, then the image and the bigram bit
-`define TJW_HIT_W 44
+// corrected and uncorrectable bits, then the image, the bigram bit and the
+// null bit (a null lane hits nothing and is not a token)
+`define TJW_HIT_W 45
 `define TJW_HIT_CORRECTED 38:36
 `define TJW_HIT_UNCORRECTABLE 41:39
 `define TJW_HIT_IMAGE 42
 `define TJW_HIT_BIGRAM 43
+`define TJW_HIT_NULL 44
 
 // Loader write injection: flip pattern and the lanes it applies to
 `define TJW_INJECT_POS_W 7
@@ -154,16 +194,17 @@
 // verdict, END one whose marker ended its request.
 `define TJW_SCORE_W 32
 `define TJW_SCORES_W 256
-`define TJW_SR_W(fw) ((fw) + 16 + 256 + 16 + 1 + 11 + 3 + 1 + 1)
+`define TJW_SR_W(fw) ((fw) + 16 + 256 + 16 + 1 + 14 + 3 + 1 + 1 + 10)
 `define TJW_SR_FLOW(fw) (fw) - 1:0
 `define TJW_SR_REQNUM(fw) (fw) + 15:(fw)
 `define TJW_SR_SCORES(fw) (fw) + 271:(fw) + 16
 `define TJW_SR_TOKENS(fw) (fw) + 287:(fw) + 272
 `define TJW_SR_IMAGE(fw) (fw) + 288
-`define TJW_SR_FLAGS(fw) (fw) + 299:(fw) + 289
-`define TJW_SR_CLASS(fw) (fw) + 302:(fw) + 300
-`define TJW_SR_SKIP(fw) (fw) + 303
-`define TJW_SR_END(fw) (fw) + 304
+`define TJW_SR_FLAGS(fw) (fw) + 302:(fw) + 289
+`define TJW_SR_CLASS(fw) (fw) + 305:(fw) + 303
+`define TJW_SR_SKIP(fw) (fw) + 306
+`define TJW_SR_END(fw) (fw) + 307
+`define TJW_SR_VH(fw) (fw) + 317:(fw) + 308
 
 // Verdict record on m_axis_verdict
 `define TJW_VERDICT_W 384
@@ -172,8 +213,9 @@
 `define TJW_VD_CLASS 34:32
 `define TJW_VD_ATTACK 35
 `define TJW_VD_IMAGE 36
+`define TJW_VD_VH 46:37
 `define TJW_VD_TOKENS 63:48
-`define TJW_VD_FLAGS 74:64
+`define TJW_VD_FLAGS 77:64
 `define TJW_VD_SCORES 383:128
 
 // Credits between the lane scheduler and the decision unit, in score records,
@@ -186,7 +228,7 @@
 `define TJW_RELEASES 3
 
 // Performance and event counters, index into the counter block
-`define TJW_COUNTERS 44
+`define TJW_COUNTERS 50
 `define TJW_CNT_CLASS0 0
 `define TJW_CNT_FLAG0 8
 `define TJW_CNT_IMPLICIT_OPEN 17
@@ -216,6 +258,12 @@
 `define TJW_CNT_FLAG_EARLY 41
 `define TJW_CNT_EARLY_ENDED 42
 `define TJW_CNT_BIGRAMS 43
+`define TJW_CNT_HOST_MATCHED 44
+`define TJW_CNT_HOST_UNMATCHED 45
+`define TJW_CNT_BINDINGS 46
+`define TJW_CNT_FLAG_VHOST_MISMATCH 47
+`define TJW_CNT_FLAG_HOST_DUPLICATE 48
+`define TJW_CNT_FLAG_VHOST_ABSENT 49
 
 // Interrupt causes
 `define TJW_IRQ_W 9
