@@ -1,6 +1,6 @@
 // Lane scheduler. Each record beat is flattened into an item queue (segment
 // start, tokens and markers in stream order), and every cycle the head of the
-// queue is cut into one lane group: up to LANES tokens, two markers and one
+// queue is cut into one lane group: up to LANES slots, two markers and one
 // segment start. The head is kept in a window register refilled from the
 // queue behind it. Segment starts are kept two cycles apart and markers are
 // paid for with credits, one per score record the decision unit can hold.
@@ -55,6 +55,7 @@ module tjw_lane_sched #(
   localparam ENDS = `TJW_TOKEN_ENDS;
   localparam TR_W = `TJW_TR_W(DICT_ADDR_WIDTH);
   localparam BIGRAM_BIT = `TJW_TR_BIGRAM(DICT_ADDR_WIDTH);
+  localparam NULL_BIT = `TJW_TR_NULL(DICT_ADDR_WIDTH);
   localparam DEPTH = 1 << QUEUE_LOG2;
   localparam COUNT_W = QUEUE_LOG2 + 1;
   localparam BEAT_ITEMS = 1 + ENDS + `TJW_MARKERS;
@@ -363,12 +364,13 @@ module tjw_lane_sched #(
 
   // Token and bigram lanes ahead of every position. These come from flops
   // alone, so only the one-hot select by the cut below follows the scan.
+  // A null lane takes a lane but is neither a token nor a bigram.
   always @(*) begin
     for (position = 0; position <= WINDOW; position = position + 1) begin
       plain_before[position]   = 4'd0;
       bigrams_before[position] = 4'd0;
       for (other = 0; other < WINDOW; other = other + 1) begin
-        if (other < position && is_token[other]) begin
+        if (other < position && is_token[other] && !window_item[other][NULL_BIT]) begin
           if (window_item[other][BIGRAM_BIT]) begin
             bigrams_before[position] = bigrams_before[position] + 4'd1;
           end else begin
