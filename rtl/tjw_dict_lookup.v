@@ -2,9 +2,10 @@
 // partitions of 80-bit codewords, and a lane reads only the image of its
 // token. In stage 3 the three words are decoded, corrected where they can be,
 // ANDed, and each vector's highest level is encoded into the lane's hit
-// record. The scrubber uses the same memory ports and decoders in cycles
-// without a lane group, and a loader write that meets one of its slots on an
-// image waits one cycle in a holding register.
+// record. Each lane's indices are salted with its vhost before the address
+// register, and a null lane reads nothing. The scrubber uses the same memory
+// ports and decoders in cycles without a lane group, and a loader write that
+// meets one of its slots on an image waits one cycle in a holding register.
 
 `include "tjw_defs.vh"
 
@@ -78,6 +79,8 @@ module tjw_dict_lookup #(
   localparam IMAGE_BIT = `TJW_TR_IMAGE(DICT_ADDR_WIDTH);
   localparam NO_DICT_BIT = `TJW_TR_NO_DICT(DICT_ADDR_WIDTH);
   localparam BIGRAM_BIT = `TJW_TR_BIGRAM(DICT_ADDR_WIDTH);
+  localparam NULL_BIT = `TJW_TR_NULL(DICT_ADDR_WIDTH);
+  localparam VHOST_LSB = `TJW_TR_VHOST_LSB(DICT_ADDR_WIDTH);
   localparam PARTS = `TJW_PARTS;
   localparam IMAGES = 2;
   localparam COPIES = PARTS * LANES;
@@ -89,6 +92,7 @@ module tjw_dict_lookup #(
   localparam VECTORS = `TJW_VECTORS;
   localparam LEVELS = `TJW_LEVELS;
   localparam ADDR_W = DICT_ADDR_WIDTH;
+  localparam [HIT_W-1:0] NULL_HIT = {{(HIT_W - 1) {1'b0}}, 1'b1} << `TJW_HIT_NULL;
 
   // Group fields that ride along with the lookup
   localparam SIDE_W = MARKS_W + 2 * FLOW_ID_WIDTH + `TJW_LANE_POS_W;
@@ -106,6 +110,80 @@ module tjw_dict_lookup #(
           encode_vector = {1'b1, level[2:0]};
         end
       end
+    end
+  endfunction
+
+  // Index salt of a vhost per partition, (vhost * K) mod 2048 with K of
+  // 11'h5A3, 11'h3B9 and 11'h6D7, of which a lane takes the low DICT_ADDR_WIDTH bits
+  function [ADDR_W-1:0] salt;
+    input [1:0] partition;
+    input [`TJW_VHOST_W-1:0] vhost_id;
+    // Below full size the top bits fall outside the index
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [10:0] full;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      case (partition)
+        2'd0:
+        case (vhost_id)
+          4'd0:  full = 11'h000;
+          4'd1:  full = 11'h5A3;
+          4'd2:  full = 11'h346;
+          4'd3:  full = 11'h0E9;
+          4'd4:  full = 11'h68C;
+          4'd5:  full = 11'h42F;
+          4'd6:  full = 11'h1D2;
+          4'd7:  full = 11'h775;
+          4'd8:  full = 11'h518;
+          4'd9:  full = 11'h2BB;
+          4'd10: full = 11'h05E;
+          4'd11: full = 11'h601;
+          4'd12: full = 11'h3A4;
+          4'd13: full = 11'h147;
+          4'd14: full = 11'h6EA;
+          4'd15: full = 11'h48D;
+        endcase
+        2'd1:
+        case (vhost_id)
+          4'd0:  full = 11'h000;
+          4'd1:  full = 11'h3B9;
+          4'd2:  full = 11'h772;
+          4'd3:  full = 11'h32B;
+          4'd4:  full = 11'h6E4;
+          4'd5:  full = 11'h29D;
+          4'd6:  full = 11'h656;
+          4'd7:  full = 11'h20F;
+          4'd8:  full = 11'h5C8;
+          4'd9:  full = 11'h181;
+          4'd10: full = 11'h53A;
+          4'd11: full = 11'h0F3;
+          4'd12: full = 11'h4AC;
+          4'd13: full = 11'h065;
+          4'd14: full = 11'h41E;
+          4'd15: full = 11'h7D7;
+        endcase
+        2'd2:
+        case (vhost_id)
+          4'd0:  full = 11'h000;
+          4'd1:  full = 11'h6D7;
+          4'd2:  full = 11'h5AE;
+          4'd3:  full = 11'h485;
+          4'd4:  full = 11'h35C;
+          4'd5:  full = 11'h233;
+          4'd6:  full = 11'h10A;
+          4'd7:  full = 11'h7E1;
+          4'd8:  full = 11'h6B8;
+          4'd9:  full = 11'h58F;
+          4'd10: full = 11'h466;
+          4'd11: full = 11'h33D;
+          4'd12: full = 11'h214;
+          4'd13: full = 11'h0EB;
+          4'd14: full = 11'h7C2;
+          4'd15: full = 11'h699;
+        endcase
+        default: full = 11'h000;
+      endcase
+      salt = full[ADDR_W-1:0];
     end
   endfunction
 
@@ -269,8 +347,18 @@ module tjw_dict_lookup #(
         slot_addr_reg  <= slot_addr;
       end
 
-      // Stage 1: address and image
+      // Stage 1: salted address and image
+      wire [`TJW_VHOST_W-1:0] vhost = token[VHOST_LSB+:`TJW_VHOST_W];
+      wire [PARTS*ADDR_W-1:0] salted;
+
+      for (part = 0; part < PARTS; part = part + 1) begin : g_salt
+        localparam [1:0] PART_ID = part;
+
+        assign salted[part*ADDR_W+:ADDR_W] = token[part*ADDR_W+:ADDR_W] ^ salt(PART_ID, vhost);
+      end
+
       reg                    lookup_reg;
+      reg                    null_reg;
       reg                    image_reg;
       reg                    bigram_reg;
       reg [PARTS*ADDR_W-1:0] index_reg;
@@ -278,15 +366,18 @@ module tjw_dict_lookup #(
       always @(posedge clk) begin
         if (!rst_n) begin
           lookup_reg <= 1'b0;
+          null_reg   <= 1'b0;
         end else begin
-          lookup_reg <= s_grp_valid && s_grp_lane_valid[lane] && !token[NO_DICT_BIT];
+          lookup_reg <= s_grp_valid && s_grp_lane_valid[lane] && !token[NO_DICT_BIT] &&
+              !token[NULL_BIT];
+          null_reg <= s_grp_valid && s_grp_lane_valid[lane] && token[NULL_BIT];
         end
       end
 
       always @(posedge clk) begin
         image_reg  <= token[IMAGE_BIT];
         bigram_reg <= token[BIGRAM_BIT];
-        index_reg  <= token[PARTS*ADDR_W-1:0];
+        index_reg  <= salted;
       end
 
       // Stage 2: memories
@@ -327,6 +418,7 @@ module tjw_dict_lookup #(
       end
 
       reg                    lookup_read_reg;
+      reg                    null_read_reg;
       reg                    image_read_reg;
       reg                    bigram_read_reg;
       reg [PARTS*ADDR_W-1:0] index_read_reg;
@@ -334,8 +426,10 @@ module tjw_dict_lookup #(
       always @(posedge clk) begin
         if (!rst_n) begin
           lookup_read_reg <= 1'b0;
+          null_read_reg   <= 1'b0;
         end else begin
           lookup_read_reg <= lookup_reg;
+          null_read_reg   <= null_reg;
         end
       end
 
@@ -392,12 +486,15 @@ module tjw_dict_lookup #(
       assign hit_next[`TJW_HIT_UNCORRECTABLE] = uncorrectable;
       assign hit_next[`TJW_HIT_IMAGE] = image_read_reg;
       assign hit_next[`TJW_HIT_BIGRAM] = bigram_read_reg;
+      assign hit_next[`TJW_HIT_NULL] = 1'b0;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           hit_reg <= {HIT_W{1'b0}};
+        end else if (lookup_read_reg) begin
+          hit_reg <= hit_next;
         end else begin
-          hit_reg <= lookup_read_reg ? hit_next : {HIT_W{1'b0}};
+          hit_reg <= null_read_reg ? NULL_HIT : {HIT_W{1'b0}};
         end
       end
 
