@@ -217,6 +217,8 @@ module tjw_score #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_in
       wire [HIT_W-1:0] hit = s_hit_lane[lane*HIT_W+:HIT_W];
       wire lane_valid = s_hit_valid && s_hit_lane_valid[lane];
+      // A null lane holds a Host key slot, which neither scores nor counts
+      wire lane_token = lane_valid && !hit[`TJW_HIT_NULL];
       wire image = hit[`TJW_HIT_IMAGE];
       wire [`TJW_CB_W-1:0] idf_book = codebook_reg[image?VECTORS : 0];
       wire [POS_W-1:0] lane_pos = lane;
@@ -229,7 +231,7 @@ module tjw_score #(
         if (!rst_n) begin
           count1_reg[lane] <= 1'b0;
         end else begin
-          count1_reg[lane] <= lane_valid;
+          count1_reg[lane] <= lane_token;
         end
       end
 
@@ -244,7 +246,7 @@ module tjw_score #(
       always @(posedge clk) begin
         dict_error1_reg[lane] <= |hit[`TJW_HIT_UNCORRECTABLE];
         bigram1_reg[lane]     <= hit[`TJW_HIT_BIGRAM];
-        idf1_reg[lane*8+:8]   <= (lane_valid && hit[3]) ? idf_book[hit[2:0]*8+:8] : 8'd0;
+        idf1_reg[lane*8+:8]   <= (lane_token && hit[3]) ? idf_book[hit[2:0]*8+:8] : 8'd0;
       end
 
       for (category = 0; category < CLASSES; category = category + 1) begin : g_category
@@ -637,7 +639,11 @@ module tjw_score #(
       flags = {{(FLAG_W - MK_FLAG_W) {1'b0}}, mark[`TJW_MK_FLAGS]};
       flags[`TJW_FLAG_DICT_ERROR] = flags[`TJW_FLAG_DICT_ERROR] || state[STATE_W-2];
       flags[`TJW_FLAG_SATURATED] = flags[`TJW_FLAG_SATURATED] || state[STATE_W-1];
+      flags[`TJW_FLAG_VHOST_MISMATCH] = mark[`TJW_MK_VHOST_MISMATCH];
+      flags[`TJW_FLAG_HOST_DUPLICATE] = mark[`TJW_MK_HOST_DUPLICATE];
+      flags[`TJW_FLAG_VHOST_ABSENT] = mark[`TJW_MK_VHOST_ABSENT];
       record = {
+        mark[`TJW_MK_VH],
         !mark[`TJW_MK_CHECK],
         1'b0,
         3'd0,
