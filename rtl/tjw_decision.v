@@ -29,6 +29,7 @@ module tjw_decision #(
     output wire [                     2:0] ev_verdict_class,
     output wire                            ev_verdict_attack,
     output wire [         `TJW_FLAG_W-1:0] ev_verdict_flags,
+    output wire [           `TJW_VH_W-1:0] ev_verdict_vh,
     output wire [                     1:0] ev_early_ended
 );
 
@@ -123,6 +124,7 @@ module tjw_decision #(
     verdict[`TJW_VD_CLASS] = record[`TJW_SR_CLASS(FLOW_ID_WIDTH)];
     verdict[`TJW_VD_ATTACK] = record[`TJW_SR_CLASS(FLOW_ID_WIDTH)] != 3'd0;
     verdict[`TJW_VD_IMAGE] = record[`TJW_SR_IMAGE(FLOW_ID_WIDTH)] && !flags[`TJW_FLAG_NO_DICT];
+    verdict[`TJW_VD_VH] = record[`TJW_SR_VH(FLOW_ID_WIDTH)];
     verdict[`TJW_VD_TOKENS] = record[`TJW_SR_TOKENS(FLOW_ID_WIDTH)];
     verdict[`TJW_VD_FLAGS] = flags;
     verdict[`TJW_VD_SCORES] = record[`TJW_SR_SCORES(FLOW_ID_WIDTH)];
@@ -179,6 +181,7 @@ module tjw_decision #(
   reg [2:0] event_class_reg;
   reg event_attack_reg;
   reg [FLAG_W-1:0] event_flags_reg;
+  reg [`TJW_VH_W-1:0] event_vh_reg;
   reg [1:0] early_ended_reg;
 
   always @(posedge clk) begin
@@ -209,6 +212,7 @@ module tjw_decision #(
     event_class_reg <= m_axis_verdict_tdata[`TJW_VD_CLASS];
     event_attack_reg <= m_axis_verdict_tdata[`TJW_VD_ATTACK];
     event_flags_reg <= verdict_flags;
+    event_vh_reg <= m_axis_verdict_tdata[`TJW_VD_VH];
   end
 
   assign credit_return     = credit_reg;
@@ -218,6 +222,7 @@ module tjw_decision #(
   assign ev_verdict_class  = event_class_reg;
   assign ev_verdict_attack = event_attack_reg;
   assign ev_verdict_flags  = event_flags_reg;
+  assign ev_verdict_vh     = event_vh_reg;
   assign ev_early_ended    = early_ended_reg;
 
 endmodule
