@@ -1,4 +1,4 @@
-// Assertions on the lane scheduler: group shape, item order, spacing, credits and item and lookup counts
+// Assertions on the lane scheduler: group shape, item order, spacing, credits and lane counts
 
 `include "tjw_defs.vh"
 
@@ -57,16 +57,21 @@ module tjw_lane_sched_checker #(
   wire [LANES:0] lane_valid_plus_one = {1'b0, m_grp_lane_valid} + 1'b1;
   wire [3:0] lanes_issued = $countones(m_grp_lane_valid);
 
-  // Bigram lanes of the group
+  // Bigram and null lanes of the group. A null lane is neither a token nor
+  // a bigram, whatever its bigram bit says.
   localparam BIGRAM_BIT = `TJW_TR_BIGRAM(DICT_ADDR_WIDTH);
+  localparam NULL_BIT = `TJW_TR_NULL(DICT_ADDR_WIDTH);
 
   logic [LANES-1:0] lane_bigram;
+  logic [LANES-1:0] lane_null;
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       lane_bigram[lane] = m_grp_lane[lane*TR_W+BIGRAM_BIT];
+      lane_null[lane]   = m_grp_lane[lane*TR_W+NULL_BIT];
     end
   end
-  wire [3:0] bigrams_issued = $countones(m_grp_lane_valid & lane_bigram);
+  wire [3:0] bigrams_issued = $countones(m_grp_lane_valid & lane_bigram & ~lane_null);
+  wire [3:0] nulls_issued = $countones(m_grp_lane_valid & lane_null);
   wire group_segment = m_grp_valid && (m_grp_start || m_grp_switch);
 
   // Items inside the scheduler and the flow after the last group
@@ -239,8 +244,13 @@ module tjw_lane_sched_checker #(
 
   a_ev_tokens :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ev_tokens == (m_grp_valid ? lanes_issued - bigrams_issued : 4'd0))
+      ev_tokens == (m_grp_valid ? lanes_issued - bigrams_issued - nulls_issued : 4'd0))
   else $error("ev_tokens differs from the token lanes issued");
+
+  a_null_not_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_grp_valid |-> 5'(ev_tokens) + 5'(ev_bigrams) + 5'(nulls_issued) == 5'(lanes_issued))
+  else $error("null lane counted as a token or a bigram");
 
   a_ev_bigrams :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -296,22 +306,29 @@ module tjw_lane_sched_checker #(
       pending_reg == (QUEUE_LOG2 + 2)'(count_reg) + (QUEUE_LOG2 + 2)'(group_items))
   else $error("items created or lost in the lane scheduler");
 
-  // Lookups by kind: token and bigram records accepted against the events,
-  // never more out than in, and equal whenever the queue and the input
-  // register are empty. The group of this cycle is counted as gone.
+  // Lookups by kind: token, bigram and null records accepted against the
+  // events and the null lanes issued, never more out than in, and equal
+  // whenever the queue and the input register are empty. The group of this
+  // cycle is counted as gone.
   logic [31:0] tokens_in_reg;
   logic [31:0] bigrams_in_reg;
+  logic [31:0] nulls_in_reg;
   logic [31:0] tokens_out_reg;
   logic [31:0] bigrams_out_reg;
+  logic [31:0] nulls_out_reg;
   logic [ 4:0] beat_tokens;
   logic [ 4:0] beat_bigrams;
+  logic [ 4:0] beat_nulls;
 
   always_comb begin
     beat_tokens  = '0;
     beat_bigrams = '0;
+    beat_nulls   = '0;
     for (int slot = 0; slot < `TJW_TOKEN_ENDS; slot++) begin
       if (s_rec_slot_valid[slot]) begin
-        if (s_rec_slot[slot*TR_W+BIGRAM_BIT]) begin
+        if (s_rec_slot[slot*TR_W+NULL_BIT]) begin
+          beat_nulls++;
+        end else if (s_rec_slot[slot*TR_W+BIGRAM_BIT]) begin
           beat_bigrams++;
         end else begin
           beat_tokens++;
@@ -320,35 +337,43 @@ module tjw_lane_sched_checker #(
     end
   end
 
+  wire [3:0] group_nulls = m_grp_valid ? nulls_issued : 4'd0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tokens_in_reg   <= '0;
       bigrams_in_reg  <= '0;
+      nulls_in_reg    <= '0;
       tokens_out_reg  <= '0;
       bigrams_out_reg <= '0;
+      nulls_out_reg   <= '0;
     end else begin
       if (s_rec_valid && s_rec_ready) begin
         tokens_in_reg  <= tokens_in_reg + 32'(beat_tokens);
         bigrams_in_reg <= bigrams_in_reg + 32'(beat_bigrams);
+        nulls_in_reg   <= nulls_in_reg + 32'(beat_nulls);
       end
       tokens_out_reg  <= tokens_out_reg + 32'(ev_tokens);
       bigrams_out_reg <= bigrams_out_reg + 32'(ev_bigrams);
+      nulls_out_reg   <= nulls_out_reg + 32'(group_nulls);
     end
   end
 
   wire [31:0] tokens_gone = tokens_out_reg + 32'(ev_tokens);
   wire [31:0] bigrams_gone = bigrams_out_reg + 32'(ev_bigrams);
+  wire [31:0] nulls_gone = nulls_out_reg + 32'(group_nulls);
   wire scheduler_empty = count_reg == 0 && push_count == 0;
 
   a_lookups_not_created :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tokens_gone <= tokens_in_reg && bigrams_gone <= bigrams_in_reg)
-  else $error("more token or bigram lookups issued than entered");
+      tokens_gone <= tokens_in_reg && bigrams_gone <= bigrams_in_reg && nulls_gone <= nulls_in_reg)
+  else $error("more token, bigram or null lanes issued than entered");
 
   a_lookups_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      scheduler_empty |-> tokens_gone == tokens_in_reg && bigrams_gone == bigrams_in_reg)
-  else $error("token or bigram lookups lost in the lane scheduler");
+      scheduler_empty |-> tokens_gone == tokens_in_reg && bigrams_gone == bigrams_in_reg &&
+      nulls_gone == nulls_in_reg)
+  else $error("token, bigram or null lanes lost in the lane scheduler");
 
   a_flow_continues :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -51,7 +51,29 @@ module tjw_lane_sched_cover #(
       lane_bigram[lane] = m_grp_lane_valid[lane] && m_grp_lane[lane*TR_W+BIGRAM_BIT];
     end
   end
-  wire [LANES-1:0] lane_token = m_grp_lane_valid & ~lane_bigram;
+  // Null key lanes, and whether one sits ahead of the first marker
+  localparam NULL_BIT = `TJW_TR_NULL(DICT_ADDR_WIDTH);
+
+  logic [LANES-1:0] lane_null;
+  logic null_before_mark;
+  always_comb begin
+    null_before_mark = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_null[lane] = m_grp_lane_valid[lane] && m_grp_lane[lane*TR_W+NULL_BIT];
+      if (lane_null[lane] && m_grp_mark_valid[0] && m_grp_mark[`TJW_LANE_POS_W-1:0] > lane) begin
+        null_before_mark = 1'b1;
+      end
+    end
+  end
+
+  wire [LANES-1:0] lane_token = m_grp_lane_valid & ~lane_bigram & ~lane_null;
+
+  c_group_with_null :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_grp_valid && lane_null != 0 && lane_token != 0 && lane_bigram != 0);
+
+  c_null_before_marker :
+  cover property (@(posedge clk) disable iff (!rst_n) m_grp_valid && null_before_mark);
 
   c_group_with_bigram :
   cover property (@(posedge clk) disable iff (!rst_n) m_grp_valid && lane_bigram != 0 && lane_token != 0);
