@@ -1,4 +1,4 @@
-"""Unit tests of the lane scheduler: conservation, order, flows, spacing and credits."""
+"""Unit tests of the lane scheduler: conservation, order, flows, spacing, credits and null lanes."""
 
 import random
 
@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge, Timer
 
 TOKEN_ENDS = 16
 MARKERS = 4
-MK_W = 34
+MK_W = 47
 CREDITS = 64
 CHECK = 1 << 33
 MOST_RETURNED = 3
@@ -21,15 +21,22 @@ def parameter(dut, name, default):
         return default
 
 
+def record_bits(tr_w):
+    """Bigram and null bits of a token record: bigram at 3 * DAW + 2, null at the top."""
+    address_width = (tr_w - 8) // 3
+    return 1 << (3 * address_width + 2), 1 << (tr_w - 1)
+
+
 def make_traffic(rng, flow_width, segments, tr_w, full_rate=0.2, empty_rate=0.15, max_beats=3,
-                 bigram_rate=0.0):
+                 bigram_rate=0.0, null_rate=0.0):
     """Record beats and the item stream they stand for: segment starts, tokens, markers.
     A record is a bigram with bigram_rate when the record before it in the stream is a token
-    record, so bigrams follow their second token as the hash unit sends them."""
+    record, so bigrams follow their second token as the hash unit sends them. A record that is
+    not a bigram is a null key slot with null_rate, and a null slot forms no bigram."""
     beats = []
     items = []
     open_flows = set()
-    bigram_bit = 1 << (tr_w - 1)
+    bigram_bit, null_bit = record_bits(tr_w)
     for _ in range(segments):
         flow = rng.randrange(1 << flow_width)
         init = flow not in open_flows or rng.random() < 0.1
@@ -58,10 +65,12 @@ def make_traffic(rng, flow_width, segments, tr_w, full_rate=0.2, empty_rate=0.15
                         flat.append(("mark", value >> 6, flow))
                         after_token = False
                 if slot < TOKEN_ENDS and slot_valid >> slot & 1:
-                    record = rng.getrandbits(tr_w - 1)
+                    record = rng.getrandbits(tr_w) & ~(bigram_bit | null_bit)
                     if after_token and rng.random() < bigram_rate:
                         record |= bigram_bit
-                    after_token = not record & bigram_bit
+                    elif rng.random() < null_rate:
+                        record |= null_bit
+                    after_token = not record & (bigram_bit | null_bit)
                     slots |= record << (slot * tr_w)
                     flat.append(("token", record, flow))
             items.extend(flat)
@@ -81,9 +90,10 @@ class LaneBench:
         self.lanes = parameter(dut, "LANES", 8)
         self.address_width = parameter(dut, "DICT_ADDR_WIDTH", 11)
         self.flow_width = parameter(dut, "FLOW_ID_WIDTH", 12)
-        self.tr_w = 3 * self.address_width + 3
-        self.bigram_bit = 1 << (3 * self.address_width + 2)
+        self.tr_w = 3 * self.address_width + 8
+        self.bigram_bit, self.null_bit = record_bits(self.tr_w)
         self.counted = [0, 0]
+        self.nulls = 0
         self.items = []
         self.issued = []
         self.errors = []
@@ -190,12 +200,15 @@ class LaneBench:
             self.errors.append(f"{where}: lane_valid {lane_valid:#x} not dense")
         if mark_valid not in (0, 1, 3):
             self.errors.append(f"{where}: mark_valid {mark_valid:#x} not dense")
-        bigrams = sum(1 for lane in range(count)
-                      if lanes >> (lane * self.tr_w) & self.bigram_bit)
+        records = [lanes >> (lane * self.tr_w) for lane in range(count)]
+        nulls = sum(1 for record in records if record & self.null_bit)
+        bigrams = sum(1 for record in records
+                      if record & self.bigram_bit and not record & self.null_bit)
+        self.nulls += nulls
         events = (int(dut.ev_tokens.value), int(dut.ev_bigrams.value))
-        if events != (count - bigrams, bigrams):
+        if events != (count - bigrams - nulls, bigrams):
             self.errors.append(f"{where}: ev_tokens, ev_bigrams {events} for {count} lanes, "
-                               f"{bigrams} of them bigrams")
+                               f"{bigrams} of them bigrams and {nulls} null")
         self.counted[0] += events[0]
         self.counted[1] += events[1]
         if start and switch:
@@ -381,9 +394,9 @@ async def test_credit_returns_of_two_and_three(dut):
     assert bench.checks > 20, f"only {bench.checks} check markers issued"
 
 
-def record_counts(items, bigram_bit):
-    """Token and bigram records of an item stream."""
-    records = [item[1] for item in items if item[0] == "token"]
+def record_counts(items, bigram_bit, null_bit=0):
+    """Token and bigram records of an item stream, null records left out."""
+    records = [item[1] for item in items if item[0] == "token" and not item[1] & null_bit]
     bigrams = sum(1 for record in records if record & bigram_bit)
     return len(records) - bigrams, bigrams
 
@@ -436,8 +449,8 @@ async def test_bigram_pair_first_lanes(dut):
     request end behind them."""
     bench = LaneBench(dut, cocotb.RANDOM_SEED + 10)
     await bench.start()
-    token = bench.rng.getrandbits(bench.tr_w - 1)
-    bigram = bench.rng.getrandbits(bench.tr_w - 1) | bench.bigram_bit
+    token = bench.rng.getrandbits(bench.tr_w) & ~(bench.bigram_bit | bench.null_bit)
+    bigram = token ^ bench.rng.getrandbits(bench.tr_w - 8) | bench.bigram_bit
     tag = bench.rng.getrandbits(MK_W - 6)
     flow = bench.rng.randrange(1 << bench.flow_width)
     beat = {"slot_valid": 3, "slot": token | bigram << bench.tr_w, "mark_valid": 1,
@@ -447,3 +460,71 @@ async def test_bigram_pair_first_lanes(dut):
     await bench.run([beat], items, valid_rate=1.0)
     assert bench.groups == 1, f"{bench.groups} groups for one token pair"
     assert bench.counted == [1, 1], f"events {bench.counted}"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_null_slots(dut):
+    """Null key slots mixed with tokens, bigrams and markers, with input stalls, sparse credits
+    and scrub holds: every slot leaves once in stream order with its null bit, and the events
+    leave the null lanes out."""
+    bench = LaneBench(dut, cocotb.RANDOM_SEED + 11)
+    await bench.start()
+    bench.hold_rate = 0.1
+    beats, items = make_traffic(bench.rng, bench.flow_width, 400, bench.tr_w, full_rate=0.3,
+                                bigram_rate=0.4, null_rate=0.15)
+    bench.items.extend(items)
+    driver = cocotb.start_soon(bench.drive(beats, 0.8))
+    for rate, cycles in ((0.0, 200), (0.3, 200), (1.0, 50), (0.5, 300)):
+        bench.return_rate = rate
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+    await driver
+    bench.items = bench.items[:0]
+    await bench.run([], items, drain=4000)
+    expected = record_counts(items, bench.bigram_bit, bench.null_bit)
+    nulls = sum(1 for item in items if item[0] == "token" and item[1] & bench.null_bit)
+    assert tuple(bench.counted) == expected, f"events {bench.counted}, records {expected}"
+    assert bench.nulls == nulls, f"{bench.nulls} null lanes issued for {nulls} null slots"
+    assert nulls > 300 and expected[1] > 300, f"{nulls} null and {expected[1]} bigram records"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_null_slot_at_request_end(dut):
+    """Pipelined requests in one beat of sixteen slots, as with HDR masked: the key-only slot of
+    request N, N's end marker at the same slot count and request N + 1's first token, then N + 1's
+    own key-only slot and end. The null lane leaves ahead of the marker and neither is counted."""
+    bench = LaneBench(dut, cocotb.RANDOM_SEED + 12)
+    await bench.start()
+    bench.return_rate = 1.0
+    rng = bench.rng
+    flow = rng.randrange(1 << bench.flow_width)
+    plain = ~(bench.bigram_bit | bench.null_bit)
+    beats = []
+    items = []
+    for number, key_slot in enumerate((5, 7, 0, 15, 8, 9, 14)):
+        slot = 0
+        marks = 0
+        mark_count = 0
+        flat = [("segment", flow, 1)] if number == 0 else []
+        for place in range(TOKEN_ENDS):
+            record = rng.getrandbits(bench.tr_w) & plain
+            if place == key_slot:
+                record |= bench.null_bit
+            elif place == key_slot + 1 and place % 2:
+                record |= bench.bigram_bit
+            slot |= record << (place * bench.tr_w)
+            flat.append(("token", record, flow))
+            if place == key_slot and mark_count < MARKERS:
+                tag = rng.getrandbits(MK_W - 6)
+                marks |= (tag << 6 | place + 1) << (mark_count * MK_W)
+                mark_count += 1
+                flat.append(("mark", tag, flow))
+        beats.append({"slot_valid": (1 << TOKEN_ENDS) - 1, "slot": slot,
+                      "mark_valid": (1 << mark_count) - 1, "mark": marks, "flow": flow,
+                      "first": int(number == 0), "last": int(number == 6),
+                      "init": int(number == 0), "close": 0})
+        items.extend(flat)
+    await bench.run(beats, items, valid_rate=1.0)
+    expected = record_counts(items, bench.bigram_bit, bench.null_bit)
+    assert tuple(bench.counted) == expected, f"events {bench.counted}, records {expected}"
+    assert bench.nulls == 7, f"{bench.nulls} null lanes for 7 key-only slots"
