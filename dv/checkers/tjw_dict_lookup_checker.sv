@@ -1,4 +1,4 @@
-// Assertions on the dictionary lookup: memory port use, held loader writes and the lane group delay
+// Assertions on the dictionary lookup: memory port use, null lanes, held loader writes and the lane group delay
 
 `include "tjw_defs.vh"
 
@@ -153,11 +153,18 @@ module tjw_dict_lookup_checker #(
   localparam NO_DICT_BIT = `TJW_TR_NO_DICT(DICT_ADDR_WIDTH);
   localparam BIGRAM_BIT = `TJW_TR_BIGRAM(DICT_ADDR_WIDTH);
 
+  localparam NULL_BIT = `TJW_TR_NULL(DICT_ADDR_WIDTH);
+  localparam [`TJW_HIT_W-1:0] NULL_HIT = {{(`TJW_HIT_W - 1) {1'b0}}, 1'b1} << `TJW_HIT_NULL;
+
   logic [LANES-1:0] lane_bigram_in;
+  logic [LANES-1:0] lane_null_in;
   always_comb begin
     for (int index = 0; index < LANES; index++) begin
+      lane_null_in[index] = s_grp_valid && s_grp_lane_valid[index] &&
+          s_grp_lane[index*TR_W+NULL_BIT];
       lane_bigram_in[index] = s_grp_valid && s_grp_lane_valid[index] &&
-          !s_grp_lane[index*TR_W+NO_DICT_BIT] && s_grp_lane[index*TR_W+BIGRAM_BIT];
+          !s_grp_lane[index*TR_W+NO_DICT_BIT] && !s_grp_lane[index*TR_W+NULL_BIT] &&
+          s_grp_lane[index*TR_W+BIGRAM_BIT];
     end
   end
 
@@ -184,6 +191,28 @@ module tjw_dict_lookup_checker #(
           lane_bigram_in[lane], DELAY
       ))
       else $error("lane %0d hit bigram bit differs from its token record", lane);
+
+      // A null lane (a Host key slot) enables none of its lane's memories in
+      // the read cycle, and leaves with the null hit and no error counted
+      wire [RAMS-1:0] lane_rams = {{(RAMS - 6) {1'b0}}, 6'h3f} << (6 * lane);
+
+      a_null_no_read :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          lane_null_in[lane] |=> (ram_read & lane_rams) == '0)
+      else $error("null lane %0d enabled a dictionary memory read", lane);
+
+      a_null_hit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          lane_null_in[lane] |-> ##DELAY hit == NULL_HIT &&
+          ev_ecc_corrected[3*lane+:3] == 3'd0 && ev_ecc_uncorr[3*lane+:3] == 3'd0)
+      else $error("null lane %0d hit record not the null hit, or an error counted", lane);
+
+      a_null_only_from_null :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_hit_valid && hit[`TJW_HIT_NULL] |-> $past(
+          lane_null_in[lane], DELAY
+      ))
+      else $error("lane %0d null hit without a null lane", lane);
     end
   endgenerate
 
@@ -191,6 +220,11 @@ module tjw_dict_lookup_checker #(
   c_bigram_hit :
   cover property (@(posedge clk) disable iff (!rst_n)
       m_hit_valid && m_hit_lane_valid[0] && m_hit_lane[`TJW_HIT_BIGRAM] && m_hit_lane[3]);
+
+  c_null_lane :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_hit_valid && m_hit_lane_valid[1] && m_hit_lane[`TJW_HIT_W+`TJW_HIT_NULL] &&
+      m_hit_lane[3]);
 
   c_uncorrectable :
   cover property (@(posedge clk) disable iff (!rst_n)
