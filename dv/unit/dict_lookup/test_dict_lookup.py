@@ -1,4 +1,4 @@
-"""Unit tests of the dictionary lookup: decoding, write injection and the scrubber."""
+"""Unit tests of the dictionary lookup: decoding, write injection, vhost salts, null lanes and the scrubber."""
 
 import random
 
@@ -11,15 +11,30 @@ import tjw_ecc
 LANES = 8
 ADDR_W = 11
 PARTS = 3
-HIT_W = 44
+HIT_W = 45
 HIT_BIGRAM = 43
-TR_W = 3 * ADDR_W + 3
+HIT_NULL = 44
+TR_W = 3 * ADDR_W + 8
 TR_NO_DICT = 3 * ADDR_W + 1
 TR_BIGRAM = 3 * ADDR_W + 2
+TR_VHOST = 3 * ADDR_W + 3
+TR_NULL = 3 * ADDR_W + 7
 FLOW_W = 12
-MK_W = 34
+MK_W = 47
 CHECK = 1 << 33
 GROUP_MARKERS = 2
+VHOSTS = 16
+
+# Index salt of partition i for vhost v: (v * K_i) mod 2048, low ADDR_W bits
+SALT_K = (0x5A3, 0x3B9, 0x6D7)
+SALT = [[(vhost * k) % 2048 & ((1 << ADDR_W) - 1) for vhost in range(VHOSTS)] for k in SALT_K]
+
+
+def token_record(indices, image, vhost=0, no_dict=False, bigram=False, null=False):
+    """Token record with unsalted indices, as the lane scheduler sends it."""
+    return (indices[0] | indices[1] << ADDR_W | indices[2] << 2 * ADDR_W | image << 3 * ADDR_W |
+            int(no_dict) << TR_NO_DICT | int(bigram) << TR_BIGRAM | vhost << TR_VHOST |
+            int(null) << TR_NULL)
 
 
 def lane_word(codeword, lane, flip, flip_lanes):
@@ -195,7 +210,7 @@ async def test_loader_meets_scrub(dut):
 
 @cocotb.test()
 async def test_markers_pass(dut):
-    """Request-end and check markers, 34 bits each, leave with their group three cycles later,
+    """Request-end and check markers, 47 bits each, leave with their group three cycles later,
     unchanged."""
     rng = random.Random(5)
     bench = Bench(dut)
@@ -314,8 +329,7 @@ async def test_bigram_lanes(dut):
         dut.s_grp_lane_valid.value = (1 << len(group)) - 1 if group else 0
         lane_bus = 0
         for lane, (image, indices, bigram, no_dict) in enumerate(group or []):
-            record = (indices[0] | indices[1] << ADDR_W | indices[2] << 2 * ADDR_W |
-                      image << 3 * ADDR_W | no_dict << TR_NO_DICT | bigram << TR_BIGRAM)
+            record = token_record(indices, image, no_dict=no_dict, bigram=bigram)
             lane_bus |= record << (lane * TR_W)
         # Fields of empty lanes are random, and must not reach the hit records
         for lane in range(len(group or []), LANES):
@@ -340,3 +354,138 @@ async def test_bigram_lanes(dut):
                 bigrams += int(bigram)
             assert seen == want, f"cycle {cycle} lane {lane}: {seen:#x}, expected {want:#x}"
     assert bigrams > 200, f"only {bigrams} bigram lookups"
+
+
+@cocotb.test()
+async def test_salted_indices(dut):
+    """Lookups of vhosts 0 to 15 in every lane: each partition is read at its index XOR the
+    vhost's salt, checked against the read address and against words planted only there."""
+    rng = random.Random(7)
+    bench = Bench(dut)
+    await bench.start()
+    cases = []
+    for vhost in range(VHOSTS):
+        for _ in range(2):
+            image = rng.randrange(2)
+            indices = [rng.randrange(1 << ADDR_W) for _ in range(PARTS)]
+            salted = [indices[part] ^ SALT[part][vhost] for part in range(PARTS)]
+            for part in range(PARTS):
+                data = rng.getrandbits(72) | rng.getrandbits(72)
+                await bench.write(image, part, salted[part], tjw_ecc.encode(data))
+            cases.append((vhost, image, indices, salted))
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+
+    read_seen = 0
+    for vhost, image, indices, salted in cases:
+        record = token_record(indices, image, vhost)
+        dut.s_grp_valid.value = 1
+        dut.s_grp_lane_valid.value = (1 << LANES) - 1
+        dut.s_grp_lane.value = sum(record << (lane * TR_W) for lane in range(LANES))
+        await FallingEdge(dut.clk)
+        dut.s_grp_valid.value = 0
+        # Read cycle: the address of every lane's three memories of the image
+        for lane in range(LANES):
+            for part in range(PARTS):
+                ram = dut.g_lane[lane].g_image[image].g_part[part]
+                assert int(ram.ram_addr.value) == salted[part], \
+                    f"vhost {vhost} lane {lane} partition {part}: address {int(ram.ram_addr.value):#x}"
+                read_seen += 1
+        await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        assert int(dut.m_hit_valid.value) == 1
+        hits = int(dut.m_hit_lane.value)
+        for lane in range(LANES):
+            words = [bench.memory[(lane, image, part, salted[part])] for part in range(PARTS)]
+            seen = hits >> (lane * HIT_W) & ((1 << HIT_W) - 1)
+            assert seen == expected_hit(words, image), f"vhost {vhost} lane {lane}: {seen:#x}"
+    assert read_seen == VHOSTS * 2 * LANES * PARTS
+
+
+@cocotb.test()
+async def test_null_lanes(dut):
+    """Null lanes mixed with token, bigram and NO_DICT lanes of every vhost, over words with
+    corrected and uncorrectable errors: a null lane enables no memory, counts and logs no error,
+    and its hit record is zero but for the null bit."""
+    rng = random.Random(8)
+    bench = Bench(dut)
+    await bench.start()
+    entries = []
+    for _ in range(16):
+        image = rng.randrange(2)
+        vhost = rng.randrange(VHOSTS)
+        indices = [rng.randrange(1 << ADDR_W) for _ in range(PARTS)]
+        for part in range(PARTS):
+            flip = 0
+            if rng.random() < 0.5:
+                for position in rng.sample(range(80), rng.choice([1, 2])):
+                    flip ^= 1 << position
+            codeword = tjw_ecc.encode(rng.getrandbits(72) | rng.getrandbits(72))
+            await bench.write(image, part, indices[part] ^ SALT[part][vhost], codeword, flip,
+                              (1 << LANES) - 1)
+        entries.append((image, vhost, indices))
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+
+    sent = []
+    nulls = 0
+    errors_seen = 0
+    lane_rams = [sum(1 << (lane * 2 * PARTS + place) for place in range(2 * PARTS))
+                 for lane in range(LANES)]
+    for cycle in range(203):
+        group = None
+        if cycle < 200:
+            group = []
+            for _ in range(rng.randint(0, LANES)):
+                image, vhost, indices = rng.choice(entries)
+                kind = rng.choice(["token", "null", "null", "bigram", "no_dict"])
+                group.append((image, vhost, indices, kind))
+        dut.s_grp_valid.value = int(group is not None)
+        dut.s_grp_lane_valid.value = (1 << len(group)) - 1 if group else 0
+        lane_bus = 0
+        for lane, (image, vhost, indices, kind) in enumerate(group or []):
+            # A null lane carries random indices, which must not be read
+            if kind == "null":
+                indices = [rng.randrange(1 << ADDR_W) for _ in range(PARTS)]
+            record = token_record(indices, image, vhost, no_dict=kind == "no_dict",
+                                  bigram=kind == "bigram", null=kind == "null")
+            lane_bus |= record << (lane * TR_W)
+        for lane in range(len(group or []), LANES):
+            lane_bus |= rng.getrandbits(TR_W) << (lane * TR_W)
+        dut.s_grp_lane.value = lane_bus
+        sent.append(group)
+        await FallingEdge(dut.clk)
+
+        # Read cycle of the group just sent
+        if group is not None:
+            read = int(dut.ram_read.value)
+            for lane, (_, _, _, kind) in enumerate(group):
+                if kind == "null":
+                    assert read & lane_rams[lane] == 0, f"cycle {cycle}: null lane {lane} read"
+        if len(sent) < 3:
+            continue
+        expected = sent[-3]
+        assert int(dut.m_hit_valid.value) == int(expected is not None), f"cycle {cycle}: valid"
+        if expected is None:
+            continue
+        hits = int(dut.m_hit_lane.value)
+        corrected = int(dut.ev_ecc_corrected.value)
+        uncorrectable = int(dut.ev_ecc_uncorr.value)
+        errors_seen += bin(corrected | uncorrectable).count("1")
+        for lane in range(LANES):
+            seen = hits >> (lane * HIT_W) & ((1 << HIT_W) - 1)
+            want = 0
+            kind = expected[lane][3] if lane < len(expected) else None
+            if kind == "null":
+                want = 1 << HIT_NULL
+                nulls += 1
+                assert (corrected | uncorrectable) >> (PARTS * lane) & 7 == 0, \
+                    f"cycle {cycle}: error counted on null lane {lane}"
+            elif kind in ("token", "bigram"):
+                image, vhost, indices, _ = expected[lane]
+                words = [bench.memory[(lane, image, part, indices[part] ^ SALT[part][vhost])]
+                         for part in range(PARTS)]
+                want = expected_hit(words, image) | int(kind == "bigram") << HIT_BIGRAM
+            assert seen == want, f"cycle {cycle} lane {lane}: {seen:#x}, expected {want:#x}"
+    assert nulls > 200, f"only {nulls} null lanes"
+    assert errors_seen > 50, f"only {errors_seen} errors counted on token lanes"
