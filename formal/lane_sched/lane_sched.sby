@@ -3,11 +3,12 @@
 # segment starts are two cycles apart, no group follows a scrub hold, waiting
 # items leave within three cycles that are not held, and a group without a
 # start keeps the flow. The order task proves by induction that a watched
-# item leaves at its own place with its kind and payload (the bigram bit of
-# a token record included), and a segment with its flow. Both check that
-# ev_tokens and ev_bigrams count the token and bigram lanes of each group.
-# Token records carry a free bigram bit, so bigram lookups are conserved and
-# kept in order like any other. The scrub hold is a free input of both, and
+# item leaves at its own place with its kind and payload (the bigram and
+# null bits of a token record included), and a segment with its flow. Both
+# check that ev_tokens and ev_bigrams count the token and bigram lanes of
+# each group and leave null lanes out. Token records carry free bigram and
+# null bits, so bigram lookups and null key slots are conserved and kept in
+# order, each ahead of the marker behind it, like any other. The scrub hold is a free input of both, and
 # credits come back zero to three a cycle, never more than are owed.
 # Markers carry a free check bit, which must leave with them.
 # The file paths are relative, so run sby from this folder.

@@ -1,8 +1,8 @@
 // Proof harness for the lane scheduler at two lanes and four flows. One item,
 // picked freely by the solver as it enters, must leave at its own place in
 // the stream with its kind and payload, and a segment with its flow. This
-// order, item counts, the token and bigram events, credits, spacing and flow
-// continuity hold by induction.
+// order, item counts, the token and bigram events (which leave null lanes
+// out), credits, spacing and flow continuity hold by induction.
 
 `include "tjw_defs.vh"
 
@@ -38,32 +38,43 @@ module tjw_lane_sched_formal #(
 
   localparam TR_W = `TJW_TR_W(DICT_ADDR_WIDTH);
   localparam BIGRAM_BIT = `TJW_TR_BIGRAM(DICT_ADDR_WIDTH);
+  localparam NULL_BIT = `TJW_TR_NULL(DICT_ADDR_WIDTH);
+  localparam VHOST_LSB = `TJW_TR_VHOST_LSB(DICT_ADDR_WIDTH);
+  localparam CHECK_BIT = `TJW_MK_CHECK;
   localparam ENDS = `TJW_TOKEN_ENDS;
   localparam MK_W = `TJW_MK_W;
   localparam DEPTH = 1 << QUEUE_LOG2;
   localparam BEAT_ITEMS = 1 + ENDS + `TJW_MARKERS;
   localparam WINDOW = LANES + `TJW_GROUP_MARKERS + 1;
-  localparam PAYLOAD_W = 8;
+  localparam PAYLOAD_W = 12;
   localparam KIND_SEGMENT = 2'd0;
   localparam KIND_TOKEN = 2'd1;
   localparam KIND_MARK = 2'd2;
 
-  // Unused slots, the last two markers and the high marker bits below the
-  // check bit are tied off to keep the solver time down. Every slot, marker
-  // and payload bit goes through the same logic, so the free ones stand for
-  // the rest.
+  // Unused slots, the last two markers, the slots' vhost fields and the
+  // marker bits other than the tag and the check bit are tied off to keep the
+  // solver time down. Every slot, marker and payload bit goes through the
+  // same logic, so the free ones stand for the rest. The null and bigram
+  // bits of a slot are free, so null slots mix with tokens and bigrams.
+  localparam [TR_W-1:0] VHOST_FIELD = {{(TR_W - `TJW_VHOST_W) {1'b0}}, {`TJW_VHOST_W{1'b1}}} <<
+      VHOST_LSB;
+
   wire [ENDS-1:0] s_rec_slot_valid = {{(ENDS - SLOTS) {1'b0}}, slot_valid};
-  wire [ENDS*TR_W-1:0] s_rec_slot = {{((ENDS - SLOTS) * TR_W) {1'b0}}, slot};
+  wire [ENDS*TR_W-1:0] s_rec_slot = {
+    {((ENDS - SLOTS) * TR_W) {1'b0}}, slot & ~{SLOTS{VHOST_FIELD}}
+  };
   wire [`TJW_MARKERS-1:0] s_rec_mark_valid = {2'b00, mark_valid};
   wire [`TJW_MARKERS*MK_W-1:0] s_rec_mark = {
     {(2 * MK_W) {1'b0}},
+    {(MK_W - CHECK_BIT - 1) {1'b0}},
     mark_check1,
-    {(MK_W - 9) {1'b0}},
+    {(CHECK_BIT - 8) {1'b0}},
     mark_tag1,
     3'd0,
     mark_pos1,
+    {(MK_W - CHECK_BIT - 1) {1'b0}},
     mark_check0,
-    {(MK_W - 9) {1'b0}},
+    {(CHECK_BIT - 8) {1'b0}},
     mark_tag0,
     3'd0,
     mark_pos0
@@ -165,7 +176,7 @@ module tjw_lane_sched_formal #(
     if (s_rec_first) begin
       if (watch_index == in_items) begin
         in_kind = KIND_SEGMENT;
-        in_payload = {7'd0, s_rec_init};
+        in_payload = {{(PAYLOAD_W - 1) {1'b0}}, s_rec_init};
         in_item_flow = s_rec_flow;
       end
       in_items = in_items + 1'b1;
@@ -174,7 +185,7 @@ module tjw_lane_sched_formal #(
       if (mark_valid[0] && mark_pos0 == position) begin
         if (watch_index == in_items) begin
           in_kind = KIND_MARK;
-          in_payload = {mark_check0, 5'd0, mark_tag0};
+          in_payload = {mark_check0, {(PAYLOAD_W - 3) {1'b0}}, mark_tag0};
           in_item_flow = in_flow;
         end
         in_items = in_items + 1'b1;
@@ -182,7 +193,7 @@ module tjw_lane_sched_formal #(
       if (mark_valid[1] && mark_pos1 == position) begin
         if (watch_index == in_items) begin
           in_kind = KIND_MARK;
-          in_payload = {mark_check1, 5'd0, mark_tag1};
+          in_payload = {mark_check1, {(PAYLOAD_W - 3) {1'b0}}, mark_tag1};
           in_item_flow = in_flow;
         end
         in_items = in_items + 1'b1;
@@ -190,7 +201,7 @@ module tjw_lane_sched_formal #(
       if (position < SLOTS && slot_valid[position]) begin
         if (watch_index == in_items) begin
           in_kind = KIND_TOKEN;
-          in_payload = {{(PAYLOAD_W - TR_W) {1'b0}}, slot[position*TR_W+:TR_W]};
+          in_payload = {{(PAYLOAD_W - TR_W) {1'b0}}, s_rec_slot[position*TR_W+:TR_W]};
           in_item_flow = in_flow;
         end
         in_items = in_items + 1'b1;
@@ -208,6 +219,7 @@ module tjw_lane_sched_formal #(
   reg [FLOW_ID_WIDTH-1:0] out_flow;
   reg [3:0] out_tokens;
   reg [3:0] out_bigrams;
+  reg [3:0] out_nulls;
   integer lane;
   integer marker;
 
@@ -215,6 +227,7 @@ module tjw_lane_sched_formal #(
     out_items = 5'd0;
     out_tokens = 4'd0;
     out_bigrams = 4'd0;
+    out_nulls = 4'd0;
     out_kind = KIND_SEGMENT;
     out_payload = 0;
     out_item_flow = 0;
@@ -224,7 +237,7 @@ module tjw_lane_sched_formal #(
         out_flow = m_grp_flow;
         if (ahead_reg == out_items) begin
           out_kind = KIND_SEGMENT;
-          out_payload = {7'd0, m_grp_init};
+          out_payload = {{(PAYLOAD_W - 1) {1'b0}}, m_grp_init};
           out_item_flow = m_grp_flow;
         end
         out_items = out_items + 1'b1;
@@ -236,7 +249,7 @@ module tjw_lane_sched_formal #(
             if (ahead_reg == out_items) begin
               out_kind = KIND_MARK;
               out_payload = {
-                m_grp_mark[marker*MK_W+MK_W-1], m_grp_mark[marker*MK_W+6+:PAYLOAD_W-1]
+                m_grp_mark[marker*MK_W+CHECK_BIT], m_grp_mark[marker*MK_W+6+:PAYLOAD_W-1]
               };
               out_item_flow = out_flow;
             end
@@ -247,7 +260,7 @@ module tjw_lane_sched_formal #(
           out_flow = m_grp_switch_flow;
           if (ahead_reg == out_items) begin
             out_kind = KIND_SEGMENT;
-            out_payload = {7'd0, m_grp_switch_init};
+            out_payload = {{(PAYLOAD_W - 1) {1'b0}}, m_grp_switch_init};
             out_item_flow = m_grp_switch_flow;
           end
           out_items = out_items + 1'b1;
@@ -258,7 +271,7 @@ module tjw_lane_sched_formal #(
             if (ahead_reg == out_items) begin
               out_kind = KIND_MARK;
               out_payload = {
-                m_grp_mark[marker*MK_W+MK_W-1], m_grp_mark[marker*MK_W+6+:PAYLOAD_W-1]
+                m_grp_mark[marker*MK_W+CHECK_BIT], m_grp_mark[marker*MK_W+6+:PAYLOAD_W-1]
               };
               out_item_flow = out_flow;
             end
@@ -272,7 +285,9 @@ module tjw_lane_sched_formal #(
             out_item_flow = out_flow;
           end
           out_items = out_items + 1'b1;
-          if (m_grp_lane[lane*TR_W+BIGRAM_BIT]) begin
+          if (m_grp_lane[lane*TR_W+NULL_BIT]) begin
+            out_nulls = out_nulls + 1'b1;
+          end else if (m_grp_lane[lane*TR_W+BIGRAM_BIT]) begin
             out_bigrams = out_bigrams + 1'b1;
           end else begin
             out_tokens = out_tokens + 1'b1;
@@ -371,7 +386,8 @@ module tjw_lane_sched_formal #(
 
   // Item bits that reach the group: kind, the check bit, and payload up to
   // the marker tag
-  localparam [ITEM_W-1:0] ITEM_SEEN = {2'b11, 1'b1, {(ITEM_W - 17) {1'b0}}, 14'h3fff};
+  localparam [ITEM_W-1:0] ITEM_SEEN = ({{(ITEM_W - 2) {1'b0}}, 2'b11} << (ITEM_W - 2)) |
+      ({{(ITEM_W - 1) {1'b0}}, 1'b1} << CHECK_BIT) | {{(ITEM_W - 17) {1'b0}}, 17'h1ffff};
 
   wire [6:0] watch_behind = ahead_reg - {2'd0, out_items};
   wire watch_waiting = watch_state_reg == WATCH_INSIDE && !watched_out;
@@ -386,7 +402,7 @@ module tjw_lane_sched_formal #(
       watched_in = item[ITEM_W-1-:2] == ITEM_TOKEN && item[TR_W-1:0] == watched_payload_reg[TR_W-1:0];
       KIND_MARK:
       watched_in = item[ITEM_W-1-:2] == ITEM_MARK &&
-          {item[MK_W-1], item[12:6]} == watched_payload_reg;
+          {item[CHECK_BIT], item[6+:PAYLOAD_W-1]} == watched_payload_reg;
       default:
       watched_in = item[ITEM_W-1] && item[FLOW_ID_WIDTH] == watched_payload_reg[0] &&
           item[FLOW_ID_WIDTH-1:0] == watched_flow_reg;
@@ -508,6 +524,10 @@ module tjw_lane_sched_formal #(
       cover (watched_out && watched_kind_reg == KIND_TOKEN && watched_payload_reg[BIGRAM_BIT] &&
              m_grp_mark_valid[0]);
       cover (m_grp_valid && ev_tokens != 0 && ev_bigrams != 0);
+      cover (watched_out && watched_kind_reg == KIND_TOKEN && watched_payload_reg[NULL_BIT] &&
+             m_grp_mark_valid[0]);
+      cover (m_grp_valid && out_nulls != 0 && ev_tokens != 0);
+      cover (m_grp_valid && out_nulls != 0 && ev_bigrams != 0);
       cover (watched_out && watched_kind_reg == KIND_MARK && m_grp_switch);
       cover (watched_out && watched_kind_reg == KIND_SEGMENT && m_grp_switch);
       cover (ev_slow && m_grp_valid && m_grp_mark_valid == 2'b11);
