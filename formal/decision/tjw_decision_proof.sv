@@ -101,6 +101,7 @@ module tjw_decision_proof (
       .ev_verdict_class     (),
       .ev_verdict_attack    (),
       .ev_verdict_flags     (),
+      .ev_verdict_vh        (),
       .ev_early_ended       ()
   );
 
