@@ -25,6 +25,7 @@ module tjw_decision_checker #(
     input logic [       `TJW_RELEASES-1:0] img_release,
     input logic [       `TJW_RELEASES-1:0] img_release_image,
     input logic                            ev_verdict,
+    input logic [               `TJW_VH_W-1:0] ev_verdict_vh,
     input logic [                     1:0] ev_early_ended,
 
     input logic [                   PTR_W-1:0] write_ptr_reg,
@@ -186,13 +187,18 @@ module tjw_decision_checker #(
 
   a_reserved_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_verdict_tvalid |-> m_axis_verdict_tdata[47:37] == '0 &&
-      m_axis_verdict_tdata[127:75] == '0 && m_axis_verdict_tdata[15:FLOW_ID_WIDTH] == '0)
+      m_axis_verdict_tvalid |-> m_axis_verdict_tdata[47] == 1'b0 &&
+      m_axis_verdict_tdata[127:78] == '0 && m_axis_verdict_tdata[15:FLOW_ID_WIDTH] == '0)
   else $error("verdict reserved bits set");
 
   a_event_per_verdict :
   assert property (@(posedge clk) disable iff (!rst_n) verdict_fire |=> ev_verdict)
   else $error("verdict without its event");
+
+  a_event_vh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_fire |=> ev_verdict_vh == $past(m_axis_verdict_tdata[`TJW_VD_VH]))
+  else $error("ev_verdict_vh differs from the verdict's vhost report");
 
   a_event_only_verdict :
   assert property (@(posedge clk) disable iff (!rst_n) ev_verdict |-> $past(verdict_fire))
@@ -297,6 +303,7 @@ bind tjw_decision tjw_decision_checker #(
     .img_release          (img_release),
     .img_release_image    (img_release_image),
     .ev_verdict           (ev_verdict),
+    .ev_verdict_vh        (ev_verdict_vh),
     .ev_early_ended       (ev_early_ended),
     .write_ptr_reg        (write_ptr_reg),
     .read_ptr_reg         (read_ptr_reg),
