@@ -10,8 +10,9 @@ request ends, one 384-bit verdict leaves on ``m_axis_verdict``. Software can
 also ask for an early verdict on a long request, sent at a segment end as
 soon as the request scores as an enabled attack class. A dictionary image
 can also hold term bigrams, pairs of neighbouring tokens that are scored like
-single tokens. Software
-loads dictionaries through ``s_axi_dict`` and drives registers and counters
+single tokens, and up to 16 dictionaries, one per virtual host, chosen per
+request by a flow binding or by the previous request's ``Host`` header.
+Software loads dictionaries through ``s_axi_dict`` and drives registers and counters
 through ``s_axil``.
 
 This page is everything that can be seen at the ports and registers. A
@@ -38,7 +39,8 @@ Clock and reset
 There is one clock, ``clk`` (384 MHz), and one synchronous active-low reset,
 ``rst_n``. The block has a single clock domain, so a reset always resets the
 whole block. Reset clears every register, counter, pending commit, release
-sweep, image valid bit and reference count, and closes every flow, all at
+sweep, image valid bit, reference count and pending flow binding, and closes
+every flow, all at
 the first rising edge of ``clk`` with ``rst_n`` low. The codebooks are
 registers and are cleared too. The partition words in the lookup memories
 are not cleared, but after reset no image is valid, so no word is read
@@ -136,7 +138,9 @@ Section Bytes
 LINE    The method and the protocol version on the request line
 URI     The request target up to its first ``?``
 QUERY   The request target after its first ``?``
-HDR     Every header line and trailer line, name, colon and value
+HDR     Every header line and trailer line, name, colon and value, except HOST bytes
+HOST    With ``VHOST_CTRL.ENABLE`` set, the bytes after the colon of a ``Host`` header
+        line, up to its line ending (see Virtual hosts)
 BODY    The body after de-chunking
 SEP     Every SP on the request line, the first ``?`` of the target, and every CR
         and LF on the request line, header lines, trailer lines and the blank line
@@ -248,11 +252,12 @@ Dictionary address map
 ~~~~~~~~~~~~~~~~~~~~~~
 
 ``s_axi_dict`` addresses are byte addresses. Image i occupies
-``0x20000 * i`` to ``0x20000 * i + 0x1804F`` (``DICT_IMG0 = 0x00000``,
+``0x20000 * i`` to ``0x20000 * i + 0x18057`` (``DICT_IMG0 = 0x00000``,
 ``DICT_IMG1 = 0x20000``). A dictionary image file is the byte content of
 that range, so ``axi_write(DICT_IMG1, dict.img)`` loads it. A file in the
-release 1.3 format ends at 0x18047, without the option word, and loads with
-bigrams off (see Term bigrams).
+release 1.3 format ends at 0x18047, without the option words, and loads with
+bigrams off (see Term bigrams). A file in the release 1.4 format ends at
+0x1804F and loads with vhost 0 alone (see Virtual hosts).
 
 =================== ==========================================================
 Offset in the image Content
@@ -264,6 +269,8 @@ Offset in the image Content
 0x18048             Option word: bits 4:0 bigram section mask (LINE 0, URI 1,
                     QUERY 2, HDR 3, BODY 4), bits 15:8 bigram minimum length,
                     bits 63:16 ignored
+0x18050             Second option word: bits 15:1 vhost mask (bit v for vhost
+                    v), bit 0 reads as set, bits 63:16 ignored
 =================== ==========================================================
 
 The word index is the low DICT_ADDR_WIDTH bits of address bits 14:4, so at
@@ -273,7 +280,7 @@ together with the low half most recently written, so the low half must be
 written first (an incrementing burst over the image does this). The eight
 check bits are computed on the write, and the same codeword is written into
 every lane's copy, except where ``ECC_INJECT`` flips bits of it. A codebook
-beat and the option word are written as they arrive.
+beat and the option words are written as they arrive.
 
 Transfers. Bursts must be INCR with ``awsize`` 3 (8 bytes), start on an
 8-byte boundary and stay inside one image range. A burst that breaks any of
@@ -401,20 +408,32 @@ Tokenization
 
 Tokens are found in each request's normalized bytes. A byte is a delimiter
 when it is SEP, or when bit ``s`` of ``DELIM_CLASS[b]`` is set, where b is
-the byte value and s the section's mask bit (LINE 0, URI 1, QUERY 2, HDR 3,
-BODY 4). A token is a maximal run of non-delimiter bytes of one section, so
-a change of section between two bytes (after DROP removal) and the end of
-the request always end a token. A token is kept when its section's bit in
-``SECTION_MASK`` is set and its length is at least ``MIN_TOKEN_LEN``. Its
+the byte value and s the section's column (LINE 0, URI 1, QUERY 2, HDR 3,
+BODY 4, HOST 5). A token is a maximal run of non-delimiter bytes of one
+section, so a change of section between two bytes (after DROP removal) and
+the end of the request always end a token. A token is kept when its
+section's bit in ``SECTION_MASK`` is set (the HDR bit for a HOST token) and
+its length is at least ``MIN_TOKEN_LEN``. Its
 length is the byte count saturated at 65,535, and that saturated length is
 used for the minimum-length check and in the hash. Kept tokens are the
 request's tokens: each is counted and scored once, in the request that
 holds it.
 
-The reset value of ``DELIM_CLASS[b]`` is 0x1F (a delimiter in every section)
-for b in 0x00 to 0x20, 0x7F, and the 23 characters ``"&'()*+,/:;<=>?[\]^`{|}``,
-and 0x00 for every other byte. Letters, digits, ``!#$%-.@_~`` and bytes 0x80
-to 0xFF are token bytes by default.
+The reset value of ``DELIM_CLASS[b]`` is given by this table. In bits 4:0,
+the bytes 0x00 to 0x20, 0x7F and the 23 characters
+``"&'()*+,/:;<=>?[\]^`{|}`` are delimiters in every section, and letters,
+digits, ``!#$%-.@_~`` and bytes 0x80 to 0xFF are token bytes. Bit 5, the
+HOST column, makes every byte a delimiter except those that can appear in a
+host name.
+
+=========================================================== =====
+Bytes                                                       Reset
+=========================================================== =====
+0x00 to 0x20, 0x7F, and ``"&'()*+,/:;<=>?\^`{|}``           0x3F
+``[`` and ``]``                                             0x1F
+ASCII letters, digits, ``.``, ``-`` and ``_``               0x00
+``!``, ``#``, ``$``, ``%``, ``@``, ``~`` and 0x80 to 0xFF   0x20
+=========================================================== =====
 
 Hashing and lookup
 ------------------
@@ -423,7 +442,8 @@ For a kept token with bytes t and saturated length L, let
 ``m = t + bytes([L & 0xFF, L >> 8])``. Then ``h1 = zlib.crc32(m)`` (IEEE
 CRC-32) and ``h2`` is CRC-32C (Castagnoli, reflected, initial and final
 value 0xFFFFFFFF) of m. Partition i (0, 1, 2) is read at index
-``((h1 + i * h2) mod 2^32) mod 2^DICT_ADDR_WIDTH``.
+``((h1 + i * h2) mod 2^32) mod 2^DICT_ADDR_WIDTH``, XORed with the salt of
+the request's vhost (zero for vhost 0, see Virtual hosts).
 
 A token of a NO_DICT request reads nothing and adds nothing. Otherwise the
 three words of the request's image are read from one lane's copy and decoded
@@ -537,6 +557,223 @@ under an image with bigrams. One-character tokens never pair, so the
 one-character target is not affected. The extra cycles are the tokenizer's
 and the lane scheduler's full-rate exceptions, counted in
 ``SLOW_TOKENIZER`` and ``SLOW_LANES``.
+
+Virtual hosts
+-------------
+
+One port usually carries several web sites, and their valid traffic differs
+far more than their attacks do. A dictionary image can therefore hold up to
+16 dictionaries, one per virtual host (vhost). Vhost 0 is the default
+dictionary and vhosts 1 to 15 are named. Each request is scored with the
+dictionary of one vhost, which it takes from its flow when it starts. A flow
+gets its vhost from a binding that software writes before the connection
+starts, or learns it from the ``Host`` header of its previous request.
+``VHOST_CTRL.ENABLE`` turns the feature on. It resets to 0, and while it is 0
+the block behaves as release 1.4: there are no HOST bytes, every request
+uses vhost 0 and its verdict's vhost fields and flags are zero.
+
+Storage
+~~~~~~~
+
+The vhosts of an image share its three partitions. A term of vhost v is
+stored at the indices of Hashing and lookup XORed with a salt::
+
+   index_i = (((h1 + i * h2) mod 2^32) mod 2^DICT_ADDR_WIDTH) XOR salt(v, i)
+
+where ``salt(v, i) = (v * K_i) mod 2048``, taken to its low
+``DICT_ADDR_WIDTH`` bits, with ``K_0 = 0x5A3``, ``K_1 = 0x3B9`` and
+``K_2 = 0x6D7``. Each K is odd, so the salts of one partition are distinct
+and nonzero for v = 1 to 15 at any width, and ``salt(0, i) = 0``, so vhost 0
+looks up exactly as in release 1.4. Bigrams are salted like tokens. The
+table at ``DICT_ADDR_WIDTH`` = 11 (at 9, take the low nine bits):
+
+== ======= ======= ======= == ======= ======= =======
+v  i = 0   i = 1   i = 2   v  i = 0   i = 1   i = 2
+== ======= ======= ======= == ======= ======= =======
+1  0x5A3   0x3B9   0x6D7   9  0x2BB   0x181   0x58F
+2  0x346   0x772   0x5AE   10 0x05E   0x53A   0x466
+3  0x0E9   0x32B   0x485   11 0x601   0x0F3   0x33D
+4  0x68C   0x6E4   0x35C   12 0x3A4   0x4AC   0x214
+5  0x42F   0x29D   0x233   13 0x147   0x065   0x0EB
+6  0x1D2   0x656   0x10A   14 0x6EA   0x41E   0x7C2
+7  0x775   0x20F   0x7E1   15 0x48D   0x7D7   0x699
+8  0x518   0x5C8   0x6B8
+== ======= ======= ======= == ======= ======= =======
+
+Codebooks, thresholds, bigram options and every other setting belong to the
+image or are global, and all vhosts of an image share them. The dictionary
+builder (``tjw_dict.py --vhost V=DIR``, once per named vhost) gives every
+vhost of the image an equal share of its ``--terms`` budget, vhost 0 taking
+the remainder, ranks each vhost's terms on that vhost's own corpus, and
+quantizes the vectors of all vhosts onto the image's one codebook.
+
+Each image has a second option word at offset 0x18050 of its range. Bits
+15:1 are the mask of vhosts present in the image, bit 0 reads as set
+whatever is written, and bits 63:16 are ignored. It is cleared and written
+under the rules of the first option word (see Term bigrams): reset clears
+it, and so does the first accepted burst to its image after that image's
+last commit. A file in the release 1.4 format ends at 0x1804F and loads with
+only vhost 0 present. A request whose vhost is not in its image's mask is
+scored as vhost 0 and flagged VHOST_ABSENT, so a lookup never reads another
+vhost's terms by mistake.
+
+Host key
+~~~~~~~~
+
+With ``ENABLE`` set, the framer gives the value of every ``Host`` header
+field line its own section, HOST. The field name is matched
+case-insensitively and exactly, as for the other interpreted headers. Every
+byte after the line's first colon is HOST, up to the line ending, whose CR
+and LF bytes stay SEP. Trailer lines are never HOST. Bytes that are muted or
+discarded (see HTTP framing) are never HOST either.
+
+HOST bytes are normalized as HDR bytes are. A change between HDR and HOST
+is a change of section, so it ends a percent-decoding run, a token and a
+bigram chain. HOST has its own delimiter column, bit 5 of ``DELIM_CLASS``
+(see Tokenization), whose reset value delimits at ``:`` and at every byte
+that cannot appear in a host name. A host name without its port is
+therefore one token, and an attack string in a Host value still splits into
+its words (``x<script>alert(1)`` gives ``x``, ``script``, ``alert`` and
+``1``). HOST tokens are kept under the HDR bit of ``SECTION_MASK`` and
+``MIN_TOKEN_LEN``, are counted and scored like any token, and pair under the
+HDR bit of the image's bigram section mask. With the feature on, a Host
+value thus tokenizes under the HOST column instead of the HDR column, and an
+image for such traffic is built the same way.
+
+The request's key is the h1 of its first HOST token (CRC-32 of the
+normalized bytes and the 16-bit length, as in Hashing and lookup), taken
+whatever ``SECTION_MASK`` and ``MIN_TOKEN_LEN`` say. When the first Host
+line holds no token (an empty value), the first token of a later Host line
+is the key. A request with a second Host field line is flagged
+HOST_DUPLICATE, and its first key stands. A key that is not a kept token is
+looked up in no dictionary and is not counted as a token.
+
+The alias table has 32 entries, each a 32-bit key (``ALIAS_KEY[n]``) with a
+valid bit and a vhost (``ALIAS_VHOST[n]``). A key matches an entry when the
+entry is valid and its key is equal. The lowest matching entry wins, and
+its vhost is the vhost that the Host names. A key that matches no entry
+names vhost 0.
+
+Selection
+~~~~~~~~~
+
+Every flow holds a vhost and a bound bit. A request uses the vhost that its
+flow holds when the request starts (after the flow's previous request has
+ended), and keeps it to its end, whatever is written meanwhile. When
+``ENABLE`` is clear at that moment, the request uses vhost 0. A request
+whose vhost is missing from its image's mask uses vhost 0 instead, with
+VHOST_ABSENT. A NO_DICT request has no image, so it keeps its flow's vhost
+and is never VHOST_ABSENT.
+
+- Start of a flow. A segment that opens the flow (explicitly, implicitly or
+  by an open on an open flow, see Payload segments) consumes the flow's
+  pending binding if it has one: the flow holds the binding's vhost and is
+  bound. Without a pending binding the flow holds vhost 0 and is unbound.
+- Learning. At the end of every request of an unbound flow that had a key,
+  the flow takes the vhost that the key named, so the flow's next request
+  uses it. This holds whatever ended the request, and also when the next
+  request starts in the same beat as the key or the end. A request without
+  a key leaves its flow's vhost as it was, and so does a request whose Host
+  bytes were muted or discarded, because they are no HOST bytes. A check of
+  the early verdict teaches nothing.
+- Bound flows. A bound flow keeps its vhost until its next start, whatever
+  its Host fields name.
+
+Learning is exact for the second and later requests of a keep-alive
+connection. The first request of an unbound connection uses vhost 0,
+because its Host line follows its request line. Binding makes the first
+request exact where software knows the site before the payload arrives.
+
+Binding
+~~~~~~~
+
+``FLOW_BIND`` takes a flow ID, a vhost and a bit that binds or cancels. A
+flow has at most one pending binding. A bind makes the binding pending,
+replacing any earlier one, and a cancel removes it. The write is answered
+on ``s_axil`` only after the binding is stored, and the binding then applies
+to the flow's next segment that starts the flow and is accepted on
+``s_axis_seg`` after the answer, however long earlier segments take to
+drain. A segment accepted before the write never takes it, and for a
+segment accepted between the write and its answer the order is free.
+Bindings are consumed in the order in which segments are accepted, and each
+one consumed counts in ``BINDINGS``. Software writes the binding after
+handing over the previous connection's close and before the new
+connection's first segment. Reset removes every pending binding. Bindings
+are stored and consumed whatever ``ENABLE`` says, so a flow bound while the
+feature is off uses its vhost once the feature is on.
+
+Verdict
+~~~~~~~
+
+Every verdict reports the vhost it used and what its own Host named, in
+bits 46:37 (see Verdict record). ``host_seen`` is set when the request had a
+key, ``host_match`` when the key matched an alias, and ``host_vhost`` is the
+vhost the key named (0 without a key). VHOST_MISMATCH is set when the
+request had a key that named another vhost than the one it used. A request
+that used vhost 0 with a key that matched no entry is therefore not flagged.
+An early verdict reports these fields and HOST_DUPLICATE as far as the
+request's bytes had been seen at its check, like its scores.
+
+``HOST_MATCHED`` and ``HOST_UNMATCHED`` count verdicts with a key that
+matched an entry and with one that matched none. Each of the three flags
+has its own counter.
+
+Examples
+~~~~~~~~
+
+The examples use the reset delimiters, ``SECTION_MASK`` = 0x1F,
+``MIN_TOKEN_LEN`` = 1, ``VHOST_CTRL`` = 1, an image whose vhost mask word is
+0x000E (vhosts 1 to 3 present), and two aliases: entry 0 is the key of
+``shop.example.com`` (0xC6040A0E) with vhost 1, entry 1 the key of
+``api.example.com`` (0xBD2F2613) with vhost 2.
+
+- Keep-alive learning. Flow 0x2A1 opens without a binding and sends three
+  requests, each with ``Host: Shop.Example.com:8080``. The normalized HOST
+  bytes are ``shop.example.com:8080``, the first token is
+  ``shop.example.com`` and matches entry 0. Request 0 uses vhost 0 and is
+  flagged VHOST_MISMATCH (``vhost`` 0, ``host_seen``, ``host_match``,
+  ``host_vhost`` 1). Requests 1 and 2 use vhost 1 without the flag.
+- Key, end and next request in one beat. A beat holds
+  ``Host: api.example.com\r\n\r\nGET /v1 HTTP/1.1`` on a flow whose
+  previous request named vhost 1. The key ends, then the request ends at
+  the blank line, then the next request starts. The request that ends uses
+  the vhost its flow held when it started and names vhost 2, so the next
+  request's tokens ``get`` and ``v1`` already use vhost 2.
+- Bound flow. ``FLOW_BIND`` binds flow 0x010 to vhost 3 and the flow opens.
+  Its requests carry ``Host: shop.example.com``. Every request uses vhost 3
+  and is flagged VHOST_MISMATCH with ``host_vhost`` 1, and the flow never
+  learns vhost 1.
+- HDR masked. With ``SECTION_MASK`` = 0x17 (no HDR), HOST tokens are not
+  kept. ``shop.example.com`` is still the key, so the next request learns
+  vhost 1, but it is looked up in no dictionary and not counted as a token.
+- IPv6 literal. ``Host: [2001:db8::1]:8080`` with the reset column gives
+  the key token ``[2001``, because ``:`` delimits and ``[`` does not. With
+  ``:`` cleared from the column (``DELIM_CLASS[0x3A]`` = 0x1F) the whole value
+  ``[2001:db8::1]:8080`` is one token and the key, port included.
+- Attack string. ``Host: x<script>alert(1)`` gives the HOST tokens ``x``,
+  ``script``, ``alert`` and ``1``, scored under HDR. ``x`` is the key, which
+  matches no entry, so the request names vhost 0. The HDR token ``host``
+  and ``x`` are in different sections and form no bigram.
+- Expiry before the Host line. An unbound flow at vhost 1 has sent only the
+  request line of request 4 when a release sweep expires it. The rest of the
+  request, its Host line included, is muted, so request 4 (TRUNCATED and
+  EXPIRED, vhost 1, no key) teaches nothing and request 5 uses vhost 1 too.
+- Absent vhost. A flow bound to vhost 5 sends a request while the active
+  image's mask is 0x000E. The request uses vhost 0 and is flagged
+  VHOST_ABSENT, and ``vhost`` reads 0.
+
+Changing the settings. ``VHOST_CTRL``, ``ALIAS_KEY``, ``ALIAS_VHOST`` and
+``SECTION_MASK`` follow the configuration rule: a write takes effect between
+two beats, and its order against the traffic in flight is free. A request
+in flight may have its Host bytes tagged under either ``ENABLE`` setting and
+its key compared against the old or the new table, but it uses one vhost
+from its start to its end. Software writes these registers between requests
+when it needs an exact result.
+
+Latency and throughput. HOST tokens are ordinary tokens. A key that is not
+a kept token takes one of the 16 lookup slots of a beat without a lookup, at
+most once per request, so the throughput and latency targets hold with the
+feature on.
 
 Dictionary ECC and scrubbing
 ----------------------------
@@ -835,20 +1072,24 @@ With ``m_axis_verdict_tready`` held high and the input within the first
 throughput target's load, a verdict leaves within 48 cycles of the cycle in
 which the request's last byte (or its close or expire beat) was accepted.
 
-======= =========== ===================================================
-Bits    Field       Meaning
-======= =========== ===================================================
-15:0    ``flow``    Flow ID, zero-extended
-31:16   ``request`` Request number within the flow
-34:32   ``class``   Winning class
-35      ``attack``  Winner is not class 0
-36      ``image``   Image the request held (0 when NO_DICT)
-47:37   reserved    Zero
-63:48   ``tokens``  Kept tokens, saturating
-74:64   ``flags``   See below
-127:75  reserved    Zero
-383:128 ``scores``  Score of class c in bits 128 + 32c + 31 : 128 + 32c
-======= =========== ===================================================
+======= =============== ===============================================
+Bits    Field           Meaning
+======= =============== ===============================================
+15:0    ``flow``        Flow ID, zero-extended
+31:16   ``request``     Request number within the flow
+34:32   ``class``       Winning class
+35      ``attack``      Winner is not class 0
+36      ``image``       Image the request held (0 when NO_DICT)
+40:37   ``vhost``       Vhost used (see Virtual hosts)
+41      ``host_seen``   The request had a Host key
+42      ``host_match``  The key matched an alias
+46:43   ``host_vhost``  Vhost the key named, 0 without a key
+47      reserved        Zero
+63:48   ``tokens``      Kept tokens, saturating
+77:64   ``flags``       See below
+127:78  reserved        Zero
+383:128 ``scores``      Score of class c in bits 128 + 32c + 31 : 128 + 32c
+======= =============== ===============================================
 
 ==== ================ ============================================
 Flag Name             Set when
@@ -866,6 +1107,11 @@ Flag Name             Set when
                       a character reference was decoded in it
 10   EARLY            Sent at a segment end, before the request
                       ended (see Early verdict)
+11   VHOST_MISMATCH   Its Host key named another vhost than the one
+                      it used
+12   HOST_DUPLICATE   It had a second Host field line
+13   VHOST_ABSENT     Its vhost was not in its image's vhost mask,
+                      so it used vhost 0
 ==== ================ ============================================
 
 Registers
@@ -878,13 +1124,14 @@ SLVERR on read or write, is counted in ``REG_ERRORS`` and raises
 ``IRQ_REG_ERROR``. Reads of write-only registers return 0. A configuration
 write takes effect between two beats of the payload stream, and its order
 against beats already accepted is free. Software changes ``DELIM_CLASS``,
-``SECTION_MASK``, ``MIN_TOKEN_LEN``, ``NORM_CTRL``, ``EARLY_CTRL`` and
-``THRESH`` between requests when it needs an exact result.
+``SECTION_MASK``, ``MIN_TOKEN_LEN``, ``NORM_CTRL``, ``EARLY_CTRL``,
+``THRESH``, ``VHOST_CTRL`` and the alias registers between requests when it
+needs an exact result.
 
 ======== ================== ====== ========== ==========================================
 Address  Name               Access Reset      Fields
 ======== ================== ====== ========== ==========================================
-0x000    ``ID``             RO     0x544A5705 Block identifier and version
+0x000    ``ID``             RO     0x544A5706 Block identifier and version
 0x004    ``CONTROL``        RW     0          Bit 1 COUNTER_CLEAR (write 1 to clear all
                                               counters, reads 0); bit 0 reserved
 0x008    ``STATUS``         RO     0          Bit 0 COMMIT_PENDING, bit 1 RELEASE_BUSY,
@@ -911,8 +1158,14 @@ Address  Name               Access Reset      Fields
                                               DOUBLE, bits 23:16 LANES, bit 31 ENABLE
 0x05C    ``ECC_LOG``        RW1C   0          Error log entry, see below; write 1 to bit 0
                                               to clear it
+0x060    ``VHOST_CTRL``     RW     0          Bit 0 ENABLE (see Virtual hosts)
+0x064    ``FLOW_BIND``      WO     --         Bits 11:0 flow (bits from FLOW_ID_WIDTH up
+                                              ignored), bits 19:16 vhost, bit 31 BIND
+                                              (1 binds, 0 cancels); answered once stored
 0x080+4c ``THRESH[c]``      RW     0          Class c threshold, c = 0 to 7
-0x400+4b ``DELIM_CLASS[b]`` RW     table      Bits 4:0, b = 0 to 255
+0x100+8n ``ALIAS_KEY[n]``   RW     0          Alias n's 32-bit key, n = 0 to 31
+0x104+8n ``ALIAS_VHOST[n]`` RW     0          Bit 31 VALID, bits 3:0 VHOST
+0x400+4b ``DELIM_CLASS[b]`` RW     table      Bits 5:0, b = 0 to 255 (see Tokenization)
 0x800+8k ``COUNTER[k]``     RO     0          Low word; reading it latches the high word
 0x804+8k ``COUNTER[k]`` hi  RO     0          High word latched by the last low read
 ======== ================== ====== ========== ==========================================
@@ -940,43 +1193,49 @@ Bit Cause                Event
 Counters are 64 bits and never wrap in practice. Verdict counters count as
 a verdict leaves on ``m_axis_verdict``, early verdicts included.
 
-==== =================== =====================================================
-k    Counter             Counts
-==== =================== =====================================================
-0-7  ``VERDICTS[c]``     Verdicts whose winning class is c
-8-16 ``FLAG[f]``         Verdicts with flag f (f = 0 to 8; flags 9 and 10 are
-                         counters 39 and 41)
-17   ``IMPLICIT_OPENS``  Segments that opened a flow without ``open``
-18   ``FRAMING_REPAIRS`` Repaired segment framing errors
-19   ``DISCARDED_BYTES`` Muted and discarded bytes
-20   ``DICT_REFUSED``    Refused or malformed dictionary bursts
-21   ``REG_ERRORS``      Unmapped register accesses
-22   ``BYTES``           Payload bytes accepted (``tkeep`` bits set)
-23   ``REQUESTS``        Verdicts
-24   ``TOKENS``          Kept tokens sent to lookup (bigrams not included)
-25   ``INPUT_STALLS``    Cycles with ``s_axis_seg_tvalid`` high and ready low
-26   ``SLOW_FRAMER``     Extra framer cycles (full-rate exceptions)
-27   ``SLOW_TOKENIZER``  Extra tokenizer cycles
-28   ``SLOW_LANES``      Extra lane scheduler cycles
-29   ``SLOW_INGRESS``    Cycles spent injecting repair, reopen or expire beats
-30   ``SLICE_WAITS``     Cycles a stage waited for its context write-back
-31   ``ATTACKS``         Verdicts with ATTACK
-32   ``ECC_CORRECTED``   Corrected words read by lookups
-33   ``ECC_UNCORR``      Uncorrectable words read by lookups
-34   ``SCRUB_WRITTEN``   Copies written back by the scrubber
-35   ``SCRUB_PERSIST``   Persistent faults found by the scrubber
-36   ``SCRUB_UNCORR``    Partition words that no lane could decode, found by the
-                         scrubber
-37   ``SCRUB_PASSES``    Completed scrub passes
-38   ``SCRUB_HOLDS``     Cycles in which the scrubber held the lane scheduler
-39   ``FLAG_ENCODED``    Verdicts with flag 9, ENCODED
-40   ``SLOW_NORMALIZER`` Cycles in which the normalizer held its input because
-                         carried sequences left it more than two beats to send
-41   ``FLAG_EARLY``      Verdicts with flag 10, EARLY
-42   ``EARLY_ENDED``     Ends of requests that had an early verdict (no verdict
-                         sent)
-43   ``BIGRAMS``         Bigrams sent to lookup
-==== =================== =====================================================
+==== ======================= =====================================================
+k    Counter                 Counts
+==== ======================= =====================================================
+0-7  ``VERDICTS[c]``         Verdicts whose winning class is c
+8-16 ``FLAG[f]``             Verdicts with flag f (f = 0 to 8; flags 9 to 13 are
+                             counters 39, 41 and 47 to 49)
+17   ``IMPLICIT_OPENS``      Segments that opened a flow without ``open``
+18   ``FRAMING_REPAIRS``     Repaired segment framing errors
+19   ``DISCARDED_BYTES``     Muted and discarded bytes
+20   ``DICT_REFUSED``        Refused or malformed dictionary bursts
+21   ``REG_ERRORS``          Unmapped register accesses
+22   ``BYTES``               Payload bytes accepted (``tkeep`` bits set)
+23   ``REQUESTS``            Verdicts
+24   ``TOKENS``              Kept tokens sent to lookup (bigrams not included)
+25   ``INPUT_STALLS``        Cycles with ``s_axis_seg_tvalid`` high and ready low
+26   ``SLOW_FRAMER``         Extra framer cycles (full-rate exceptions)
+27   ``SLOW_TOKENIZER``      Extra tokenizer cycles
+28   ``SLOW_LANES``          Extra lane scheduler cycles
+29   ``SLOW_INGRESS``        Cycles spent injecting repair, reopen or expire beats
+30   ``SLICE_WAITS``         Cycles a stage waited for its context write-back
+31   ``ATTACKS``             Verdicts with ATTACK
+32   ``ECC_CORRECTED``       Corrected words read by lookups
+33   ``ECC_UNCORR``          Uncorrectable words read by lookups
+34   ``SCRUB_WRITTEN``       Copies written back by the scrubber
+35   ``SCRUB_PERSIST``       Persistent faults found by the scrubber
+36   ``SCRUB_UNCORR``        Partition words that no lane could decode, found by the
+                             scrubber
+37   ``SCRUB_PASSES``        Completed scrub passes
+38   ``SCRUB_HOLDS``         Cycles in which the scrubber held the lane scheduler
+39   ``FLAG_ENCODED``        Verdicts with flag 9, ENCODED
+40   ``SLOW_NORMALIZER``     Cycles in which the normalizer held its input because
+                             carried sequences left it more than two beats to send
+41   ``FLAG_EARLY``          Verdicts with flag 10, EARLY
+42   ``EARLY_ENDED``         Ends of requests that had an early verdict (no verdict
+                             sent)
+43   ``BIGRAMS``             Bigrams sent to lookup
+44   ``HOST_MATCHED``        Verdicts whose Host key matched an alias
+45   ``HOST_UNMATCHED``      Verdicts with a Host key that matched no alias
+46   ``BINDINGS``            Flow bindings consumed by a flow start
+47   ``FLAG_VHOST_MISMATCH`` Verdicts with flag 11, VHOST_MISMATCH
+48   ``FLAG_HOST_DUPLICATE`` Verdicts with flag 12, HOST_DUPLICATE
+49   ``FLAG_VHOST_ABSENT``   Verdicts with flag 13, VHOST_ABSENT
+==== ======================= =====================================================
 
 Where operations meet
 ---------------------
@@ -1064,4 +1323,34 @@ A close or abort with B open                     B ends and is charged to the tr
                                                  with its bigram
 Option word write and traffic                    Refused while the image is in use, like any
                                                  image write
+``FLOW_BIND`` answered while an earlier segment  The binding goes to the flow's next starting
+of the flow is still in the pipeline             segment accepted after the answer; segments
+                                                 already accepted never take it
+``FLOW_BIND`` for a flow that is open            Pending until the flow's next start (an open,
+                                                 an implicit open after a close, or an open on
+                                                 the open flow)
+Two ``FLOW_BIND`` writes for one flow            The second replaces the first; a cancel
+                                                 removes it
+``FLOW_BIND`` write and the segment that starts  Order free: the segment takes the old or the
+the flow accepted between the write and its      new binding
+answer
+Close, abort or framing repair with a binding    The binding stays pending; only a start
+pending                                          consumes it
+Reset with bindings pending                      Every pending binding is removed
+A commit between two requests of one flow,       Each request scored with the mask of the image
+switching between images with different vhost    it holds; a vhost absent from that mask is
+masks                                            scored as vhost 0 with VHOST_ABSENT
+A release 1.4 file loaded into an image that     The first accepted burst after the image's
+held vhosts, then committed                      commit clears the second option word, so only
+                                                 vhost 0 is present
+``ALIAS_KEY``, ``ALIAS_VHOST`` or ``VHOST_CTRL`` The key of a request in flight is compared
+written while requests are in flight             with the old or new table, its Host bytes
+                                                 tagged under the old or new ``ENABLE``; every
+                                                 request uses one vhost from start to end
+Key, request end and the next request's first    The next request uses the vhost that the key
+token in one beat                                named (unbound flow)
+Release sweep expires a request before its Host  No key: the flow keeps its vhost, and the
+line                                             next request uses it
+A check before the request's Host line           The early verdict reports no key; the key
+                                                 still teaches the flow at the request's end
 ================================================ ================================================
