@@ -1,4 +1,4 @@
-// Assertions on the scoring unit: lane group rules, slice port, score records and early verdicts
+// Assertions on the scoring unit: lane group rules, null lanes, slice port, score records and early verdicts
 
 `include "tjw_defs.vh"
 
@@ -11,6 +11,7 @@ module tjw_score_checker #(
 
     input logic                                    s_hit_valid,
     input logic [                       LANES-1:0] s_hit_lane_valid,
+    input logic [            LANES*`TJW_HIT_W-1:0] s_hit_lane,
     input logic [          `TJW_GROUP_MARKERS-1:0] s_hit_mark_valid,
     // Only marker positions are checked here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -29,7 +30,10 @@ module tjw_score_checker #(
     input logic [`TJW_SR_W(FLOW_ID_WIDTH)-1:0] m_sr1,
 
     input logic lookup_valid,
-    input logic lookup_ready
+    input logic lookup_ready,
+
+    input logic [  LANES-1:0] count1_reg,
+    input logic [LANES*8-1:0] idf1_reg
 );
 
   localparam DELAY = 4;
@@ -93,6 +97,28 @@ module tjw_score_checker #(
       s_hit_valid && s_hit_mark_valid[1] |-> pos0 <= pos1 && pos1 <= LANES && after0 <= after1 &&
       (!after1 || s_hit_switch && pos1 >= s_hit_switch_pos))
   else $error("markers out of order");
+
+  // A null lane (a Host key slot) is no token and gives no idf, so it adds
+  // neither to the token count nor to the scores
+  logic [LANES-1:0] lane_null;
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_null[lane] = s_hit_valid && s_hit_lane_valid[lane] &&
+          s_hit_lane[lane*`TJW_HIT_W+`TJW_HIT_NULL];
+    end
+  end
+
+  generate
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_null
+      a_null_not_token :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          lane_null[lane] |=> !count1_reg[lane] && idf1_reg[lane*8+:8] == 8'd0)
+      else $error("null lane %0d counted as a token or scored", lane);
+    end
+  endgenerate
+
+  c_null_lane :
+  cover property (@(posedge clk) disable iff (!rst_n) lane_null != '0);
 
   // Score records
   a_sr_dense :
@@ -237,6 +263,7 @@ bind tjw_score tjw_score_checker #(
     .rst_n            (rst_n),
     .s_hit_valid      (s_hit_valid),
     .s_hit_lane_valid (s_hit_lane_valid),
+    .s_hit_lane       (s_hit_lane),
     .s_hit_mark_valid (s_hit_mark_valid),
     .s_hit_mark       (s_hit_mark),
     .s_hit_start      (s_hit_start),
@@ -250,5 +277,7 @@ bind tjw_score tjw_score_checker #(
     .m_sr0            (m_sr0),
     .m_sr1            (m_sr1),
     .lookup_valid     (lookup1_reg),
-    .lookup_ready     (lookup_ready)
+    .lookup_ready     (lookup_ready),
+    .count1_reg       (count1_reg),
+    .idf1_reg         (idf1_reg)
 );
