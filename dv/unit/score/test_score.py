@@ -9,22 +9,30 @@ from cocotb.triggers import FallingEdge, Timer
 
 import tjw_model
 
-MK_W = 34
+MK_W = 47
 MK_CHECK = 33
+MK_HOST_DUPLICATE = 34
+MK_VH = 35
+MK_VHOST_ABSENT = 45
+MK_VHOST_MISMATCH = 46
 VECTORS = 9
 LEVELS = 8
 CLASSES = 8
 SCORE_W = 32
-HIT_W = 44
+HIT_W = 45
 HIT_CORRECTED = 36
 HIT_UNCORRECTABLE = 39
 HIT_IMAGE = 42
 HIT_BIGRAM = 43
+HIT_NULL = 44
 FLAG_NO_DICT = 8
 FLAG_ENCODED = 9
 FLAG_EARLY = 10
 FLAG_DICT_ERROR = 6
 FLAG_SATURATED = 7
+FLAG_VHOST_MISMATCH = 11
+FLAG_HOST_DUPLICATE = 12
+FLAG_VHOST_ABSENT = 13
 COUNT_MAX = 0xFFFF
 
 # The model reports a lookup's errors as a list once it knows the dictionary code
@@ -78,6 +86,10 @@ class ScoreBench:
         self.no_dict_rate = 0.1
         self.corrected_rate = 0.3
         self.bigram_rate = 0.0
+        self.null_rate = 0.0
+        self.null_noise = False
+        self.vhost_rate = 0.5
+        self.nulls = 0
         self.expected = []
         self.seen = []
         self.thresh = [0] * CLASSES
@@ -159,10 +171,11 @@ class ScoreBench:
                         tuple(scores >> (SCORE_W * cls) & 0xFFFFFFFF for cls in range(CLASSES)),
                         value >> (width + 272) & 0xFFFF,
                         value >> (width + 288) & 1,
-                        value >> (width + 289) & 0x7FF,
-                        value >> (width + 300) & 7,
-                        value >> (width + 303) & 1,
-                        value >> (width + 304) & 1,
+                        value >> (width + 289) & 0x3FFF,
+                        value >> (width + 303) & 7,
+                        value >> (width + 306) & 1,
+                        value >> (width + 307) & 1,
+                        value >> (width + 308) & 0x3FF,
                     ))
 
     # Item stream, scored by the model as it is made
@@ -211,7 +224,30 @@ class ScoreBench:
         request.tokens = tokens
         return (kind, record | 1 << HIT_BIGRAM)
 
-    def judge(self, request, flags, check):
+    def null(self):
+        """A null lane of the open request: a Host key slot, which adds nothing. With null_noise
+        its hit record also carries random hits and error bits, which must be ignored."""
+        self.request()
+        self.nulls += 1
+        record = 1 << HIT_NULL
+        if self.null_noise:
+            record |= self.rng.getrandbits(HIT_NULL)
+        return ("token", record)
+
+    def vhost_fields(self):
+        """Random vhost report and flags of a marker, as the hash engine and framer set them:
+        marker tag bits and the record's vh and flags they stand for."""
+        if self.rng.random() >= self.vhost_rate:
+            return 0, 0, 0
+        vh = self.rng.getrandbits(10)
+        duplicate, absent, mismatch = (int(self.rng.random() < 0.3) for _ in range(3))
+        tag = (duplicate << MK_HOST_DUPLICATE | vh << MK_VH | absent << MK_VHOST_ABSENT |
+               mismatch << MK_VHOST_MISMATCH) >> 6
+        flags = (duplicate << FLAG_HOST_DUPLICATE | absent << FLAG_VHOST_ABSENT |
+                 mismatch << FLAG_VHOST_MISMATCH)
+        return tag, vh, flags
+
+    def judge(self, request, flags, check, vh=0):
         """Expected record of a marker, by the early verdict rule, and the request's EARLY_SENT after it."""
         flags |= request.flags
         cls = winner(request.scores, self.thresh)
@@ -228,7 +264,7 @@ class ScoreBench:
             skip = request.early_sent
         self.expected.append((self.flow, request.reqnum, tuple(request.scores),
                               min(request.tokens, COUNT_MAX), request.image, flags, cls,
-                              int(skip), int(not check)))
+                              int(skip), int(not check), vh))
 
     def marker(self):
         """A request end of the open request, opening one if there is none."""
@@ -236,17 +272,20 @@ class ScoreBench:
         flags = self.rng.getrandbits(6) if self.rng.random() < 0.3 else 0
         flags |= int(self.rng.random() < 0.2) << FLAG_ENCODED
         flags |= int(request.no_dict) << FLAG_NO_DICT
-        self.judge(request, flags, False)
+        tag, vh, vhost_flags = self.vhost_fields()
+        self.judge(request, flags | vhost_flags, False, vh)
         self.open[self.flow] = None
-        return ("mark", request.reqnum | request.image << 16 | flags << 17)
+        return ("mark", request.reqnum | request.image << 16 | flags << 17 | tag)
 
     def check(self):
         """A check of the open request, which stays open."""
         request = self.open[self.flow]
         flags = int(self.rng.random() < 0.2) << FLAG_ENCODED
         flags |= int(request.no_dict) << FLAG_NO_DICT
-        self.judge(request, flags, True)
-        return ("mark", request.reqnum | request.image << 16 | flags << 17 | 1 << (MK_CHECK - 6))
+        tag, vh, vhost_flags = self.vhost_fields()
+        self.judge(request, flags | vhost_flags, True, vh)
+        return ("mark", request.reqnum | request.image << 16 | flags << 17 | 1 << (MK_CHECK - 6) |
+                tag)
 
     def segment(self, flow, init=False):
         if init:
@@ -269,6 +308,9 @@ class ScoreBench:
                 if (self.bigram_rate and items[-1][0] == "token" and not self.open[flow].no_dict and
                         self.rng.random() < self.bigram_rate):
                     items.append(self.bigram())
+                # A key-only slot, in any place of the request
+                if self.null_rate and self.rng.random() < self.null_rate:
+                    items.append(self.null())
             # The framer's check at the segment end, while a request is open
             if self.open.get(flow) is not None and self.rng.random() < self.check_rate:
                 items.append(self.check())
@@ -668,3 +710,71 @@ async def test_bigram_saturation(dut):
     record = bench.expected[0]
     assert record[5] >> FLAG_SATURATED & 1, f"flags {record[5]:#x}"
     assert record[3] == 9000, f"{record[3]} tokens"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_null_lanes(dut):
+    """Null lanes among tokens, bigrams, request ends and checks, with lookup errors, their hit
+    records carrying random hits and error bits: they add no score, no token and no DICT_ERROR."""
+    bench = ScoreBench(dut, cocotb.RANDOM_SEED + 9)
+    await bench.start()
+    await bench.load_codebooks(low=1)
+    bench.configure([bench.rng.choice([0, 0, 1 << 12, 1 << 16]) for _ in range(CLASSES)], 0xB6)
+    bench.bigram_rate = 0.3
+    bench.null_rate = 0.3
+    bench.null_noise = True
+    bench.check_rate = 0.3
+    items = bench.segments(400, [1, 2, 3, 5, 8, 13])
+    await bench.drive(bench.groups(items))
+    await bench.finish()
+    assert bench.nulls > 500, f"only {bench.nulls} null lanes"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_null_only_request(dut):
+    """A request of null lanes alone, with error bits set in their hit records, ends with zero
+    scores, no tokens and no DICT_ERROR, and the next request of the flow counts from zero."""
+    bench = await sql_only_bench(dut, 10)
+    bench.vhost_rate = 0.0
+    flow = 4
+    cycles = []
+
+    bench.segment(flow, init=True)
+    nulls = [("token", 1 << HIT_NULL | 7 << HIT_UNCORRECTABLE | 0xF) for _ in range(LANES_USED)]
+    end = bench.marker()
+    cycles += [group(start=(flow, 1), lanes=nulls, marks=[(end, LANES_USED, 0)]), None]
+
+    bench.segment(flow)
+    key = ("token", 1 << HIT_NULL)
+    first = bench.token([2])
+    end = bench.marker()
+    cycles += [group(start=(flow, 0), lanes=[key, first], marks=[(end, 2, 0)]), None]
+
+    await bench.drive(cycles)
+    await bench.finish()
+    first_record, second_record = bench.expected
+    assert first_record[2] == (0,) * CLASSES and first_record[3] == 0, first_record
+    assert not first_record[5] >> FLAG_DICT_ERROR & 1, first_record
+    assert second_record[3] == 1 and second_record[2][2] > 0, second_record
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_vhost_fields(dut):
+    """Every end and check record carries its marker's vhost report in its vh field and the
+    marker's VHOST_MISMATCH, HOST_DUPLICATE and VHOST_ABSENT as flags 11 to 13, early verdicts
+    included."""
+    bench = ScoreBench(dut, cocotb.RANDOM_SEED + 11)
+    await bench.start()
+    await bench.load_codebooks()
+    bench.configure([0] * CLASSES, 0xFE)
+    bench.vhost_rate = 1.0
+    bench.check_rate = 0.5
+    bench.null_rate = 0.1
+    items = bench.segments(300, [1, 2, 3, 5])
+    await bench.drive(bench.groups(items))
+    await bench.finish()
+    early = [record for record in bench.expected if record[5] >> FLAG_EARLY & 1]
+    for flag in (FLAG_VHOST_MISMATCH, FLAG_HOST_DUPLICATE, FLAG_VHOST_ABSENT):
+        assert sum(record[5] >> flag & 1 for record in bench.expected) > 20, f"flag {flag}"
+        assert any(record[5] >> flag & 1 for record in early), f"flag {flag} in no early verdict"
+    assert len({record[9] for record in bench.expected}) > 100, "vh values too few"
