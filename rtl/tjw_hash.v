@@ -6,6 +6,9 @@
 // flow in a context slice between segments, looked up two stages ahead.
 // A bigram slot gets its hash from the shares of its two tokens in the last
 // stage, and the last kept token's share is kept per flow in a second slice.
+// That slice also holds the flow's virtual host state: each key's h1 is
+// formed in stage 5 and matched against the alias table in stage 6, where
+// every slot and marker gets the vhost of its request within the beat.
 
 `include "tjw_defs.vh"
 
@@ -34,6 +37,14 @@ module tjw_hash #(
     input  wire                                 s_tok_last,
     input  wire                                 s_tok_init,
     input  wire                                 s_tok_close,
+    input  wire [             `TJW_VHOST_W-1:0] s_tok_vhost,
+    input  wire                                 s_tok_bound,
+
+    input wire                                     cfg_vhost_enable,
+    input wire [`TJW_ALIASES*`TJW_ALIAS_KEY_W-1:0] cfg_alias_key,
+    input wire [                 `TJW_ALIASES-1:0] cfg_alias_valid,
+    input wire [    `TJW_ALIASES*`TJW_VHOST_W-1:0] cfg_alias_vhost,
+    input wire [          2*`TJW_VHOST_MASK_W-1:0] cfg_vhost_mask,
 
     output wire                                                  m_rec_valid,
     input  wire                                                  m_rec_ready,
@@ -69,9 +80,30 @@ module tjw_hash #(
   localparam LAST_BIT = FIRST_BIT + 1;
   localparam INIT_BIT = FIRST_BIT + 2;
   localparam CLOSE_BIT = FIRST_BIT + 3;
-  localparam BEAT_W = FIRST_BIT + 4;
+  localparam VHOST_LO = FIRST_BIT + 4;
+  localparam BOUND_BIT = VHOST_LO + `TJW_VHOST_W;
+  localparam BEAT_W = BOUND_BIT + 1;
 
   localparam OUT_W = ENDS + ENDS * TR_W + `TJW_MARKERS + MARK_W + FLOW_ID_WIDTH + 4;
+
+  // Vhost state of a flow: its vhost and bound bit, then the open request's
+  // started bit, used vhost, absent bit and Host result (seen, match, named)
+  localparam VS_FLOW = 0;
+  localparam VS_BOUND = VS_FLOW + `TJW_VHOST_W;
+  localparam VS_STARTED = VS_BOUND + 1;
+  localparam VS_USED = VS_STARTED + 1;
+  localparam VS_ABSENT = VS_USED + `TJW_VHOST_W;
+  localparam VS_SEEN = VS_ABSENT + 1;
+  localparam VS_MATCH = VS_SEEN + 1;
+  localparam VS_NAMED = VS_MATCH + 1;
+  localparam VSTATE_W = VS_NAMED + `TJW_VHOST_W;
+
+  localparam MARKERS = `TJW_MARKERS;
+  localparam REQS = MARKERS + 1;
+  localparam KEYS = 2;
+  localparam [REQS-1:0] ONE_REQUEST = 1;
+  localparam [`TJW_ALIASES-1:0] ONE_ALIAS = 1;
+  localparam MK_NO_DICT = `TJW_MK_FLAGS_LSB + `TJW_FLAG_NO_DICT;
 
   // Byte count of a dense beat
   reg [`TJW_BYTE_COUNT_W-1:0] in_count;
@@ -84,6 +116,8 @@ module tjw_hash #(
   end
 
   wire [BEAT_W-1:0] in_beat = {
+    s_tok_bound,
+    s_tok_vhost,
     s_tok_close,
     s_tok_init,
     s_tok_last,
@@ -306,19 +340,56 @@ module tjw_hash #(
   // Context slices
   localparam TERMS_W = 2 * DICT_ADDR_WIDTH;
 
+  localparam PAIR_W = TERMS_W + VSTATE_W;
+
   wire lookup_ready;
   wire [CARRY_W-1:0] ctx_data;
-  reg store_pending_reg;
-  reg [FLOW_ID_WIDTH-1:0] work_flow_reg;
-  reg work_valid_reg;
   reg [CARRY_W-1:0] carry_reg;
 
   wire pair_lookup_ready;
-  wire [TERMS_W-1:0] pair_ctx_data;
-  reg pair_store_pending_reg;
-  reg [FLOW_ID_WIDTH-1:0] pair_flow_reg;
-  reg pair_valid_reg;
+  wire [PAIR_W-1:0] pair_ctx_data;
   wire [TERMS_W-1:0] pair_store_data;
+  reg [VSTATE_W-1:0] vh_work_reg;
+
+  // Working copies of the slices. Slice 0 (carry) is taken from stage 5 and
+  // slice 1 (bigram share and vhost state) from stage 6. A segment that
+  // follows one of its own flow takes the working registers, because their
+  // store reaches the slice after the lookup. Any earlier store is
+  // forwarded by the slice.
+  reg store_pending_reg[0:1];
+  reg work_valid_reg[0:1];
+  reg [FLOW_ID_WIDTH-1:0] work_flow_reg[0:1];
+  wire bypass[0:1];
+
+  genvar owner;
+  generate
+    for (owner = 0; owner < 2; owner = owner + 1) begin : g_work
+      wire [FLOW_ID_WIDTH-1:0] leaving = stage_beat[owner+5][FLOW_LO+:FLOW_ID_WIDTH];
+      wire [FLOW_ID_WIDTH-1:0] entering = stage_beat[owner+4][FLOW_LO+:FLOW_ID_WIDTH];
+
+      assign bypass[owner] = stage_valid[owner+5] ? (leaving == entering) :
+          (work_valid_reg[owner] && work_flow_reg[owner] == entering);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          work_valid_reg[owner]    <= 1'b0;
+          store_pending_reg[owner] <= 1'b0;
+        end else begin
+          store_pending_reg[owner] <= advance && stage_valid[owner+5] &&
+              stage_beat[owner+5][LAST_BIT];
+          if (advance && stage_valid[owner+5]) begin
+            work_valid_reg[owner] <= 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (advance && stage_valid[owner+5]) begin
+          work_flow_reg[owner] <= leaving;
+        end
+      end
+    end
+  endgenerate
 
   wire [BEAT_W-1:0] beat3 = stage_beat[3];
   wire [BEAT_W-1:0] beat4 = stage_beat[4];
@@ -348,17 +419,17 @@ module tjw_hash #(
       .lookup_flow (beat3[FLOW_LO+:FLOW_ID_WIDTH]),
       .lookup_ready(lookup_ready),
       .ctx_data    (ctx_data),
-      .store_valid (store_pending_reg),
-      .store_flow  (work_flow_reg),
+      .store_valid (store_pending_reg[0]),
+      .store_flow  (work_flow_reg[0]),
       .store_data  (carry_reg),
       .wait_event  ()
   );
 
-  // The last kept token's first-token share, looked up a stage later than
-  // the carry because it is stored a stage later
+  // The last kept token's first-token share and the vhost state, looked up
+  // a stage later than the carry because they are stored a stage later
   tjw_ctx_slice #(
       .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
-      .DATA_WIDTH   (TERMS_W)
+      .DATA_WIDTH   (PAIR_W)
   ) u_pair_slice (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -366,17 +437,15 @@ module tjw_hash #(
       .lookup_flow (beat4[FLOW_LO+:FLOW_ID_WIDTH]),
       .lookup_ready(pair_lookup_ready),
       .ctx_data    (pair_ctx_data),
-      .store_valid (pair_store_pending_reg),
-      .store_flow  (pair_flow_reg),
-      .store_data  (pair_store_data),
+      .store_valid (store_pending_reg[1]),
+      .store_flow  (work_flow_reg[1]),
+      .store_data  ({vh_work_reg, pair_store_data}),
       .wait_event  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Carry source and advance matrices, picked in stage 4
   wire [BEAT_W-1:0] beat5 = stage_beat[5];
-  wire [FLOW_ID_WIDTH-1:0] flow4 = beat4[FLOW_LO+:FLOW_ID_WIDTH];
-  wire [FLOW_ID_WIDTH-1:0] flow5 = beat5[FLOW_LO+:FLOW_ID_WIDTH];
   wire [`TJW_BYTE_COUNT_W-1:0] count4 = beat4[COUNT_LO+:`TJW_BYTE_COUNT_W];
 
   // A bigram in slot 0 belongs to the previous piece, so the token that can
@@ -385,10 +454,6 @@ module tjw_hash #(
   wire [`TJW_POS_W-1:0] pos4 = bigram4 ? beat4[END_LO+`TJW_TE_W+:`TJW_POS_W] :
                                          beat4[END_LO+:`TJW_POS_W];
 
-  // A segment that follows one of its own flow takes the carry register,
-  // because that store reaches the slice after the lookup. Any earlier
-  // store is forwarded by the slice.
-  wire bypass = stage_valid[5] ? (flow5 == flow4) : (work_valid_reg && work_flow_reg == flow4);
   wire start4 = beat4[FIRST_BIT];
   wire init4 = beat4[INIT_BIT];
 
@@ -435,8 +500,8 @@ module tjw_hash #(
       use_ctx_reg   <= 1'b0;
       use_carry_reg <= 1'b0;
     end else if (advance) begin
-      use_ctx_reg   <= start4 && !init4 && !bypass;
-      use_carry_reg <= !start4 || (!init4 && bypass);
+      use_ctx_reg   <= start4 && !init4 && !bypass[0];
+      use_carry_reg <= !start4 || (!init4 && bypass[0]);
     end
   end
 
@@ -476,21 +541,8 @@ module tjw_hash #(
   };
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      work_valid_reg    <= 1'b0;
-      store_pending_reg <= 1'b0;
-    end else begin
-      store_pending_reg <= advance && stage_valid[5] && beat5[LAST_BIT];
-      if (advance && stage_valid[5]) begin
-        work_valid_reg <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
     if (advance && stage_valid[5]) begin
-      carry_reg     <= carry_next;
-      work_flow_reg <= flow5;
+      carry_reg <= carry_next;
     end
   end
 
@@ -501,15 +553,13 @@ module tjw_hash #(
     end
   end
 
-  // Bigram shares. As for the carry, a segment that follows one of its own
-  // flow takes the working registers, because that store reaches the slice
-  // after the lookup.
+  // Bigram shares
   wire [BEAT_W-1:0] beat6 = stage_beat[6];
-  wire [FLOW_ID_WIDTH-1:0] flow6 = beat6[FLOW_LO+:FLOW_ID_WIDTH];
-  wire pair_bypass = stage_valid[6] ? (flow6 == flow5) : (pair_valid_reg && pair_flow_reg == flow5);
   wire start5 = beat5[FIRST_BIT];
   wire init5 = beat5[INIT_BIT];
   wire [ENDS*TERMS_W-1:0] pair_hash;
+  wire use_pair_ctx5 = start5 && !init5 && !bypass[1];
+  wire use_pair_work5 = !start5 || (!init5 && bypass[1]);
 
   tjw_hash_pair #(
       .ADDR_WIDTH(DICT_ADDR_WIDTH)
@@ -518,9 +568,9 @@ module tjw_hash #(
       .advance    (advance),
       .end_valid5 (beat5[END_VALID_LO+:ENDS]),
       .end5       (beat5[END_LO+:END_W]),
-      .use_ctx5   (start5 && !init5 && !pair_bypass),
-      .use_work5  (!start5 || (!init5 && pair_bypass)),
-      .ctx_terms5 (pair_ctx_data),
+      .use_ctx5   (use_pair_ctx5),
+      .use_work5  (use_pair_work5),
+      .ctx_terms5 (pair_ctx_data[TERMS_W-1:0]),
       .valid6     (stage_valid[6]),
       .final_state(final_reg),
       .end6       (beat6[END_LO+:END_W]),
@@ -528,24 +578,430 @@ module tjw_hash #(
       .last_terms (pair_store_data)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pair_valid_reg         <= 1'b0;
-      pair_store_pending_reg <= 1'b0;
-    end else begin
-      pair_store_pending_reg <= advance && stage_valid[6] && beat6[LAST_BIT];
-      if (advance && stage_valid[6]) begin
-        pair_valid_reg <= 1'b1;
+  // Vhost bookkeeping of the beat in stage 5, from its slots and markers.
+  // Request r of the beat is the one that follows its r-th end marker, and
+  // it takes its image and no-dictionary bit from its first slot or marker.
+  wire [MARKERS-1:0] mark_valid5 = beat5[MARK_VALID_LO+:MARKERS];
+  wire [ENDS-1:0] end_valid5 = beat5[END_VALID_LO+:ENDS];
+  reg [MARKERS-1:0] mark_end5;
+  reg [`TJW_POS_W-1:0] mark_pos5[0:MARKERS-1];
+  reg [REQS-1:0] slot_request5[0:ENDS-1];
+  reg [REQS-1:0] mark_request5[0:MARKERS-1];
+  reg [REQS-1:0] last_request5;
+  reg [REQS-1:0] has_item5;
+  reg [REQS-1:0] image5;
+  reg [REQS-1:0] no_dict5;
+
+  integer mark5;
+  integer slot5;
+  integer request5;
+  integer ends_before;
+  reg found_slot;
+  reg found_mark;
+  reg slot_image;
+  reg slot_no_dict;
+  reg mark_image;
+  reg mark_no_dict;
+  reg [`TJW_POS_W-1:0] slot_at;
+  reg [`TJW_POS_W-1:0] first_mark_pos;
+  reg mark_first;
+
+  always @(*) begin
+    for (mark5 = 0; mark5 < MARKERS; mark5 = mark5 + 1) begin
+      mark_pos5[mark5] = beat5[MARK_LO+mark5*`TJW_MK_W+:`TJW_POS_W];
+      mark_end5[mark5] = mark_valid5[mark5] && !beat5[MARK_LO+mark5*`TJW_MK_W+`TJW_MK_CHECK];
+    end
+
+    // Ends ahead of every slot and marker
+    for (slot5 = 0; slot5 < ENDS; slot5 = slot5 + 1) begin
+      ends_before = 0;
+      for (mark5 = 0; mark5 < MARKERS; mark5 = mark5 + 1) begin
+        if (mark_end5[mark5] && mark_pos5[mark5] <= slot5[`TJW_POS_W-1:0]) begin
+          ends_before = ends_before + 1;
+        end
+      end
+      slot_request5[slot5] = ONE_REQUEST << ends_before;
+    end
+    ends_before = 0;
+    for (mark5 = 0; mark5 < MARKERS; mark5 = mark5 + 1) begin
+      mark_request5[mark5] = ONE_REQUEST << ends_before;
+      if (mark_end5[mark5]) begin
+        ends_before = ends_before + 1;
       end
     end
+    last_request5 = ONE_REQUEST << ends_before;
+
+    // First slot and first marker of every request
+    for (request5 = 0; request5 < REQS; request5 = request5 + 1) begin
+      found_slot   = 1'b0;
+      slot_at      = {`TJW_POS_W{1'b0}};
+      slot_image   = 1'b0;
+      slot_no_dict = 1'b0;
+      for (slot5 = ENDS - 1; slot5 >= 0; slot5 = slot5 - 1) begin
+        if (end_valid5[slot5] && slot_request5[slot5][request5]) begin
+          found_slot   = 1'b1;
+          slot_at      = slot5[`TJW_POS_W-1:0];
+          slot_image   = beat5[END_LO+slot5*`TJW_TE_W+`TJW_TE_IMAGE];
+          slot_no_dict = beat5[END_LO+slot5*`TJW_TE_W+`TJW_TE_NO_DICT];
+        end
+      end
+      found_mark     = 1'b0;
+      first_mark_pos = {`TJW_POS_W{1'b0}};
+      mark_image     = 1'b0;
+      mark_no_dict   = 1'b0;
+      for (mark5 = MARKERS - 1; mark5 >= 0; mark5 = mark5 - 1) begin
+        if (mark_valid5[mark5] && mark_request5[mark5][request5]) begin
+          found_mark     = 1'b1;
+          first_mark_pos = mark_pos5[mark5];
+          mark_image     = beat5[MARK_LO+mark5*`TJW_MK_W+`TJW_MK_IMAGE];
+          mark_no_dict   = beat5[MARK_LO+mark5*`TJW_MK_W+MK_NO_DICT];
+        end
+      end
+      mark_first = found_mark && (!found_slot || first_mark_pos <= slot_at);
+      has_item5[request5] = found_slot || found_mark;
+      image5[request5] = mark_first ? mark_image : slot_image;
+      no_dict5[request5] = mark_first ? mark_no_dict : slot_no_dict;
+    end
   end
+
+  // Key slots of the beat in slot order. A request has one key at most, and
+  // the request line and Host field name ahead of a key take 20 bytes, so
+  // two keys at most fit in a beat: the end of one request's Host value and
+  // the next request's whole head.
+  reg [ENDS-1:0] key_pick5[0:KEYS-1];
+  reg [KEYS-1:0] key_valid5;
+  reg [REQS-1:0] key_request5[0:KEYS-1];
+  reg [`TJW_POS_W-1:0] key_slot5[0:KEYS-1];
+  reg [MARKERS-1:0] key_before5[0:KEYS-1];
+  reg [REQS-1:0] key_learned5[0:KEYS-1];
+  reg [KEYS-1:0] key_ended5;
+  reg [KEYS-1:0] key_open5;
+  reg [31:0] key_state5[0:KEYS-1];
+  reg [`TJW_TOKEN_LEN_W-1:0] key_length5[0:KEYS-1];
+  reg [KEYS-1:0] key_carried5;
+
+  integer key5;
+  integer keys_seen;
+  reg is_key;
+
+  always @(*) begin
+    keys_seen = 0;
+    for (slot5 = 0; slot5 < ENDS; slot5 = slot5 + 1) begin
+      is_key = end_valid5[slot5] && beat5[END_LO+slot5*`TJW_TE_W+`TJW_TE_KEY] &&
+          !beat5[END_LO+slot5*`TJW_TE_W+`TJW_TE_BIGRAM];
+      for (key5 = 0; key5 < KEYS; key5 = key5 + 1) begin
+        key_pick5[key5][slot5] = is_key && keys_seen == key5;
+      end
+      if (is_key) begin
+        keys_seen = keys_seen + 1;
+      end
+    end
+
+    for (key5 = 0; key5 < KEYS; key5 = key5 + 1) begin
+      key_valid5[key5]   = |key_pick5[key5];
+      key_request5[key5] = {REQS{1'b0}};
+      key_slot5[key5]    = {`TJW_POS_W{1'b0}};
+      key_state5[key5]   = 32'd0;
+      key_length5[key5]  = {`TJW_TOKEN_LEN_W{1'b0}};
+      for (slot5 = 0; slot5 < ENDS; slot5 = slot5 + 1) begin
+        key_request5[key5] = key_request5[key5] |
+            ({REQS{key_pick5[key5][slot5]}} & slot_request5[slot5]);
+        key_slot5[key5] = key_slot5[key5] |
+            ({`TJW_POS_W{key_pick5[key5][slot5]}} & slot5[`TJW_POS_W-1:0]);
+        key_state5[key5] = key_state5[key5] |
+            ({32{key_pick5[key5][slot5]}} & slot_reg[5][slot5*CARRY_W+:32]);
+        key_length5[key5] = key_length5[key5] | ({`TJW_TOKEN_LEN_W{key_pick5[key5][slot5]}} &
+            beat5[END_LO+slot5*`TJW_TE_W+6+:`TJW_TOKEN_LEN_W]);
+      end
+
+      // As in final_slots, the first token slot may continue the carry
+      key_carried5[key5] = (key_pick5[key5][0] && !slot_anchored_reg[5][0]) ||
+          (key_pick5[key5][1] && bigram5 && !slot_anchored_reg[5][1]);
+
+      for (mark5 = 0; mark5 < MARKERS; mark5 = mark5 + 1) begin
+        key_before5[key5][mark5] = key_valid5[key5] && mark_valid5[mark5] &&
+            |(key_request5[key5] & mark_request5[mark5]) && key_slot5[key5] < mark_pos5[mark5];
+      end
+      for (request5 = 0; request5 < REQS; request5 = request5 + 1) begin
+        key_learned5[key5][request5] = |(key_request5[key5] & ((ONE_REQUEST << request5) - 1'b1));
+      end
+      key_ended5[key5] = |(key_request5[key5] & (last_request5 - 1'b1));
+      key_open5[key5]  = |(key_request5[key5] & last_request5);
+    end
+  end
+
+  // Key h1, the token's CRC-32 over its bytes and length as for a lookup
+  wire [31:0] key_h1_5[0:KEYS-1];
+
+  genvar key;
+  generate
+    for (key = 0; key < KEYS; key = key + 1) begin : g_key
+      wire [31:0] key_low;
+      wire [31:0] key_high;
+
+      tjw_hash_step #(
+          .POLY(32'hEDB88320)
+      ) u_low (
+          .state_in (key_state5[key] ^ ({32{key_carried5[key]}} & carry_by_pos[31:0])),
+          .data_in  (key_length5[key][7:0]),
+          .restart  (1'b0),
+          .state_out(key_low)
+      );
+
+      tjw_hash_step #(
+          .POLY(32'hEDB88320)
+      ) u_high (
+          .state_in (key_low),
+          .data_in  (key_length5[key][15:8]),
+          .restart  (1'b0),
+          .state_out(key_high)
+      );
+
+      assign key_h1_5[key] = ~key_high;
+    end
+  endgenerate
+
+  // Stage 6 copies
+  reg [REQS-1:0] slot_request_reg[0:ENDS-1];
+  reg [REQS-1:0] mark_request_reg[0:MARKERS-1];
+  reg [REQS-1:0] last_request_reg;
+  reg [REQS-1:0] has_item_reg;
+  reg [REQS-1:0] image_reg;
+  reg [REQS-1:0] no_dict_reg;
+  reg [MARKERS-1:0] key_before_reg[0:KEYS-1];
+  reg [REQS-1:0] key_learned_reg[0:KEYS-1];
+  reg [KEYS-1:0] key_ended_reg;
+  reg [KEYS-1:0] key_open_reg;
+  reg [31:0] key_h1_reg[0:KEYS-1];
+  reg [VSTATE_W-1:0] vh_ctx_reg;
+  reg vh_use_ctx_reg;
+  reg vh_use_work_reg;
+
+  integer copy;
+  always @(posedge clk) begin
+    if (advance) begin
+      for (copy = 0; copy < ENDS; copy = copy + 1) begin
+        slot_request_reg[copy] <= slot_request5[copy];
+      end
+      for (copy = 0; copy < MARKERS; copy = copy + 1) begin
+        mark_request_reg[copy] <= mark_request5[copy];
+      end
+      for (copy = 0; copy < KEYS; copy = copy + 1) begin
+        key_before_reg[copy]  <= key_before5[copy];
+        key_learned_reg[copy] <= key_learned5[copy];
+        key_h1_reg[copy]      <= key_h1_5[copy];
+      end
+      last_request_reg <= last_request5;
+      has_item_reg     <= has_item5;
+      image_reg        <= image5;
+      no_dict_reg      <= no_dict5;
+      key_ended_reg    <= key_ended5 & key_valid5;
+      key_open_reg     <= key_open5 & key_valid5;
+      vh_ctx_reg       <= pair_ctx_data[TERMS_W+:VSTATE_W];
+      vh_use_ctx_reg   <= use_pair_ctx5;
+      vh_use_work_reg  <= use_pair_work5;
+    end
+  end
+
+  // Vhost state at the start of the beat in stage 6. ctx_init takes the
+  // binding that rides on the segment's first beat.
+  wire [VSTATE_W-1:0] vh_init = {
+    {(VSTATE_W - `TJW_VHOST_W - 1) {1'b0}}, beat6[BOUND_BIT], beat6[VHOST_LO+:`TJW_VHOST_W]
+  };
+  wire [VSTATE_W-1:0] vh_start = vh_use_ctx_reg ? vh_ctx_reg :
+                                 vh_use_work_reg ? vh_work_reg : vh_init;
+  wire [`TJW_VHOST_W-1:0] flow_vhost = vh_start[VS_FLOW+:`TJW_VHOST_W];
+  wire bound = vh_start[VS_BOUND];
+  wire started = vh_start[VS_STARTED];
+  wire [`TJW_VHOST_W:0] open_effective = vh_start[VS_USED+:`TJW_VHOST_W+1];
+  wire [2+`TJW_VHOST_W-1:0] open_host = vh_start[VS_SEEN+:2+`TJW_VHOST_W];
+  wire seen = vh_start[VS_SEEN];
+  wire [`TJW_VHOST_W-1:0] named = vh_start[VS_NAMED+:`TJW_VHOST_W];
+
+  // Mask bits of both images for a vhost
+  function [1:0] in_masks;
+    input [`TJW_VHOST_W-1:0] vhost;
+    input [2*`TJW_VHOST_MASK_W-1:0] masks;
+    begin
+      in_masks = {masks[{1'b1, vhost}], masks[{1'b0, vhost}]};
+    end
+  endfunction
+
+  // Used vhost of a request that starts from flow vhost v, and its absent
+  // bit above it
+  function [`TJW_VHOST_W:0] effective;
+    input [`TJW_VHOST_W-1:0] vhost;
+    input [1:0] masked_in;
+    input image;
+    input no_dict;
+    input enable;
+    reg [`TJW_VHOST_W-1:0] asked;
+    reg present;
+    begin
+      asked = enable ? vhost : {`TJW_VHOST_W{1'b0}};
+      present = no_dict || masked_in[image];
+      effective = {
+        !present && asked != {`TJW_VHOST_W{1'b0}}, present ? asked : {`TJW_VHOST_W{1'b0}}
+      };
+    end
+  endfunction
+
+  // Alias compare of each key's h1. The lowest matching valid entry wins,
+  // and its mask bits are picked with its vhost.
+  reg [`TJW_ALIASES-1:0] alias_hit[0:KEYS-1];
+  reg [`TJW_ALIASES-1:0] alias_win[0:KEYS-1];
+  reg [2+`TJW_VHOST_W-1:0] key_host[0:KEYS-1];
+  reg [1:0] key_in_mask[0:KEYS-1];
+  reg [`TJW_VHOST_W-1:0] key_named[0:KEYS-1];
+
+  integer key6;
+  integer entry;
+  always @(*) begin
+    for (key6 = 0; key6 < KEYS; key6 = key6 + 1) begin
+      for (entry = 0; entry < `TJW_ALIASES; entry = entry + 1) begin
+        alias_hit[key6][entry] = cfg_alias_valid[entry] &&
+            key_h1_reg[key6] == cfg_alias_key[entry*`TJW_ALIAS_KEY_W+:`TJW_ALIAS_KEY_W];
+      end
+      key_named[key6]   = {`TJW_VHOST_W{1'b0}};
+      key_in_mask[key6] = 2'b00;
+      for (entry = 0; entry < `TJW_ALIASES; entry = entry + 1) begin
+        alias_win[key6][entry] = alias_hit[key6][entry] &&
+            (alias_hit[key6] & ((ONE_ALIAS << entry) - 1'b1)) == {`TJW_ALIASES{1'b0}};
+        key_named[key6] = key_named[key6] | ({`TJW_VHOST_W{alias_win[key6][entry]}} &
+            cfg_alias_vhost[entry*`TJW_VHOST_W+:`TJW_VHOST_W]);
+        key_in_mask[key6] = key_in_mask[key6] |
+            ({2{alias_win[key6][entry]}} &
+             in_masks(cfg_alias_vhost[entry*`TJW_VHOST_W+:`TJW_VHOST_W], cfg_vhost_mask));
+      end
+      key_host[key6] = {key_named[key6], |alias_hit[key6], 1'b1};
+    end
+  end
+
+  // Vhost of every request of the beat. A request that starts in this beat
+  // starts from the flow vhost that the last key ahead of it taught, so
+  // learning reaches a request in the same beat as the key or the end.
+  reg [`TJW_VHOST_W:0] request_effective[0:REQS-1];
+  reg [`TJW_VHOST_W-1:0] start_vhost;
+  reg [1:0] start_in_mask;
+  wire [1:0] flow_in_mask = in_masks(flow_vhost, cfg_vhost_mask);
+  wire [1:0] named_in_mask = in_masks(named, cfg_vhost_mask);
+
+  integer request6;
+  always @(*) begin
+    request_effective[0] = started ? open_effective :
+        effective(flow_vhost, flow_in_mask, image_reg[0], no_dict_reg[0], cfg_vhost_enable);
+    for (request6 = 1; request6 < REQS; request6 = request6 + 1) begin
+      if (!bound && key_learned_reg[1][request6]) begin
+        start_vhost   = key_named[1];
+        start_in_mask = key_in_mask[1];
+      end else if (!bound && key_learned_reg[0][request6]) begin
+        start_vhost   = key_named[0];
+        start_in_mask = key_in_mask[0];
+      end else if (!bound && seen) begin
+        start_vhost   = named;
+        start_in_mask = named_in_mask;
+      end else begin
+        start_vhost   = flow_vhost;
+        start_in_mask = flow_in_mask;
+      end
+      request_effective[request6] = effective(start_vhost, start_in_mask, image_reg[request6],
+                                              no_dict_reg[request6], cfg_vhost_enable);
+    end
+  end
+
+  // State after the beat: every end teaches, and the last request stays open
+  reg [`TJW_VHOST_W-1:0] flow_vhost_next;
+  reg [2+`TJW_VHOST_W-1:0] open_host_next;
+  reg [`TJW_VHOST_W:0] open_effective_next;
+  reg started_next;
+
+  always @(*) begin
+    if (!bound && key_ended_reg[1]) begin
+      flow_vhost_next = key_named[1];
+    end else if (!bound && key_ended_reg[0]) begin
+      flow_vhost_next = key_named[0];
+    end else if (!bound && seen && !last_request_reg[0]) begin
+      flow_vhost_next = named;
+    end else begin
+      flow_vhost_next = flow_vhost;
+    end
+
+    if (last_request_reg[0] && seen) begin
+      open_host_next = open_host;
+    end else if (key_open_reg[0]) begin
+      open_host_next = key_host[0];
+    end else if (key_open_reg[1]) begin
+      open_host_next = key_host[1];
+    end else begin
+      open_host_next = {(2 + `TJW_VHOST_W) {1'b0}};
+    end
+
+    started_next = |(last_request_reg & has_item_reg) || (last_request_reg[0] && started);
+    open_effective_next = {(`TJW_VHOST_W + 1) {1'b0}};
+    for (request6 = 0; request6 < REQS; request6 = request6 + 1) begin
+      open_effective_next = open_effective_next |
+          ({(`TJW_VHOST_W + 1) {last_request_reg[request6] && started_next}} &
+           request_effective[request6]);
+    end
+  end
+
+  wire [VSTATE_W-1:0] vh_next = {
+    open_host_next, open_effective_next, started_next, bound, flow_vhost_next
+  };
 
   always @(posedge clk) begin
     if (advance && stage_valid[6]) begin
-      pair_flow_reg <= flow6;
+      vh_work_reg <= vh_next;
     end
   end
 
+  // Markers leave with the vhost used and the Host result so far
+  reg [MARK_W-1:0] out_mark;
+  reg [`TJW_VHOST_W:0] mark_effective;
+  reg [2+`TJW_VHOST_W-1:0] mark_host;
+
+  integer mark6;
+  always @(*) begin
+    out_mark = beat6[MARK_LO+:MARK_W];
+    for (mark6 = 0; mark6 < MARKERS; mark6 = mark6 + 1) begin
+      mark_effective = {(`TJW_VHOST_W + 1) {1'b0}};
+      for (request6 = 0; request6 < REQS; request6 = request6 + 1) begin
+        mark_effective = mark_effective |
+            ({(`TJW_VHOST_W + 1) {mark_request_reg[mark6][request6]}} &
+             request_effective[request6]);
+      end
+      if (mark_request_reg[mark6][0] && seen) begin
+        mark_host = open_host;
+      end else if (key_before_reg[0][mark6]) begin
+        mark_host = key_host[0];
+      end else if (key_before_reg[1][mark6]) begin
+        mark_host = key_host[1];
+      end else begin
+        mark_host = {(2 + `TJW_VHOST_W) {1'b0}};
+      end
+      out_mark[mark6*`TJW_MK_W+`TJW_MK_VH_LSB+:`TJW_VH_W] = {
+        mark_host, mark_effective[`TJW_VHOST_W-1:0]
+      };
+      out_mark[mark6*`TJW_MK_W+`TJW_MK_VHOST_ABSENT] = mark_effective[`TJW_VHOST_W];
+      out_mark[mark6*`TJW_MK_W+`TJW_MK_VHOST_MISMATCH] = mark_host[0] &&
+          mark_host[2+:`TJW_VHOST_W] != mark_effective[`TJW_VHOST_W-1:0];
+    end
+  end
+
+  // Vhost of every slot
+  reg [`TJW_VHOST_W-1:0] slot_vhost[0:ENDS-1];
+
+  integer slot6;
+  always @(*) begin
+    for (slot6 = 0; slot6 < ENDS; slot6 = slot6 + 1) begin
+      slot_vhost[slot6] = {`TJW_VHOST_W{1'b0}};
+      for (request6 = 0; request6 < REQS; request6 = request6 + 1) begin
+        slot_vhost[slot6] = slot_vhost[slot6] |
+            ({`TJW_VHOST_W{slot_request_reg[slot6][request6]}} &
+             request_effective[request6][`TJW_VHOST_W-1:0]);
+      end
+    end
+  end
   // Length bytes, final xor and indices
   wire [ENDS-1:0] out_slot_valid;
   wire [ENDS*TR_W-1:0] out_slot;
@@ -562,6 +1018,7 @@ module tjw_hash #(
       wire no_dict = token_end[`TJW_TE_NO_DICT];
       wire keep = token_end[`TJW_TE_KEEP];
       wire bigram = token_end[`TJW_TE_BIGRAM];
+      wire key_only = token_end[`TJW_TE_KEY] && !bigram && !keep;
       wire [CARRY_W-1:0] low_byte;
       // Only the index bits of h1 and h2 are used
       /* verilator lint_off UNUSEDSIGNAL */
@@ -613,8 +1070,10 @@ module tjw_hash #(
       wire [DICT_ADDR_WIDTH-1:0] index1 = h1 + h2;
       wire [DICT_ADDR_WIDTH-1:0] index2 = h1 + {h2[DICT_ADDR_WIDTH-2:0], 1'b0};
 
-      assign out_slot[slot*TR_W+:TR_W] = {bigram, no_dict, image, index2, index1, index0};
-      assign out_slot_valid[slot] = beat6[END_VALID_LO+slot] && keep;
+      assign out_slot[slot*TR_W+:TR_W] = {
+        key_only, slot_vhost[slot], bigram, no_dict, image, index2, index1, index0
+      };
+      assign out_slot_valid[slot] = beat6[END_VALID_LO+slot] && (keep || key_only);
     end
   endgenerate
 
@@ -625,7 +1084,7 @@ module tjw_hash #(
     beat6[LAST_BIT],
     beat6[FIRST_BIT],
     beat6[FLOW_LO+:FLOW_ID_WIDTH],
-    beat6[MARK_LO+:MARK_W],
+    out_mark,
     beat6[MARK_VALID_LO+:`TJW_MARKERS],
     out_slot,
     out_slot_valid

@@ -1,4 +1,4 @@
-// Assertions on the hash engine's handshakes, input buffer, slice use and bigram slots
+// Assertions on the hash engine's handshakes, input buffer, slice use, bigram slots and vhosts
 
 `include "tjw_defs.vh"
 
@@ -16,6 +16,7 @@ module tjw_hash_checker #(
     input logic [                 `TJW_TOKEN_ENDS*`TJW_TE_W-1:0] s_tok_end,
     input logic [                             FLOW_ID_WIDTH-1:0] s_tok_flow,
     input logic                                                  s_tok_first,
+    input logic                                                  s_tok_init,
     input logic [                              `TJW_MARKERS-1:0] s_tok_mark_valid,
     input logic [                    `TJW_MARKERS*`TJW_MK_W-1:0] s_tok_mark,
     input logic                                                  m_rec_valid,
@@ -34,7 +35,19 @@ module tjw_hash_checker #(
     input logic                                                  lookup_ready,
     input logic                                                  pair_store_pending_reg,
     input logic                                                  pair_lookup_valid,
-    input logic                                                  pair_lookup_ready
+    input logic                                                  pair_lookup_ready,
+    input logic [                       2*`TJW_VHOST_MASK_W-1:0] cfg_vhost_mask,
+    input logic                                                  vh_advance,
+    input logic [                             FLOW_ID_WIDTH-1:0] vh_flow,
+    input logic                                                  vh_first,
+    input logic                                                  vh_init,
+    input logic [                                `TJW_VHOST_W-1:0] vh_binding,
+    input logic                                                  vh_binding_bound,
+    input logic [                              `TJW_MARKERS-1:0] vh_mark_valid,
+    input logic [                    `TJW_MARKERS*`TJW_MK_W-1:0] vh_mark,
+    input logic [                                `TJW_VHOST_W-1:0] vh_flow_start,
+    input logic                                                  vh_bound_start,
+    input logic [                                `TJW_VHOST_W-1:0] vh_flow_next
 );
 
   wire [`TJW_BEAT_BYTES:0] keep_plus_one = {1'b0, s_tok_keep} + 1'b1;
@@ -167,10 +180,11 @@ module tjw_hash_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) m_rec_valid && m_rec_ready |-> out_order)
   else $error("bigram record not right after a token record of its segment");
 
-  // Markers leave whole and in the order they came, check markers included.
-  // Nothing in the engine reads a marker, so every bit is compared.
+  // Markers leave in the order they came, check markers included, with
+  // every bit but the vhost fields unchanged
   localparam MARKERS = `TJW_MARKERS;
   localparam MK_W = `TJW_MK_W;
+  localparam [MK_W-1:0] MK_KEPT = (MK_W'(1) << `TJW_MK_VH_LSB) - 1'b1;
 
   logic [MK_W-1:0] marks_queue[$];
   logic marks_match;
@@ -184,7 +198,7 @@ module tjw_hash_checker #(
     for (int m = 0; m < MARKERS; m++) begin
       if (m_rec_valid && m_rec_ready && m_rec_mark_valid[m]) begin
         if (read >= marks_queue.size()) marks_match = 1'b0;
-        else if (marks_queue[read] != m_rec_mark[m*MK_W+:MK_W]) marks_match = 1'b0;
+        else if (((marks_queue[read] ^ m_rec_mark[m*MK_W+:MK_W]) & MK_KEPT) != '0) marks_match = 1'b0;
         if (m_rec_mark[m*MK_W+`TJW_MK_CHECK]) check_out = 1'b1;
         read++;
       end
@@ -215,6 +229,142 @@ module tjw_hash_checker #(
   c_check_marker_passes :
   cover property (@(posedge clk) disable iff (!rst_n) check_out && marks_match);
 
+
+  // Every lookup slot, key-only slots included, carries vhost 0 or one in
+  // its image's mask. NO_DICT requests keep the flow's vhost unmasked.
+  localparam TR_NO_DICT = `TJW_TR_NO_DICT(DICT_ADDR_WIDTH);
+  localparam TR_IMAGE = `TJW_TR_IMAGE(DICT_ADDR_WIDTH);
+  localparam TR_VHOST = `TJW_TR_VHOST_LSB(DICT_ADDR_WIDTH);
+  localparam TR_NULL = `TJW_TR_NULL(DICT_ADDR_WIDTH);
+
+  logic slots_in_mask;
+
+  always_comb begin
+    slots_in_mask = 1'b1;
+    for (int k = 0; k < ENDS; k++) begin
+      logic [`TJW_VHOST_W-1:0] vhost;
+      logic image;
+      vhost = m_rec_slot[k*TR_W+TR_VHOST+:`TJW_VHOST_W];
+      image = m_rec_slot[k*TR_W+TR_IMAGE];
+      if (m_rec_slot_valid[k] && !m_rec_slot[k*TR_W+TR_NO_DICT] && vhost != '0 &&
+          !cfg_vhost_mask[{image, vhost}])
+        slots_in_mask = 1'b0;
+    end
+  end
+
+  a_slot_vhost_in_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rec_valid && m_rec_ready |-> slots_in_mask)
+  else $error("lookup slot with a vhost outside its image's mask");
+
+  // One key per request, and two at most per beat. Slots and markers are
+  // walked in stream order, a marker at position p ahead of slot p.
+  logic key_taken[2**FLOW_ID_WIDTH];
+  logic keys_ok;
+  logic key_taken_next;
+  int keys_in_beat;
+
+  always_comb begin
+    keys_ok = 1'b1;
+    keys_in_beat = 0;
+    key_taken_next = s_tok_init && s_tok_first ? 1'b0 : key_taken[s_tok_flow];
+    for (int p = 0; p <= ENDS; p++) begin
+      for (int m = 0; m < MARKERS; m++) begin
+        if (s_tok_mark_valid[m] && s_tok_mark[m*MK_W+:`TJW_POS_W] == p &&
+            !s_tok_mark[m*MK_W+`TJW_MK_CHECK])
+          key_taken_next = 1'b0;
+      end
+      if (p < ENDS && s_tok_end_valid[p] && s_tok_end[p*TE_W+`TJW_TE_KEY] &&
+          !s_tok_end[p*TE_W+`TJW_TE_BIGRAM]) begin
+        if (key_taken_next) keys_ok = 1'b0;
+        key_taken_next = 1'b1;
+        keys_in_beat++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int f = 0; f < 2 ** FLOW_ID_WIDTH; f++) key_taken[f] <= 1'b0;
+    end else if (s_tok_valid && s_tok_ready) begin
+      key_taken[s_tok_flow] <= key_taken_next;
+    end
+  end
+
+  a_one_key_per_request :
+  assert property (@(posedge clk) disable iff (!rst_n) s_tok_valid && s_tok_ready |-> keys_ok)
+  else $error("second key slot in one request");
+
+  a_two_keys_per_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_tok_valid && s_tok_ready |-> keys_in_beat <= 2)
+  else $error("more than two key slots in one beat");
+
+  // A key-only slot (KEY without KEEP) leaves as a null record in its slot,
+  // and no other slot is null
+  logic [ENDS-1:0] null_queue[$];
+  logic [ENDS-1:0] key_only_in;
+  logic [ENDS-1:0] null_out;
+
+  always_comb begin
+    for (int k = 0; k < ENDS; k++) begin
+      key_only_in[k] = s_tok_end_valid[k] && s_tok_end[k*TE_W+`TJW_TE_KEY] &&
+          !s_tok_end[k*TE_W+`TJW_TE_KEEP] && !s_tok_end[k*TE_W+`TJW_TE_BIGRAM];
+      null_out[k] = m_rec_slot_valid[k] && m_rec_slot[k*TR_W+TR_NULL];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      null_queue.delete();
+    end else begin
+      if (m_rec_valid && m_rec_ready && null_queue.size() != 0) void'(null_queue.pop_front());
+      if (s_tok_valid && s_tok_ready) null_queue.push_back(key_only_in);
+    end
+  end
+
+  a_key_only_null :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rec_valid && m_rec_ready |-> null_queue.size() != 0 &&
+          null_out == null_queue[0] && (m_rec_slot_valid & null_queue[0]) == null_queue[0])
+  else $error("key-only slot not a null record, or a null record from another slot");
+
+  // The flow's vhost is the binding at ctx_init, then changes only at a
+  // request end marker. A shadow copy per flow checks the slice's return.
+  logic [`TJW_VHOST_W-1:0] shadow_vhost[2**FLOW_ID_WIDTH];
+  logic shadow_bound[2**FLOW_ID_WIDTH];
+  logic vh_ends;
+
+  always_comb begin
+    vh_ends = 1'b0;
+    for (int m = 0; m < MARKERS; m++) begin
+      if (vh_mark_valid[m] && !vh_mark[m*MK_W+`TJW_MK_CHECK]) vh_ends = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (vh_advance) begin
+      shadow_vhost[vh_flow] <= vh_flow_next;
+      shadow_bound[vh_flow] <= vh_bound_start;
+    end
+  end
+
+  a_vhost_at_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vh_advance && vh_first && vh_init |->
+          vh_flow_start == vh_binding && vh_bound_start == vh_binding_bound)
+  else $error("flow vhost not the binding at ctx_init");
+
+  a_vhost_carried :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vh_advance && !(vh_first && vh_init) |->
+          vh_flow_start == shadow_vhost[vh_flow] && vh_bound_start == shadow_bound[vh_flow])
+  else $error("flow vhost changed outside a request end");
+
+  a_vhost_learned_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vh_advance && !vh_ends |-> vh_flow_next == vh_flow_start)
+  else $error("flow vhost changed in a beat without a request end");
+
 endmodule
 
 bind tjw_hash tjw_hash_checker #(
@@ -231,6 +381,7 @@ bind tjw_hash tjw_hash_checker #(
     .s_tok_end             (s_tok_end),
     .s_tok_flow            (s_tok_flow),
     .s_tok_first           (s_tok_first),
+    .s_tok_init            (s_tok_init),
     .s_tok_mark_valid      (s_tok_mark_valid),
     .s_tok_mark            (s_tok_mark),
     .m_rec_valid           (m_rec_valid),
@@ -243,11 +394,23 @@ bind tjw_hash tjw_hash_checker #(
     .m_rec_mark            (m_rec_mark),
     .head_valid_reg        (head_valid_reg),
     .spare_valid_reg       (spare_valid_reg),
-    .store_pending_reg     (store_pending_reg),
+    .store_pending_reg     (store_pending_reg[0]),
     .advance               (advance),
     .lookup_valid          (lookup_valid),
     .lookup_ready          (lookup_ready),
-    .pair_store_pending_reg(pair_store_pending_reg),
+    .pair_store_pending_reg(store_pending_reg[1]),
     .pair_lookup_valid     (pair_lookup_valid),
-    .pair_lookup_ready     (pair_lookup_ready)
+    .pair_lookup_ready     (pair_lookup_ready),
+    .cfg_vhost_mask        (cfg_vhost_mask),
+    .vh_advance            (advance && stage_valid[6]),
+    .vh_flow               (beat6[FLOW_LO+:FLOW_ID_WIDTH]),
+    .vh_first              (beat6[FIRST_BIT]),
+    .vh_init               (beat6[INIT_BIT]),
+    .vh_binding            (beat6[VHOST_LO+:`TJW_VHOST_W]),
+    .vh_binding_bound      (beat6[BOUND_BIT]),
+    .vh_mark_valid         (beat6[MARK_VALID_LO+:`TJW_MARKERS]),
+    .vh_mark               (beat6[MARK_LO+:`TJW_MARKERS*`TJW_MK_W]),
+    .vh_flow_start         (vh_start[VS_FLOW+:`TJW_VHOST_W]),
+    .vh_bound_start        (vh_start[VS_BOUND]),
+    .vh_flow_next          (vh_next[VS_FLOW+:`TJW_VHOST_W])
 );
