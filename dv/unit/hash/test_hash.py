@@ -9,12 +9,19 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 BEAT_BYTES = 32
+INPUTS = ("data", "keep", "member", "start", "end_valid", "end", "mark_valid", "mark", "flow",
+          "first", "last", "init", "close", "vhost", "bound")
 TOKEN_ENDS = 16
 MARKERS = 4
-TE_W = 26
-MK_W = 34
+TE_W = 27
+MK_W = 47
 CHECK = 1 << 33
 MAX_LEN = 65535
+KEY = 1 << 26
+MK_IMAGE = 22
+MK_NO_DICT = 23 + 8
+MK_VH = 35
+ALIASES = 32
 
 
 def parameter(dut, name, default):
@@ -41,23 +48,14 @@ def pair_hashes(first, second):
     return h1, h2
 
 
-def record(hashes, image, no_dict, bigram, address_width):
+def record(hashes, image, no_dict, bigram, address_width, vhost=0, null=0):
     h1, h2 = hashes
     mask = (1 << address_width) - 1
     indices = [((h1 + i * h2) % (1 << 32)) & mask for i in range(3)]
     return (indices[0] | indices[1] << address_width | indices[2] << 2 * address_width
             | image << 3 * address_width | no_dict << (3 * address_width + 1)
-            | bigram << (3 * address_width + 2))
-
-
-def expected_record(token, address_width):
-    return record(token_hashes(token), token["image"], token["no_dict"], 0, address_width)
-
-
-def expected_pair(tokens, second, address_width):
-    token = tokens[second]
-    return record(pair_hashes(tokens[token["pair"]["first"]], token), token["image"],
-                  token["no_dict"], 1, address_width)
+            | bigram << (3 * address_width + 2) | vhost << (3 * address_width + 3)
+            | null << (3 * address_width + 7))
 
 
 def token_lengths(rng, count, long_tokens):
@@ -175,9 +173,12 @@ def segments_of(rng, beats, max_beats):
 
 
 def build_traffic(rng, flows, tokens_per_flow, long_tokens=(), max_beats=6, empty_rate=0.03,
-                  short_tokens=False, check_rate=0.0, pair_rate=0.0):
-    """Segments of several flows interleaved at segment boundaries, some ending in a check."""
+                  short_tokens=False, check_rate=0.0, pair_rate=0.0, bound_rate=0.0):
+    """Segments of several flows interleaved at segment boundaries, some ending in a check.
+    A flow starts bound to a random vhost at bound_rate, else unbound at vhost 0."""
     pending = {}
+    binding = {flow: (rng.randrange(16), True) if rng.random() < bound_rate else (0, False)
+               for flow in flows}
     flow_tokens = {}
     for flow in flows:
         if short_tokens:
@@ -203,51 +204,47 @@ def build_traffic(rng, flows, tokens_per_flow, long_tokens=(), max_beats=6, empt
             beat["init"] = number == 0 and flow not in started
             beat["close"] = beat["last"] and final
             beat["check"] = beat["last"] and not beat["close"] and rng.random() < check_rate
+            beat["vhost"], beat["bound"] = binding[flow]
             order.append(beat)
         started.add(flow)
     return order, flow_tokens
 
 
-def encode_beat(rng, beat, tokens, address_width):
+def encode_beat(rng, beat, tokens, address_width, keys=None):
+    """Beat inputs, with key slots marked at keys["rate"]: one per request of the flow,
+    two at most per beat. Expected records and markers are filled in by VhostModel."""
     data = keep = member = start = 0
     for lane, (value, is_member, is_start, _) in enumerate(beat["bytes"]):
         data |= value << (8 * lane)
         keep |= 1 << lane
         member |= int(is_member) << lane
         start |= int(is_start) << lane
-    end_valid = end = 0
-    expected_valid = 0
-    expected = {}
-    for slot, (t, position, bigram) in enumerate(beat["slots"]):
+    slots = []
+    for t, position, bigram in beat["slots"]:
         token = tokens[t]
-        if bigram:
-            length = 0
-            kept = token["pair"]["keep"]
-        else:
-            length = min(len(token["bytes"]), MAX_LEN)
-            kept = token["keep"]
-        entry = (position | length << 6 | int(kept) << 22 | token["image"] << 23
-                 | token["no_dict"] << 24 | int(bigram) << 25)
-        end |= entry << (slot * TE_W)
-        end_valid |= 1 << slot
-        if kept:
-            expected_valid |= 1 << slot
-            if bigram:
-                expected[slot] = expected_pair(tokens, t, address_width)
-            else:
-                expected[slot] = expected_record(token, address_width)
+        kept = token["pair"]["keep"] if bigram else token["keep"]
+        slots.append({"token": t, "position": position, "bigram": bigram, "kept": kept,
+                      "image": token["image"], "no_dict": token["no_dict"], "key": False})
     mark_count = rng.choice([0, 0, 0, 1, 2, MARKERS])
     if beat.get("check"):
         mark_count = min(mark_count, MARKERS - 1)
-    positions = sorted(rng.randint(0, len(beat["slots"])) for _ in range(mark_count))
+    positions = sorted(rng.randint(0, len(slots)) for _ in range(mark_count))
     # No marker between a token slot and its bigram slot
-    positions = [p + 1 if p < len(beat["slots"]) and beat["slots"][p][2] else p
-                 for p in positions]
+    positions = [p + 1 if p < len(slots) and slots[p]["bigram"] else p for p in positions]
     words = [rng.getrandbits(MK_W) & ~0x3F | position for position in positions]
     if beat.get("check"):
         # A check after every listed end of the segment's last beat
-        words.append(CHECK | rng.getrandbits(23) << 6 | len(beat["slots"]))
+        words.append(CHECK | rng.getrandbits(MK_W) & ~(CHECK | 0x3F) | len(slots))
         mark_count += 1
+    if keys is not None:
+        mark_keys(rng, beat, slots, words, keys)
+    end_valid = end = 0
+    for slot, entry in enumerate(slots):
+        length = 0 if entry["bigram"] else min(len(tokens[entry["token"]]["bytes"]), MAX_LEN)
+        word = (entry["position"] | length << 6 | int(entry["kept"]) << 22 | entry["image"] << 23
+                | entry["no_dict"] << 24 | int(entry["bigram"]) << 25 | int(entry["key"]) << 26)
+        end |= word << (slot * TE_W)
+        end_valid |= 1 << slot
     mark_valid = (1 << mark_count) - 1
     mark = 0
     for number, word in enumerate(words):
@@ -257,8 +254,163 @@ def encode_beat(rng, beat, tokens, address_width):
         "end_valid": end_valid, "end": end, "mark_valid": mark_valid, "mark": mark,
         "flow": beat["flow"], "first": int(beat["first"]), "last": int(beat["last"]),
         "init": int(beat["init"]), "close": int(beat["close"]),
-        "expected_valid": expected_valid, "expected": expected,
+        "vhost": beat.get("vhost", 0) if beat["init"] else 0,
+        "bound": int(beat.get("bound", False)) if beat["init"] else 0,
+        "slots": slots, "words": words,
     }
+
+
+def stream_order(slots, words):
+    """Slots and markers in stream order: a marker at position p comes before slot p."""
+    items = []
+    pending = list(enumerate(words))
+    for position in range(len(slots) + 1):
+        while pending and pending[0][1] & 0x3F == position:
+            items.append(("mark", pending.pop(0)[0]))
+        if position < len(slots):
+            items.append(("slot", position))
+    assert not pending, "marker past the last slot"
+    return items
+
+
+def mark_keys(rng, beat, slots, words, keys):
+    """Gives every slot and marker its request's image and no-dictionary bit, drawn at the
+    request's first item, and marks non-bigram slots KEY, at most one per request and two
+    per beat."""
+    flow = beat["flow"]
+    if beat["first"] and beat["init"]:
+        keys["taken"][flow] = False
+        keys["request"][flow] = None
+    in_beat = 0
+    for kind, index in stream_order(slots, words):
+        if keys["request"].get(flow) is None:
+            keys["request"][flow] = (rng.randrange(2), int(rng.random() < 0.1))
+        image, no_dict = keys["request"][flow]
+        if kind == "mark":
+            words[index] = (words[index] & ~(1 << MK_IMAGE | 1 << MK_NO_DICT)
+                            | image << MK_IMAGE | no_dict << MK_NO_DICT)
+            if not words[index] & CHECK:
+                keys["taken"][flow] = False
+                keys["request"][flow] = None
+            continue
+        slot = slots[index]
+        slot.update(image=image, no_dict=no_dict)
+        if (not slot["bigram"] and not keys["taken"].get(flow, False) and in_beat < 2
+                and rng.random() < keys["rate"]):
+            slot["key"] = True
+            keys["taken"][flow] = True
+            in_beat += 1
+
+
+class VhostModel:
+    """Per-flow vhost state of the hash engine, as the specification gives it."""
+
+    def __init__(self, enable=0, aliases=None, masks=(1, 1)):
+        self.enable = enable
+        self.aliases = aliases or [(0, 0, 0)] * ALIASES
+        self.masks = [mask | 1 for mask in masks]
+        self.flows = {}
+        self.stats = dict.fromkeys((
+            "match", "miss", "lowest", "learned_same_beat", "bound_kept", "absent",
+            "no_dict_unmasked", "enable_clear", "check_seen", "check_unseen", "key_only",
+            "kept_key", "bigram_vhost", "named_vhost"), 0)
+
+    def lookup(self, h1):
+        hits = [(vhost, number) for number, (key, valid, vhost) in enumerate(self.aliases)
+                if valid and key == h1]
+        if len(hits) > 1:
+            self.stats["lowest"] += 1
+        return (1, hits[0][0]) if hits else (0, 0)
+
+    def start(self, state, image, no_dict):
+        v = state["flow"] if self.enable else 0
+        present = no_dict or self.masks[image] >> v & 1
+        state.update(started=True, used=v if present else 0, absent=int(not present and v != 0))
+        self.stats["absent"] += state["absent"]
+        self.stats["no_dict_unmasked"] += int(bool(no_dict and v and not self.masks[image] >> v & 1))
+        self.stats["enable_clear"] += int(not self.enable and state["flow"] != 0)
+
+    def beat(self, encoded, tokens, address_width):
+        flow = encoded["flow"]
+        if encoded["first"] and encoded["init"]:
+            self.flows[flow] = {"flow": encoded["vhost"],
+                                "bound": encoded["bound"], "started": False, "used": 0,
+                                "absent": 0, "seen": 0, "match": 0, "named": 0}
+        state = self.flows[flow]
+        state["taught_here"] = False
+        key_here = False
+        slots, words = encoded["slots"], encoded["words"]
+        expected_valid = 0
+        expected = {}
+        nulls = {}
+        marks = []
+        for kind, index in stream_order(slots, words):
+            if kind == "mark":
+                word = words[index]
+                if not state["started"]:
+                    self.start(state, word >> MK_IMAGE & 1, word >> MK_NO_DICT & 1)
+                vh = (state["used"] | state["seen"] << 4 | state["match"] << 5
+                      | state["named"] << 6)
+                mismatch = int(bool(state["seen"] and state["named"] != state["used"]))
+                marks.append(word & ((1 << MK_VH) - 1) | vh << MK_VH | state["absent"] << 45
+                             | mismatch << 46)
+                if word & CHECK:
+                    self.stats["check_seen" if state["seen"] else "check_unseen"] += 1
+                    continue
+                if state["seen"] and state["bound"] and state["named"] != state["flow"]:
+                    self.stats["bound_kept"] += 1
+                if state["seen"] and not state["bound"]:
+                    state["flow"] = state["named"]
+                    state["taught_here"] = key_here
+                state.update(started=False, used=0, absent=0, seen=0, match=0, named=0)
+                key_here = False
+                continue
+            slot = slots[index]
+            token = tokens[slot["token"]]
+            if not state["started"]:
+                self.stats["learned_same_beat"] += int(state["taught_here"])
+                self.start(state, slot["image"], slot["no_dict"])
+            if slot["key"] and not state["seen"]:
+                match, named = self.lookup(token_hashes(token)[0])
+                state.update(seen=1, match=match, named=named)
+                self.stats["match" if match else "miss"] += 1
+                self.stats["named_vhost"] += int(named != 0)
+                key_here = True
+            if slot["kept"]:
+                expected_valid |= 1 << index
+                if slot["bigram"]:
+                    hashes = pair_hashes(tokens[token["pair"]["first"]], token)
+                    self.stats["bigram_vhost"] += int(state["used"] != 0)
+                else:
+                    hashes = token_hashes(token)
+                    self.stats["kept_key"] += int(slot["key"])
+                expected[index] = record(hashes, slot["image"], slot["no_dict"],
+                                         int(slot["bigram"]), address_width, state["used"])
+            elif slot["key"]:
+                expected_valid |= 1 << index
+                nulls[index] = record((0, 0), slot["image"], slot["no_dict"], 0,
+                                      address_width, state["used"], 1)
+                self.stats["key_only"] += 1
+        encoded.update(expected_valid=expected_valid, expected=expected, nulls=nulls,
+                       expected_marks=marks)
+
+
+def alias_table(rng, keys, match_rate=0.7):
+    """Entries for a share of the key hashes, some twice with another vhost further up,
+    some behind an invalid entry, the rest random."""
+    entries = [(rng.getrandbits(32), int(rng.random() < 0.5), rng.randrange(16))
+               for _ in range(ALIASES)]
+    free = list(range(ALIASES))
+    rng.shuffle(free)
+    for key in sorted(keys):
+        if len(free) < 3 or rng.random() >= match_rate:
+            continue
+        first = free.pop()
+        entries[first] = (key, 1, rng.randrange(16))
+        if rng.random() < 0.3:
+            other = free.pop()
+            entries[other] = (key, int(rng.random() < 0.8), rng.randrange(16))
+    return entries
 
 
 class HashBench:
@@ -267,7 +419,8 @@ class HashBench:
         self.rng = random.Random(seed)
         self.address_width = parameter(dut, "DICT_ADDR_WIDTH", 11)
         self.flow_width = parameter(dut, "FLOW_ID_WIDTH", 12)
-        self.tr_w = 3 * self.address_width + 3
+        self.tr_w = 3 * self.address_width + 8
+        self.model = VhostModel()
         self.expected = []
         self.seen = 0
         self.errors = []
@@ -281,9 +434,22 @@ class HashBench:
     def idle_inputs(self):
         dut = self.dut
         dut.s_tok_valid.value = 0
-        for name in ("data", "keep", "member", "start", "end_valid", "end", "mark_valid",
-                     "mark", "flow", "first", "last", "init", "close"):
+        for name in INPUTS:
             getattr(dut, "s_tok_" + name).value = 0
+        self.configure(self.model)
+
+    def configure(self, model):
+        dut = self.dut
+        dut.cfg_vhost_enable.value = model.enable
+        key = valid = vhost = 0
+        for number, (entry_key, entry_valid, entry_vhost) in enumerate(model.aliases):
+            key |= entry_key << (32 * number)
+            valid |= entry_valid << number
+            vhost |= entry_vhost << (4 * number)
+        dut.cfg_alias_key.value = key
+        dut.cfg_alias_valid.value = valid
+        dut.cfg_alias_vhost.value = vhost
+        dut.cfg_vhost_mask.value = model.masks[0] | model.masks[1] << 16
 
     async def reset(self, cycles=4):
         self.dut.rst_n.value = 0
@@ -299,8 +465,7 @@ class HashBench:
         for beat in encoded:
             while True:
                 if self.rng.random() < valid_rate:
-                    for name in ("data", "keep", "member", "start", "end_valid", "end",
-                                 "mark_valid", "mark", "flow", "first", "last", "init", "close"):
+                    for name in INPUTS:
                         getattr(dut, "s_tok_" + name).value = beat[name]
                     dut.s_tok_valid.value = 1
                     taken = int(dut.s_tok_ready.value) == 1
@@ -338,12 +503,11 @@ class HashBench:
         for name, value in fields.items():
             if value != beat[name]:
                 self.errors.append(f"beat {number}: {name} {value} expected {beat[name]}")
-        mask = 0
-        for marker in range(MARKERS):
-            if beat["mark_valid"] >> marker & 1:
-                mask |= ((1 << MK_W) - 1) << (marker * MK_W)
-        if int(dut.m_rec_mark.value) & mask != beat["mark"] & mask:
-            self.errors.append(f"beat {number}: markers differ")
+        marks = int(dut.m_rec_mark.value)
+        for marker, word in enumerate(beat["expected_marks"]):
+            seen = marks >> (marker * MK_W) & ((1 << MK_W) - 1)
+            if seen != word:
+                self.errors.append(f"beat {number} marker {marker}: {seen:#x} expected {word:#x}")
         if slot_valid != beat["expected_valid"]:
             self.errors.append(f"beat {number}: slot_valid {slot_valid:#x} expected "
                                f"{beat['expected_valid']:#x}")
@@ -351,10 +515,32 @@ class HashBench:
             seen = slots >> (slot * self.tr_w) & ((1 << self.tr_w) - 1)
             if seen != record:
                 self.errors.append(f"beat {number} slot {slot}: record {seen:#x} expected {record:#x}")
+        # A null record's indices are not read
+        indices = (1 << 3 * self.address_width) - 1
+        for slot, record in beat["nulls"].items():
+            seen = slots >> (slot * self.tr_w) & ((1 << self.tr_w) - 1)
+            if seen & ~indices != record:
+                self.errors.append(f"beat {number} slot {slot}: null record {seen:#x} expected "
+                                   f"{record:#x}")
 
-    async def run(self, order, tokens, valid_rate=0.8, ready_rate=0.7):
-        encoded = [encode_beat(self.rng, beat, tokens[beat["flow"]], self.address_width)
+    def encode(self, order, tokens, vhost=None):
+        """Encodes the beats, then sets the vhost configuration and fills in the
+        expected records and markers. vhost gives enable, key_rate, match_rate and masks."""
+        vhost = vhost or {}
+        keys = {"taken": {}, "request": {}, "rate": vhost.get("key_rate", 0.0)}
+        encoded = [encode_beat(self.rng, beat, tokens[beat["flow"]], self.address_width, keys)
                    for beat in order]
+        key_hashes = {token_hashes(tokens[beat["flow"]][slot["token"]])[0]
+                      for beat in encoded for slot in beat["slots"] if slot["key"]}
+        aliases = alias_table(self.rng, key_hashes, vhost.get("match_rate", 0.7))
+        self.model = VhostModel(vhost.get("enable", 0), aliases, vhost.get("masks", (1, 1)))
+        self.configure(self.model)
+        for beat in encoded:
+            self.model.beat(beat, tokens[beat["flow"]], self.address_width)
+        return encoded
+
+    async def run(self, order, tokens, valid_rate=0.8, ready_rate=0.7, vhost=None):
+        encoded = self.encode(order, tokens, vhost)
         monitor = cocotb.start_soon(self.monitor(ready_rate))
         await self.drive(encoded, valid_rate)
         for _ in range(200 + len(encoded) * 4):
@@ -438,8 +624,7 @@ async def test_reset_mid_traffic(dut):
     await bench.start()
     flows = flow_ids(bench.rng, bench.flow_width, 2)
     order, tokens = build_traffic(bench.rng, flows, 30)
-    encoded = [encode_beat(bench.rng, beat, tokens[beat["flow"]], bench.address_width)
-               for beat in order]
+    encoded = bench.encode(order, tokens)
     dut.m_rec_ready.value = 0
     driver = cocotb.start_soon(bench.drive(encoded[:20], 1.0))
     for _ in range(8):
@@ -555,3 +740,83 @@ async def test_bigrams_one_flow(dut):
     order, tokens = build_traffic(bench.rng, [0x55], 300, max_beats=2, empty_rate=0.05,
                                   pair_rate=0.7)
     await bench.run(order, tokens, valid_rate=0.95, ready_rate=0.95)
+
+
+def vhost_masks(rng):
+    return rng.getrandbits(16) | 1, rng.getrandbits(16) | 1
+
+
+def assert_cases(stats, names, least=1):
+    for name in names:
+        assert stats[name] >= least, f"only {stats[name]} of case {name}: {stats}"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_vhost_random(dut):
+    """Keys among tokens of 1 to 300 bytes, matched against a table with repeated and
+    invalid entries, bound and unbound flows, masks on both images, checks and backpressure."""
+    bench = HashBench(dut, cocotb.RANDOM_SEED + 11)
+    await bench.start()
+    flows = flow_ids(bench.rng, bench.flow_width, 6)
+    order, tokens = build_traffic(bench.rng, flows, 150, check_rate=0.3, bound_rate=0.4)
+    await bench.run(order, tokens, vhost={"enable": 1, "key_rate": 0.4,
+                                          "masks": vhost_masks(bench.rng)})
+    assert_cases(bench.model.stats, ("match", "miss", "lowest", "bound_kept", "absent",
+                                     "no_dict_unmasked", "check_seen", "check_unseen",
+                                     "key_only", "kept_key", "named_vhost"))
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_vhost_learning_in_beat(dut):
+    """Short tokens and up to four markers a beat, so that a key, its request's end and
+    the next request's first token often share a beat, and that next request must use
+    the vhost the key named."""
+    bench = HashBench(dut, cocotb.RANDOM_SEED + 12)
+    await bench.start()
+    flows = flow_ids(bench.rng, bench.flow_width, 3)
+    order, tokens = build_traffic(bench.rng, flows, 600, max_beats=4, empty_rate=0.02,
+                                  short_tokens=True, check_rate=0.2)
+    await bench.run(order, tokens, ready_rate=0.9,
+                    vhost={"enable": 1, "key_rate": 0.9, "match_rate": 0.9,
+                           "masks": (0xFFFF, bench.rng.getrandbits(16))})
+    assert_cases(bench.model.stats, ("learned_same_beat",), least=20)
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_vhost_back_to_back(dut):
+    """One-beat segments of two flows on one bank at full rate, so that a flow's vhost
+    state often comes from the working registers rather than the slice."""
+    bench = HashBench(dut, cocotb.RANDOM_SEED + 13)
+    await bench.start()
+    order, tokens = build_traffic(bench.rng, [0x030, 0x032], 200, max_beats=1, empty_rate=0.1,
+                                  check_rate=0.3)
+    await bench.run(order, tokens, valid_rate=1.0, ready_rate=1.0,
+                    vhost={"enable": 1, "key_rate": 0.5, "masks": (0xFFFF, 0xFFFF)})
+    assert_cases(bench.model.stats, ("match", "learned_same_beat"))
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_vhost_enable_clear(dut):
+    """With the feature disabled every slot and marker uses vhost 0, while bindings and
+    keys are still taken and the Host result still reported."""
+    bench = HashBench(dut, cocotb.RANDOM_SEED + 14)
+    await bench.start()
+    flows = flow_ids(bench.rng, bench.flow_width, 4)
+    order, tokens = build_traffic(bench.rng, flows, 120, check_rate=0.3, bound_rate=0.5)
+    await bench.run(order, tokens, vhost={"enable": 0, "key_rate": 0.4,
+                                          "masks": vhost_masks(bench.rng)})
+    assert_cases(bench.model.stats, ("enable_clear", "match", "named_vhost"))
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_vhost_bigrams(dut):
+    """Bigram slots carry their request's vhost, and key-only slots between paired tokens
+    neither form nor break a pair."""
+    bench = HashBench(dut, cocotb.RANDOM_SEED + 15)
+    await bench.start()
+    flows = flow_ids(bench.rng, bench.flow_width, 4)
+    order, tokens = build_traffic(bench.rng, flows, 150, check_rate=0.3, pair_rate=0.6,
+                                  bound_rate=0.5)
+    await bench.run(order, tokens, vhost={"enable": 1, "key_rate": 0.4,
+                                          "masks": (0xFFFF, vhost_masks(bench.rng)[1])})
+    assert_cases(bench.model.stats, ("bigram_vhost", "key_only", "learned_same_beat"))
