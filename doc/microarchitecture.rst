@@ -17,7 +17,7 @@ that the group can produce, counted in credits.
 
 All shared widths, codes and record layouts are in ``rtl/tjw_defs.vh``. The
 widths named below (``FW`` for ``FLOW_ID_WIDTH``, ``DAW`` for
-``DICT_ADDR_WIDTH``, ``TR_W`` for ``3 * DAW + 2``) are the top's parameters.
+``DICT_ADDR_WIDTH``, ``TR_W`` for ``3 * DAW + 8``) are the top's parameters.
 
 Units
 -----
@@ -33,10 +33,11 @@ Units
                        repacking into dense beats
 4  ``tjw_tokenizer``   Delimiters, token starts and ends, lengths, minimum length,  26 bits  4
                        section mask, bigram slots
-5  ``tjw_hash``        CRC-32 and CRC-32C per token, three indices per token and    86 bits  6
-                       bigram
+5  ``tjw_hash``        CRC-32 and CRC-32C per token, three indices per token and    103 bits 6
+                       bigram, Host key compare, vhost of every request
 6  ``tjw_lane_sched``  Token queue, lane groups, credits                            none     3
-7  ``tjw_dict_lookup`` Dictionary memories, decoders, AND, level encoders, scrubber none     3
+7  ``tjw_dict_lookup`` Index salts, dictionary memories, decoders, AND, level       none     3
+                       encoders, scrubber
 8  ``tjw_score``       Codebooks, multipliers, adder trees, accumulators, judging   275 bits 5
                        (thresholds, arg-max, early verdicts)
 9  ``tjw_decision``    Verdict FIFO, verdict record, image releases, credits        none     0
@@ -224,10 +225,11 @@ Token beat (tokenizer to hash engine)
     marker, and a marker never separates a token from its bigram slot.
 
 Token records (hash engine to lane scheduler)
-    One output beat per input beat. Slot k is valid when slot k was kept,
-    and holds ``idx0``, ``idx1``, ``idx2`` (DAW bits each, ``idx0`` lowest),
-    image, no-dictionary and the bigram bit (``TJW_TR_*``). Markers are
-    passed unchanged.
+    One output beat per input beat. Slot k is valid when slot k was kept
+    or is key-only, and holds ``idx0``, ``idx1``, ``idx2`` (DAW bits each,
+    ``idx0`` lowest, not yet salted), image, no-dictionary, the bigram bit,
+    the request's vhost and the null bit of a key-only slot (``TJW_TR_*``).
+    Markers leave with the vhost fields filled in (see Virtual hosts).
 
 Lane group (lane scheduler to lookup to scoring)
     No ready. ``lane_valid`` is dense from lane 0 and lanes are in stream
@@ -247,23 +249,27 @@ Lane group (lane scheduler to lookup to scoring)
     segment appears, even with no tokens.
 
 Lookup result (lookup to scoring)
-    The lane group delayed by the lookup latency, and per lane a 44-bit hit
+    The lane group delayed by the lookup latency, and per lane a 45-bit hit
     record: bits 4v+3 (hit) and 4v+2:4v (level) for vector v = 0 to 8,
     then bit 36 + p (``TJW_HIT_CORRECTED``) when partition p's word had a
     corrected error and bit 39 + p (``TJW_HIT_UNCORRECTABLE``) when it was
     uncorrectable, ``TJW_HIT_IMAGE`` in bit 42 and ``TJW_HIT_BIGRAM`` in
-    bit 43, which keeps the lane out of the token count. An uncorrectable word
-    takes part in the AND as zero. A NO_DICT lane is all zero. Scoring sets
-    DICT_ERROR on a request with an uncorrectable bit in any of its lanes,
-    and the corrected bits change nothing in the scores.
+    bit 43, which keeps the lane out of the token count, and
+    ``TJW_HIT_NULL`` in bit 44. An uncorrectable word takes part in the
+    AND as zero. A NO_DICT lane is all zero, and a null lane has bit 44
+    alone. Scoring sets DICT_ERROR on a request with an uncorrectable bit
+    in any of its counted lanes, and the corrected bits change nothing in
+    the scores.
 
 Score records (scoring to decision)
     Up to two per cycle, ``sr_valid`` dense (a register), ``sr0`` before
     ``sr1`` (judged in the same cycle from the scoring unit's record
     registers). Layout ``TJW_SR_*``: flow, request number, eight scores,
     token count, image, flags (framer flags plus ENCODED, DICT_ERROR,
-    SATURATED and EARLY), the winning class, ``SKIP`` (the record sends no
-    verdict) and ``END`` (the record ended its request).
+    SATURATED, EARLY and the three vhost flags), the winning class,
+    ``SKIP`` (the record sends no verdict), ``END`` (the record ended its
+    request) and the marker's vhost report ``TJW_SR_VH`` on top, FW + 318
+    bits in all.
 
 Per-flow context
 ----------------
@@ -406,7 +412,8 @@ register. The normalizer keeps its 9 cycles.
 
 Tokenizer, hash engine and lane scheduler. Only a request-end marker ends
 the open token, so a token open at a check stays in the flow's slice and
-is charged later. The hash engine passes markers unchanged. The lane
+is charged later. The hash engine fills in a check's vhost fields as it
+does a request end's, with the Host result so far. The lane
 scheduler counts a check as one of a group's two marker places and one
 credit. Its credit counter adds the returned count of up to three, and the
 three possible next values (no, one or two markers spent) are formed beside
@@ -531,6 +538,179 @@ because addresses are held while a commit is pending. Counter 43 adds
 Latency. The path stays at 44 cycles. A request end behind a last beat with
 more than 8 lookups moves to a later lane group, which the latency targets
 measure.
+
+Virtual hosts
+-------------
+
+An image holds up to 16 dictionaries, one per virtual host, and every
+request is scored with the dictionary of the vhost that its flow holds when
+the request starts. The dictionary lookup XORs a salt of the lane's vhost
+into each index, so the vhosts of an image share its partitions, and vhost 0
+reads exactly what release 1.4 read. A flow's vhost comes from a binding
+that the ingress holds until the flow's next ``ctx_init``, or is learned
+from the Host header of the flow's previous request. The framer tags the
+Host value bytes HOST, the tokenizer marks each request's first HOST token
+as its key, and the hash engine matches the key against the alias table,
+keeps each flow's vhost state and tags every lookup slot and marker. No
+stage is added and every unit keeps its latency, so the path stays at 44
+cycles.
+
+Hash engine. A flow's vhost state is kept in the second context slice, next
+to the bigram share, because both are complete only in stage 6. It grows
+that slice from 22 to 2 * DAW + 17 bits (39 at full size):
+
+========== ==== ==========================================================
+Field      Bits Meaning
+========== ==== ==========================================================
+flow vhost 4    Vhost that the flow's next request starts from
+bound      1    The flow took a binding at its last ``init`` and learns
+                nothing
+started    1    The open request has had a slot or marker, so its vhost is
+                fixed
+used       4    Vhost used by the open request
+absent     1    The open request is VHOST_ABSENT
+seen       1    The open request has had its key
+match      1    That key matched an alias
+named      4    Vhost that the key named
+========== ==== ==========================================================
+
+On ``init`` the state starts from the binding on the segment's first beat
+(``tok_vhost`` as the flow vhost and ``tok_bound`` as the bound bit) with
+every other field clear. Otherwise it comes from the slice, or from the
+working register when the segment follows one of the same flow, as the
+bigram share does.
+
+A beat can hold the end of one request, whole requests and the start of
+another, and the engine gives each of them its vhost within the beat rather
+than walking the slots. Stage 5 gives every slot and marker a one-hot
+request index. Request r of the beat is the one after its r-th request-end
+marker, so a beat has up to five requests. Markers are placed by slot count,
+so slot k belongs to request r when exactly r end markers have a position of
+at most k. A check marker ends nothing and moves no index. Stage 5 also
+takes each request's image and NO_DICT from its first slot or marker, and
+picks the beat's key slots (``TJW_TE_KEY`` without ``TJW_TE_BIGRAM``) in
+slot order. For each key it notes its request, the markers of that request
+that follow it, the later requests of the beat, and whether its request ends
+in the beat. It also forms the key's whole 32-bit h1 from the slot's CRC-32
+state (with the carry's advance XORed in when the key continues the carried
+token, as for the slot itself), two byte steps for the length and the final
+inversion. A slot's own length steps run in stage 6 and give only the index
+bits, so each key has byte steps of its own in stage 5 and its h1 is in a
+register when stage 6 begins.
+
+Stage 6 compares each key's h1 with the 32 alias keys (valid and equal) and
+picks the lowest hit with a priority mask. The winner's vhost and that
+vhost's bits in both images' masks come out of the same AND-OR pick, so the
+mask test of a learned vhost does not wait for a second select. Then every
+request of the beat gets its vhost:
+
+- Request 0 was open when the beat began. When it has started, it keeps its
+  used vhost, and otherwise it starts from the flow vhost.
+- A later request starts from the vhost named by the last key of the
+  requests before it, or without one, from the vhost that request 0 named
+  in an earlier beat, or else from the flow vhost. On a bound flow every
+  request starts from the flow vhost.
+- A request that starts from vhost v asks for v when ``cfg_vhost_enable``
+  is set and for 0 when it is clear. It uses the vhost it asks for when it
+  is NO_DICT or when its image's mask has that bit, and vhost 0 otherwise.
+  It is VHOST_ABSENT when it falls back from a vhost other than 0.
+
+Every slot takes its request's used vhost into ``TJW_TR_VHOST``, and a
+key-only slot (``KEY`` without ``KEEP``) leaves valid, with ``TJW_TR_NULL``
+set. Every marker takes its request's used vhost and absent bit and the Host
+result so far, which is the state's when request 0 had its key in an earlier
+beat, else that of a key ahead of the marker in its own request, else empty.
+``TJW_MK_VHOST_MISMATCH`` is set when a key was seen and named another vhost
+than the one used. The state written back holds, on an unbound flow, the
+vhost named by the last key of a request that ended in the beat (request 0's
+key from an earlier beat counts when request 0 ended), and the open
+request's started bit, used vhost, absent bit and Host result.
+
+As an example, take the 30-byte beat ``Host: a.io\r\n\r\nGET /v1
+HTTP/1.1`` on an unbound flow whose previous request named vhost 1, with an
+alias entry that names vhost 2 for ``a.io``, an image whose mask has vhosts
+1 and 2, and no bigrams. Slot 0 holds the HDR token ``host`` and slot 1 the
+key ``a.io``, both in request 0. The end marker has position 2, and slots 2
+to 4 (``get``, ``v1`` and ``http``) belong to request 1, while ``1.1``
+stays open into the next beat. Request 0 had started in an earlier beat with
+vhost 1, so its marker leaves with vhost 1, the key's result (seen, match,
+named 2) and VHOST_MISMATCH. Key 0 belongs to request 0, which ends in the
+beat, so request 1 starts from vhost 2 and its three slots carry vhost 2.
+The state written back holds flow vhost 2, and request 1 as started with
+vhost 2 and no key yet.
+
+Stage 5 picks two keys per beat. A request has one key at most, so a
+second key in one beat belongs to a request that starts in the beat. A
+third key is ignored, which leaves its request without a Host result and its
+flow without learning, and the hash engine's checker reports it. Three keys
+fit in a beat only with requests of about ten bytes (``a\nHost:b\n\n``
+three times is 30 bytes).
+
+The state update in stage 6 is a one-cycle loop, like the carry. The
+working register feeds the start select, the flow vhost picks its mask bits,
+and the used vhost of the open request goes back into the register. The
+alias table, the masks and ``cfg_vhost_enable`` enter stage 6 straight from
+the control unit's registers, and a request samples them once, in the beat
+in which it starts.
+
+Lane scheduler. The vhost and the null bit ride in the lane record through
+the flattening, the window and the cut. A null lane takes a lane like any
+slot, so the flattening and the cut still put one slot in one lane. The
+counts of tokens and bigrams ahead of every window place leave null lanes
+out, so ``ev_tokens`` and ``ev_bigrams`` count neither, and the counts are
+still made from flops.
+
+Dictionary lookup. In stage 1, each lane XORs ``salt(vhost, i)`` into
+index i ahead of the address register. The salt is a constant case function
+of the partition and the lane's four vhost bits, which returns the 11-bit
+value of the specification's table, and the lane keeps its low DAW bits. So
+each address bit gains one XOR with a function of four bits. A null lane
+enables no memory read. Its flag is staged beside the read flag, and its hit
+record leaves with ``TJW_HIT_NULL`` alone, so it raises no ECC event.
+
+Scoring. A null lane gives no idf value and no count, so its products are
+zero whatever its class bits say. DICT_ERROR is taken from counted lanes
+only, so a null lane cannot set it either. Each record takes the marker's
+vhost report into ``TJW_SR_VH`` and the marker's three vhost bits into
+flags 11 to 13. The report comes whole with every marker, so the slice keeps
+its 275 bits.
+
+Decision. The verdict takes the record's report into bits 46:37.
+``ev_verdict_vh`` is registered from the leaving verdict beside
+``ev_verdict_flags``, which is now 14 bits wide.
+
+The records grow as follows.
+
+================================== ============ ==============================================
+Record                             Width        New fields
+================================== ============ ==============================================
+Marker (``TJW_MK_*``)              47           34 HOST_DUPLICATE (framer), 44:35 vhost report,
+                                                45 VHOST_ABSENT, 46 VHOST_MISMATCH (hash engine)
+Token record and lane (``TJW_TR``) 3 * DAW + 8  3 DAW + 6 : 3 DAW + 3 vhost, 3 DAW + 7 null
+Hit record (``TJW_HIT_*``)         45           44 null
+Score record (``TJW_SR_*``)        FW + 318     FW + 317 : FW + 308 vhost report, flags 11 to 13
+Verdict                            384          46:37 vhost report, flags 11 to 13
+================================== ============ ==============================================
+
+The vhost report is ``{named, match, seen, used}`` (``TJW_VH_*``, 10 bits)
+in every record that holds it.
+
+New signals between the units:
+
+===================================== ============ ==============================================
+Signal                                From, to     Meaning
+===================================== ============ ==============================================
+``tok_vhost[3:0]``, ``tok_bound``     tok, hash    Binding of an ``init`` segment, on its first
+                                                   beat, and 0 elsewhere
+``cfg_vhost_enable``                  ctrl, hash   ``VHOST_CTRL`` bit 0
+``cfg_alias_key[1023:0]``,            ctrl, hash   Entry n: key in bits 32n+31:32n, valid in bit
+``cfg_alias_valid[31:0]``,                         n, vhost in bits 4n+3:4n
+``cfg_alias_vhost[127:0]``
+``cfg_vhost_mask[31:0]``              ctrl, hash   Vhost mask of image i in bits 16i+15:16i, bit
+                                                   0 of each set
+``ev_verdict_vh[9:0]``                dec, ctrl    Vhost report of the verdict that left, for
+                                                   counters 44 and 45
+===================================== ============ ==============================================
 
 Dictionary ECC and scrubbing
 ----------------------------
@@ -728,11 +908,16 @@ Dictionary partition 2,048 x 80               48        3 x fakeram7_2048x39 eac
 Framer slice         2 banks of 2,048 x 189   1         2 x 5
 Score slice          2 banks of 2,048 x 275   1         2 x 8
 Hash slices          2 banks of 2,048 x 64    1 each    2 x 2 and 2 x 1
-                     and 22
+                     and 39
 Tokenizer slice      2 banks of 2,048 x 26    1         2 x 1
 Normalizer front and 2 banks of 2,048 x 74    1 each    2 x 2 and 2 x 3
 back slices          and 82
 ==================== ======================== ========= =========================
+
+The vhost state fills the hash engine's second slice to the 39 bits of one
+fakeram7_2048x39 at full size. At layout size that slice is 128 words of 35
+bits per bank, 4,480 bits, which is over the wrapper's threshold, so each
+bank now takes one fakeram7_128x64 where release 1.4 had flops.
 
 With ``COPY_PINS`` set, each macro gets its own copy of the gates ahead of
 its address, enable and write-enable pins. The context slices set it, and
