@@ -3,7 +3,9 @@
 // last beat and init marks a fresh flow. A beat that needs an empty beat ahead
 // of it (repair, reopen or expire) waits a cycle in the input buffer. The
 // release sweep walks the open bits one flow per cycle and puts an expire beat
-// between segments for each open flow.
+// between segments for each open flow. Each flow can also hold one pending
+// vhost binding, which the flow's next init segment takes in the order the
+// beats were accepted.
 
 `include "tjw_defs.vh"
 
@@ -32,6 +34,15 @@ module tjw_ingress #(
     output wire                       m_seg_close,
     output wire                       m_seg_abort,
     output wire                       m_seg_expire,
+    output wire [   `TJW_VHOST_W-1:0] m_seg_vhost,
+    output wire                       m_seg_bound,
+
+    // Flow bindings
+    input  wire                     bind_valid,
+    input  wire [FLOW_ID_WIDTH-1:0] bind_flow,
+    input  wire [ `TJW_VHOST_W-1:0] bind_vhost,
+    input  wire                     bind_set,
+    output wire                     bind_done,
 
     // Release sweep
     input  wire release_start,
@@ -42,7 +53,8 @@ module tjw_ingress #(
     output wire                         ev_implicit_open,
     output wire                         ev_repair,
     output wire                         ev_input_stall,
-    output wire                         ev_slow
+    output wire                         ev_slow,
+    output wire                         ev_binding
 );
 
   localparam FLOWS = 1 << FLOW_ID_WIDTH;
@@ -53,7 +65,8 @@ module tjw_ingress #(
   localparam USER_CLOSE = FLOW_ID_WIDTH + 3;
   localparam USER_ABORT = FLOW_ID_WIDTH + 4;
   localparam BEAT_W = `TJW_DATA_W + `TJW_BEAT_BYTES + USER_W;
-  localparam OUT_W = `TJW_DATA_W + `TJW_BEAT_BYTES + FLOW_ID_WIDTH + 6;
+  localparam VHOST_W = `TJW_VHOST_W;
+  localparam OUT_W = `TJW_DATA_W + `TJW_BEAT_BYTES + FLOW_ID_WIDTH + 6 + VHOST_W + 1;
   localparam [FLOW_ID_WIDTH-1:0] LAST_FLOW = FLOWS - 1;
 
   function [`TJW_BYTE_COUNT_W-1:0] popcount;
@@ -79,7 +92,11 @@ module tjw_ingress #(
 
   // Ready is gated with rst_n so that it is low in reset and already high in
   // the first cycle after it.
-  assign s_axis_seg_tready = rst_n && !in1_valid_reg;
+  // It is also low for one cycle after a binding write lost the RAM port to
+  // a read, so that the write cannot wait for ever.
+  reg               bind_wait_reg;
+
+  assign s_axis_seg_tready = rst_n && !in1_valid_reg && !bind_wait_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -118,6 +135,139 @@ module tjw_ingress #(
   wire head_ends_flow = head_last && (head_user[USER_CLOSE] || head_user[USER_ABORT]);
   wire head_abort = head_last && head_user[USER_ABORT];
 
+  // Input segment tracking, to find the beats that can start a segment. A
+  // beat that continues the segment of the beat accepted before it never
+  // starts one, even after a repair, so it needs no binding read.
+  reg in_segment_reg;
+  reg [FLOW_ID_WIDTH-1:0] in_segment_flow_reg;
+
+  wire [FLOW_ID_WIDTH-1:0] in_flow = s_axis_seg_tuser[FLOW_ID_WIDTH-1:0];
+  wire in_can_start = !in_segment_reg || s_axis_seg_tuser[USER_FIRST] ||
+      s_axis_seg_tuser[USER_OPEN] || in_flow != in_segment_flow_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_segment_reg <= 1'b0;
+    end else if (in_push) begin
+      in_segment_reg <= !s_axis_seg_tuser[USER_LAST];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_push) begin
+      in_segment_flow_reg <= in_flow;
+    end
+  end
+
+  // Pending bindings and the binding RAM
+  reg [FLOWS-1:0] pending_reg;
+  reg bind_done_reg;
+
+  wire bind_read = in_push && in_can_start && pending_reg[in_flow];
+  wire bind_request = bind_valid && !bind_done_reg;
+  wire bind_write = bind_request && !(bind_set && bind_read);
+  wire [VHOST_W-1:0] ram_vhost;
+
+  tjw_ram_sp #(
+      .ADDR_WIDTH(FLOW_ID_WIDTH),
+      .DATA_WIDTH(VHOST_W)
+  ) u_bind_ram (
+      .clk  (clk),
+      .en   (bind_read || (bind_write && bind_set)),
+      .we   (!bind_read),
+      .addr (bind_read ? in_flow : bind_flow),
+      .wdata(bind_vhost),
+      .rdata(ram_vhost)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bind_done_reg <= 1'b0;
+      bind_wait_reg <= 1'b0;
+    end else begin
+      bind_done_reg <= bind_write;
+      bind_wait_reg <= bind_request && !bind_write;
+    end
+  end
+
+  assign bind_done = bind_done_reg;
+
+  // Binding snapshot of each buffered beat, taken from the pending bit as
+  // the beat is accepted. Stale marks a beat accepted before a later write to
+  // its flow, whose pending bit then belongs to that write. Link marks an
+  // entry 1 whose snapshot is the one entry 0 holds, so it loses the binding
+  // when entry 0 takes it. The vhost is on the RAM output in the cycle after
+  // the read (fresh) and is kept from then on.
+  reg in0_pend_reg;
+  reg in0_stale_reg;
+  reg in0_fresh_reg;
+  reg [VHOST_W-1:0] in0_vhost_reg;
+  reg in1_pend_reg;
+  reg in1_stale_reg;
+  reg in1_fresh_reg;
+  reg in1_link_reg;
+  reg [VHOST_W-1:0] in1_vhost_reg;
+
+  wire [VHOST_W-1:0] in0_vhost = in0_fresh_reg ? ram_vhost : in0_vhost_reg;
+  wire [VHOST_W-1:0] in1_vhost = in1_fresh_reg ? ram_vhost : in1_vhost_reg;
+  wire [FLOW_ID_WIDTH-1:0] in1_flow = in1_beat_reg[FLOW_ID_WIDTH-1:0];
+  wire head_consumes;
+
+  wire in0_hit = bind_write && bind_flow == in0_beat_reg[FLOW_ID_WIDTH-1:0];
+  wire in1_hit = bind_write && bind_flow == in1_flow;
+  wire new_same = in0_valid_reg && in0_beat_reg[FLOW_ID_WIDTH-1:0] == in_flow && !in0_stale_reg;
+  wire new_pend = bind_read && !(new_same && head_consumes);
+  wire new_stale = bind_write && bind_flow == in_flow;
+  wire new_link = new_same && !in_pop;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in0_fresh_reg <= 1'b0;
+      in1_fresh_reg <= 1'b0;
+    end else begin
+      if (in_pop) begin
+        in0_fresh_reg <= !in1_valid_reg && bind_read;
+        in1_fresh_reg <= 1'b0;
+      end else if (in_push) begin
+        in0_fresh_reg <= !in0_valid_reg && bind_read;
+        in1_fresh_reg <= in0_valid_reg && bind_read;
+      end else begin
+        in0_fresh_reg <= 1'b0;
+        in1_fresh_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_pop) begin
+      if (in1_valid_reg) begin
+        in0_pend_reg  <= in1_pend_reg && !(in1_link_reg && head_consumes);
+        in0_stale_reg <= in1_stale_reg || in1_hit;
+        in0_vhost_reg <= in1_vhost;
+      end else begin
+        in0_pend_reg  <= new_pend;
+        in0_stale_reg <= new_stale;
+        in0_vhost_reg <= in0_vhost;
+      end
+    end else begin
+      if (in_push && !in0_valid_reg) begin
+        in0_pend_reg  <= new_pend;
+        in0_stale_reg <= new_stale;
+      end else begin
+        in0_stale_reg <= in0_stale_reg || in0_hit;
+      end
+      in0_vhost_reg <= in0_vhost;
+    end
+    if (in_push && (in_pop ? in1_valid_reg : in0_valid_reg)) begin
+      in1_pend_reg  <= new_pend;
+      in1_stale_reg <= new_stale;
+      in1_link_reg  <= new_link;
+    end else begin
+      in1_stale_reg <= in1_stale_reg || in1_hit;
+    end
+    in1_vhost_reg <= in1_vhost;
+  end
+
   // Stream and flow state
   reg seg_active_reg;
   reg [FLOW_ID_WIDTH-1:0] seg_flow_reg;
@@ -154,8 +304,23 @@ module tjw_ingress #(
   wire [`TJW_BEAT_BYTES-1:0] out_keep = do_head ? head_keep : {`TJW_BEAT_BYTES{1'b0}};
   wire [`TJW_DATA_W-1:0] out_data = do_head ? head_data : {`TJW_DATA_W{1'b0}};
 
+  wire out_bound = do_head && out_init && in0_pend_reg;
+  wire [VHOST_W-1:0] out_vhost = out_bound ? in0_vhost : {VHOST_W{1'b0}};
+
+  assign head_consumes = head_moves && out_bound;
+
   wire [OUT_W-1:0] out_beat = {
-    out_data, out_keep, out_flow, out_first, out_last, out_init, out_close, out_abort, do_expire
+    out_data,
+    out_keep,
+    out_flow,
+    out_first,
+    out_last,
+    out_init,
+    out_close,
+    out_abort,
+    do_expire,
+    out_vhost,
+    out_bound
   };
   wire [OUT_W-1:0] seg_beat;
   wire seg_valid;
@@ -178,7 +343,22 @@ module tjw_ingress #(
   // reset cycle either.
   assign m_seg_valid = rst_n && seg_valid;
   assign {m_seg_data, m_seg_keep, m_seg_flow, m_seg_first, m_seg_last, m_seg_init, m_seg_close,
-          m_seg_abort, m_seg_expire} = seg_beat;
+          m_seg_abort, m_seg_expire, m_seg_vhost, m_seg_bound} = seg_beat;
+
+  // A binding taken by a stale beat leaves the pending bit to the later
+  // write. A write in the same cycle is applied after the consumption.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_reg <= {FLOWS{1'b0}};
+    end else begin
+      if (head_consumes && !in0_stale_reg) begin
+        pending_reg[head_flow] <= 1'b0;
+      end
+      if (bind_write) begin
+        pending_reg[bind_flow] <= bind_set;
+      end
+    end
+  end
 
   // Segment tracking
   always @(posedge clk) begin
@@ -237,6 +417,7 @@ module tjw_ingress #(
   reg                         ev_repair_reg;
   reg                         ev_input_stall_reg;
   reg                         ev_slow_reg;
+  reg                         ev_binding_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -245,13 +426,15 @@ module tjw_ingress #(
       ev_repair_reg        <= 1'b0;
       ev_input_stall_reg   <= 1'b0;
       ev_slow_reg          <= 1'b0;
+      ev_binding_reg       <= 1'b0;
     end else begin
       ev_bytes_reg <= in_push ? popcount(s_axis_seg_tkeep) : {`TJW_BYTE_COUNT_W{1'b0}};
       ev_implicit_open_reg <= head_moves && head_starts && !head_flow_open && !head_open;
       ev_repair_reg        <= (out_ready && do_repair) ||
                               (head_moves && head_starts && !head_first && !repaired_reg);
       ev_input_stall_reg <= s_axis_seg_tvalid && !s_axis_seg_tready;
-      ev_slow_reg <= inject;
+      ev_slow_reg <= inject || bind_wait_reg;
+      ev_binding_reg <= head_consumes;
     end
   end
 
@@ -260,5 +443,6 @@ module tjw_ingress #(
   assign ev_repair        = ev_repair_reg;
   assign ev_input_stall   = ev_input_stall_reg;
   assign ev_slow          = ev_slow_reg;
+  assign ev_binding       = ev_binding_reg;
 
 endmodule
