@@ -30,6 +30,8 @@ module tjw_normalizer #(
     input  wire                                  s_byte_last,
     input  wire                                  s_byte_init,
     input  wire                                  s_byte_close,
+    input  wire [              `TJW_VHOST_W-1:0] s_byte_vhost,
+    input  wire                                  s_byte_bound,
 
     output wire                                  m_norm_valid,
     input  wire                                  m_norm_ready,
@@ -45,6 +47,8 @@ module tjw_normalizer #(
     output wire                                  m_norm_last,
     output wire                                  m_norm_init,
     output wire                                  m_norm_close,
+    output wire [              `TJW_VHOST_W-1:0] m_norm_vhost,
+    output wire                                  m_norm_bound,
 
     input wire [`TJW_NORM_W-1:0] norm_ctrl,
 
@@ -64,8 +68,9 @@ module tjw_normalizer #(
   localparam HOLD_W = TAIL * 8 + 4 + SEC_W + 3;
   localparam PREFIX_W = (BYTES + 1) * POS_W;
   localparam PRESET = 2;
+  localparam BIND_W = `TJW_VHOST_W + 1;
   localparam SKID_W = `TJW_DATA_W + BYTES * (SEC_W + 3 + TAG_W + 2 * PRESET) + PREFIX_W +
-      MARKERS * (MK_W + 1) + FLOW_ID_WIDTH + 4;
+      MARKERS * (MK_W + 1) + FLOW_ID_WIDTH + 4 + BIND_W;
   localparam PLUS = 8'h2B;
   localparam SPACE = 8'h20;
 
@@ -133,6 +138,7 @@ module tjw_normalizer #(
   wire                     in_first;
   wire                     in_last;
   wire                     in_init;
+  wire [       BIND_W-1:0] in_binding;
   wire                     in_close;
 
   tjw_skid #(
@@ -158,7 +164,9 @@ module tjw_normalizer #(
         s_byte_first,
         s_byte_last,
         s_byte_init,
-        s_byte_close
+        s_byte_close,
+        s_byte_vhost,
+        s_byte_bound
       }),
       .m_valid(in_valid),
       .m_ready(in_ready),
@@ -167,7 +175,7 @@ module tjw_normalizer #(
   );
 
   assign {in_data, in_alive, in_tag, in_dead, in_stay, in_take, in_section, in_image, in_no_dict,
-          in_mark_valid, in_mark, in_flow, in_first, in_last, in_init, in_close} = in_bus;
+          in_mark_valid, in_mark, in_flow, in_first, in_last, in_init, in_close, in_binding} = in_bus;
 
   // Compaction, first three steps. The last two follow the stage register.
   wire [ `TJW_DATA_W-1:0] compact_data;
@@ -258,6 +266,7 @@ module tjw_normalizer #(
   reg [FLOW_ID_WIDTH-1:0] a_flow_reg;
   reg                     a_last_reg;
   reg                     a_init_reg;
+  reg [       BIND_W-1:0] a_binding_reg;
   reg                     a_close_reg;
 
   always @(posedge clk) begin
@@ -284,6 +293,7 @@ module tjw_normalizer #(
       a_first_reg      <= in_first;
       a_last_reg       <= in_last;
       a_init_reg       <= in_init;
+      a_binding_reg    <= in_binding;
       a_close_reg      <= in_close;
     end
   end
@@ -365,6 +375,7 @@ module tjw_normalizer #(
   reg                      x_first_reg;
   reg                      x_last_reg;
   reg                      x_init_reg;
+  reg [        BIND_W-1:0] x_binding_reg;
   reg                      x_close_reg;
 
   always @(posedge clk) begin
@@ -395,6 +406,7 @@ module tjw_normalizer #(
       x_first_reg         <= a_first_reg;
       x_last_reg          <= a_last_reg;
       x_init_reg          <= a_init_reg;
+      x_binding_reg       <= a_binding_reg;
       x_close_reg         <= a_close_reg;
     end
   end
@@ -474,6 +486,7 @@ module tjw_normalizer #(
   reg h_first_reg;
   reg h_last_reg;
   reg h_init_reg;
+  reg [BIND_W-1:0] h_binding_reg;
   reg h_close_reg;
 
   always @(posedge clk) begin
@@ -515,6 +528,7 @@ module tjw_normalizer #(
       h_first_reg         <= x_first_reg;
       h_last_reg          <= x_last_reg;
       h_init_reg          <= x_init_reg;
+      h_binding_reg       <= x_binding_reg;
       h_close_reg         <= x_close_reg;
     end
   end
@@ -675,6 +689,7 @@ module tjw_normalizer #(
   reg b_first_reg;
   reg b_last_reg;
   reg b_init_reg;
+  reg [BIND_W-1:0] b_binding_reg;
   reg b_close_reg;
 
   always @(posedge clk) begin
@@ -708,6 +723,7 @@ module tjw_normalizer #(
       b_first_reg        <= h_first_reg;
       b_last_reg         <= h_last_reg;
       b_init_reg         <= h_init_reg;
+      b_binding_reg      <= h_binding_reg;
       b_close_reg        <= h_close_reg;
     end
   end
@@ -768,6 +784,7 @@ module tjw_normalizer #(
   reg p_first_reg;
   reg p_last_reg;
   reg p_init_reg;
+  reg [BIND_W-1:0] p_binding_reg;
   reg p_close_reg;
   reg p_hold_reg;
   reg [SEC_W-1:0] p_hold_section_reg;
@@ -793,6 +810,7 @@ module tjw_normalizer #(
       p_first_reg        <= b_first_reg;
       p_last_reg         <= b_last_reg;
       p_init_reg         <= b_init_reg;
+      p_binding_reg      <= b_binding_reg;
       p_close_reg        <= b_close_reg;
       p_hold_reg         <= b_held_length_reg != 4'd0;
       p_hold_section_reg <= b_held_section_reg;
@@ -822,6 +840,8 @@ module tjw_normalizer #(
       .s_chunk_first       (p_first_reg),
       .s_chunk_last        (p_last_reg),
       .s_chunk_init        (p_init_reg),
+      .s_chunk_vhost       (p_binding_reg[BIND_W-1:1]),
+      .s_chunk_bound       (p_binding_reg[0]),
       .s_chunk_close       (p_close_reg),
       .s_chunk_hold        (p_hold_reg),
       .s_chunk_hold_section(p_hold_section_reg),
@@ -838,6 +858,8 @@ module tjw_normalizer #(
       .m_norm_first        (m_norm_first),
       .m_norm_last         (m_norm_last),
       .m_norm_init         (m_norm_init),
+      .m_norm_vhost        (m_norm_vhost),
+      .m_norm_bound        (m_norm_bound),
       .m_norm_close        (m_norm_close),
       .ev_slice_wait       (back_slice_wait),
       .ev_norm_stall       (ev_norm_stall)

@@ -32,6 +32,8 @@ module tjw_normalizer_back #(
     input  wire                              s_chunk_first,
     input  wire                              s_chunk_last,
     input  wire                              s_chunk_init,
+    input  wire [          `TJW_VHOST_W-1:0] s_chunk_vhost,
+    input  wire                              s_chunk_bound,
     input  wire                              s_chunk_close,
     input  wire                              s_chunk_hold,
     input  wire [            `TJW_SEC_W-1:0] s_chunk_hold_section,
@@ -49,6 +51,8 @@ module tjw_normalizer_back #(
     output wire                                  m_norm_first,
     output wire                                  m_norm_last,
     output wire                                  m_norm_init,
+    output wire [              `TJW_VHOST_W-1:0] m_norm_vhost,
+    output wire                                  m_norm_bound,
     output wire                                  m_norm_close,
 
     output wire ev_slice_wait,
@@ -252,6 +256,8 @@ module tjw_normalizer_back #(
   reg                       k_first_reg;
   reg                       k_last_reg;
   reg                       k_init_reg;
+  reg  [  `TJW_VHOST_W-1:0] k_vhost_reg;
+  reg                       k_bound_reg;
   reg                       k_close_reg;
   reg                       k_entity_reg;
   reg                       k_overlong_reg;
@@ -273,6 +279,8 @@ module tjw_normalizer_back #(
   reg                       m_first_reg;
   reg                       m_last_reg;
   reg                       m_init_reg;
+  reg  [  `TJW_VHOST_W-1:0] m_vhost_reg;
+  reg                       m_bound_reg;
   reg                       m_close_reg;
 
   // Handshakes
@@ -316,6 +324,8 @@ module tjw_normalizer_back #(
       k_first_reg        <= s_chunk_first;
       k_last_reg         <= s_chunk_last;
       k_init_reg         <= s_chunk_init;
+      k_vhost_reg        <= s_chunk_vhost;
+      k_bound_reg        <= s_chunk_bound;
       k_close_reg        <= s_chunk_close;
       k_entity_reg       <= norm_ctrl[`TJW_NORM_HTML_ENTITY];
       k_overlong_reg     <= norm_ctrl[`TJW_NORM_UTF8_OVERLONG];
@@ -639,6 +649,8 @@ module tjw_normalizer_back #(
       m_first_reg      <= k_first_reg;
       m_last_reg       <= k_last_reg;
       m_init_reg       <= k_init_reg;
+      m_vhost_reg      <= k_vhost_reg;
+      m_bound_reg      <= k_bound_reg;
       m_close_reg      <= k_close_reg;
     end
   end
@@ -677,6 +689,8 @@ module tjw_normalizer_back #(
       .s_first     (m_first_reg),
       .s_last      (m_last_reg),
       .s_init      (m_init_reg),
+      .s_vhost     (m_vhost_reg),
+      .s_bound     (m_bound_reg),
       .s_close     (m_close_reg),
       .m_valid     (m_norm_valid),
       .m_ready     (m_norm_ready),
@@ -691,6 +705,8 @@ module tjw_normalizer_back #(
       .m_first     (m_norm_first),
       .m_last      (m_norm_last),
       .m_init      (m_norm_init),
+      .m_vhost     (m_norm_vhost),
+      .m_bound     (m_norm_bound),
       .m_close     (m_norm_close),
       .ev_stall    (ev_norm_stall)
   );

@@ -30,6 +30,8 @@ module tjw_normalizer_repack #(
     input  wire                                  s_first,
     input  wire                                  s_last,
     input  wire                                  s_init,
+    input  wire [              `TJW_VHOST_W-1:0] s_vhost,
+    input  wire                                  s_bound,
     input  wire                                  s_close,
     output wire                                  m_valid,
     input  wire                                  m_ready,
@@ -44,6 +46,8 @@ module tjw_normalizer_repack #(
     output wire                                  m_first,
     output wire                                  m_last,
     output wire                                  m_init,
+    output wire [              `TJW_VHOST_W-1:0] m_vhost,
+    output wire                                  m_bound,
     output wire                                  m_close,
     output wire                                  ev_stall
 );
@@ -72,7 +76,9 @@ module tjw_normalizer_repack #(
   localparam E_LAST = E_FIRST + 1;
   localparam E_INIT = E_LAST + 1;
   localparam E_CLOSE = E_INIT + 1;
-  localparam ENTRY_W = E_CLOSE + 1;
+  localparam E_VHOST = E_CLOSE + 1;
+  localparam E_BOUND = E_VHOST + `TJW_VHOST_W;
+  localparam ENTRY_W = E_BOUND + 1;
 
   // Residual
   reg [BYTES*LANE_W-1:0] res_lane_reg;
@@ -84,6 +90,8 @@ module tjw_normalizer_repack #(
   reg [FLOW_ID_WIDTH-1:0] res_flow_reg;
   reg res_first_reg;
   reg res_init_reg;
+  reg [`TJW_VHOST_W-1:0] res_vhost_reg;
+  reg res_bound_reg;
   reg res_close_reg;
   reg res_ended_reg;
   reg overflow_reg;
@@ -110,6 +118,8 @@ module tjw_normalizer_repack #(
   reg pool_first;
   reg pool_ended;
   reg pool_init;
+  reg [`TJW_VHOST_W-1:0] pool_vhost;
+  reg pool_bound;
   reg pool_close;
   reg [FLOW_ID_WIDTH-1:0] pool_flow;
   reg flush;
@@ -267,6 +277,8 @@ module tjw_normalizer_repack #(
 
     pool_first = (take && s_first) ? 1'b1 : res_first_reg;
     pool_init  = (take && s_first) ? s_init : res_init_reg;
+    pool_vhost = (take && s_first) ? s_vhost : res_vhost_reg;
+    pool_bound = (take && s_first) ? s_bound : res_bound_reg;
     pool_flow  = (take && s_first) ? s_flow : res_flow_reg;
     pool_ended = res_ended_reg || (take && s_last);
     pool_close = (take && s_last) ? s_close : res_close_reg;
@@ -375,6 +387,10 @@ module tjw_normalizer_repack #(
     entry_one[E_FIRST] = pool_first;
     entry_one[E_LAST] = last_one;
     entry_one[E_INIT] = pool_first && pool_init;
+    if (pool_first && pool_init) begin
+      entry_one[E_VHOST+:`TJW_VHOST_W] = pool_vhost;
+      entry_one[E_BOUND] = pool_bound;
+    end
     entry_one[E_CLOSE] = last_one && pool_close;
 
     for (k = 0; k < BYTES; k = k + 1) begin
@@ -443,6 +459,8 @@ module tjw_normalizer_repack #(
       res_mark_count_reg <= 3'd0;
       res_first_reg      <= 1'b0;
       res_init_reg       <= 1'b0;
+      res_vhost_reg      <= {`TJW_VHOST_W{1'b0}};
+      res_bound_reg      <= 1'b0;
       res_close_reg      <= 1'b0;
       res_ended_reg      <= 1'b0;
       overflow_reg       <= 1'b0;
@@ -454,6 +472,8 @@ module tjw_normalizer_repack #(
       res_mark_count_reg <= count_mark_rest;
       res_first_reg      <= pool_first && !emit_one;
       res_init_reg       <= pool_init;
+      res_vhost_reg      <= pool_vhost;
+      res_bound_reg      <= pool_bound;
       res_close_reg      <= pool_close;
       res_ended_reg      <= ended_next;
       overflow_reg       <= ended_next && (overflow_reg || emit_two);
@@ -530,6 +550,8 @@ module tjw_normalizer_repack #(
   assign m_first      = head[E_FIRST];
   assign m_last       = head[E_LAST];
   assign m_init       = head[E_INIT];
+  assign m_vhost      = head[E_VHOST+:`TJW_VHOST_W];
+  assign m_bound      = head[E_BOUND];
   assign m_close      = head[E_CLOSE];
 
 endmodule
