@@ -1,4 +1,4 @@
-// Assertions on the ingress handshakes and the framing of its output
+// Assertions on the ingress handshakes, the framing of its output and the flow bindings
 
 `include "tjw_defs.vh"
 
@@ -23,9 +23,30 @@ module tjw_ingress_checker #(
     input logic                       m_seg_close,
     input logic                       m_seg_abort,
     input logic                       m_seg_expire,
+    input logic                       m_seg_bound,
+    input logic [   `TJW_VHOST_W-1:0] m_seg_vhost,
     input logic                       release_start,
-    input logic                       release_busy
+    input logic                       release_busy,
+    input logic                       bind_valid,
+    input logic [  FLOW_ID_WIDTH-1:0] bind_flow,
+    input logic [   `TJW_VHOST_W-1:0] bind_vhost,
+    input logic                       bind_set,
+    input logic                       bind_done,
+    input logic                       ev_binding,
+    // Inside the ingress: beats taken from the input buffer and RAM reads
+    input logic                       in_fire,
+    input logic [  FLOW_ID_WIDTH-1:0] in_flow,
+    input logic                       head_moves,
+    input logic [  FLOW_ID_WIDTH-1:0] head_flow,
+    input logic                       head_init,
+    input logic                       head_first,
+    input logic                       head_bound,
+    input logic [   `TJW_VHOST_W-1:0] head_vhost,
+    input logic                       bind_read
 );
+
+  localparam FLOWS = 1 << FLOW_ID_WIDTH;
+  localparam SEQ_W = 8;
 
   wire                      out_fire = m_seg_valid && m_seg_ready;
 
@@ -135,6 +156,145 @@ module tjw_ingress_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) out_fire && m_seg_expire |-> !in_segment_reg)
   else $error("expire beat inside a segment");
 
+  // Binding requests. A request is held until it is answered, and the answer
+  // comes within two cycles, because a write that loses the RAM port to a
+  // read holds the input for the next cycle.
+  logic [1:0] bind_age_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) bind_age_reg <= 2'd0;
+    else if (bind_valid && !bind_done) bind_age_reg <= bind_age_reg + 2'd1;
+    else bind_age_reg <= 2'd0;
+  end
+
+  a_bind_done_answers :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_done |-> bind_valid)
+  else $error("bind_done without a request");
+
+  a_bind_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_done |=> !bind_done)
+  else $error("bind_done longer than one cycle");
+
+  a_bind_done_soon :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_age_reg != 2'd3)
+  else $error("binding request of flow %0d not answered within two cycles", bind_flow);
+
+  // Binding on the output beat
+  a_bound_on_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_seg_valid && m_seg_bound |-> m_seg_init && m_seg_first)
+  else $error("bound beat without init and first");
+
+  a_unbound_vhost_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_seg_valid && !m_seg_bound |-> m_seg_vhost == '0)
+  else $error("vhost %0d on an unbound beat", m_seg_vhost);
+
+  a_consumed_on_init :
+  assert property (@(posedge clk) disable iff (!rst_n) head_moves && head_bound |-> head_init && head_first)
+  else $error("binding of flow %0d consumed off an init first beat", head_flow);
+
+  // Every binding consumed is counted once and leaves on exactly one beat.
+  // The count runs a cycle behind the beat and the output buffer holds two.
+  logic [1:0] bound_ahead_reg;
+  wire bound_out = m_seg_valid && m_seg_ready && m_seg_bound;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) bound_ahead_reg <= 2'd0;
+    else bound_ahead_reg <= bound_ahead_reg + ev_binding - bound_out;
+  end
+
+  a_binding_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bound_ahead_reg + ev_binding >= bound_out && bound_ahead_reg + ev_binding - bound_out <= 2)
+  else $error("ev_binding out of step with the bound beats");
+
+  // The binding RAM is read only where it was written since reset. The write
+  // is a cycle ahead of its answer, so a read in the answer's cycle counts.
+  logic [FLOWS-1:0] ram_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ram_written <= '0;
+    else if (bind_valid && bind_set && bind_done) ram_written[bind_flow] <= 1'b1;
+  end
+
+  a_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bind_read |-> ram_written[in_flow] || (bind_done && bind_set && bind_flow == in_flow))
+  else $error("binding RAM read for flow %0d, never written", in_flow);
+
+  // Reference for the bindings. Each answered request of a flow gets the
+  // next sequence number. A beat takes a snapshot of its flow's last answer
+  // as it is accepted (an answer in the same cycle counts), and the first
+  // init segment with a given snapshot takes a bind, every later one and
+  // every cancel leaving it unbound. The snapshots wait in acceptance order
+  // until their beats leave the input buffer.
+  logic [SEQ_W-1:0] answer_seq[FLOWS];
+  logic answer_set[FLOWS];
+  logic [`TJW_VHOST_W-1:0] answer_vhost[FLOWS];
+  logic taken_valid[FLOWS];
+  logic [SEQ_W-1:0] taken_seq[FLOWS];
+
+  typedef struct packed {
+    logic [SEQ_W-1:0] seq;
+    logic set;
+    logic [`TJW_VHOST_W-1:0] vhost;
+  } snapshot_t;
+
+  snapshot_t queue[4];
+  logic [1:0] queue_read_reg;
+  logic [2:0] queue_count_reg;
+  snapshot_t entering;
+  snapshot_t leaving;
+  logic expect_bound;
+
+  always_comb begin
+    if (bind_done && bind_flow == in_flow) begin
+      entering = '{answer_seq[in_flow] + 1'b1, bind_set, bind_vhost};
+    end else begin
+      entering = '{answer_seq[in_flow], answer_set[in_flow], answer_vhost[in_flow]};
+    end
+    leaving = queue[queue_read_reg];
+    expect_bound = leaving.set && !(taken_valid[head_flow] && taken_seq[head_flow] == leaving.seq);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int flow = 0; flow < FLOWS; flow ++) begin
+        answer_seq[flow]   <= '0;
+        answer_set[flow]   <= 1'b0;
+        answer_vhost[flow] <= '0;
+        taken_valid[flow]  <= 1'b0;
+      end
+      queue_read_reg  <= 2'd0;
+      queue_count_reg <= 3'd0;
+    end else begin
+      if (head_moves && head_init) begin
+        taken_valid[head_flow] <= 1'b1;
+        taken_seq[head_flow]   <= leaving.seq;
+      end
+      if (bind_done) begin
+        answer_seq[bind_flow]   <= answer_seq[bind_flow] + 1'b1;
+        answer_set[bind_flow]   <= bind_set;
+        answer_vhost[bind_flow] <= bind_vhost;
+      end
+      if (in_fire) queue[queue_read_reg+queue_count_reg[1:0]] <= entering;
+      if (head_moves) queue_read_reg <= queue_read_reg + 2'd1;
+      queue_count_reg <= queue_count_reg + in_fire - head_moves;
+    end
+  end
+
+  a_snapshot_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_count_reg <= 3'd2 && !(head_moves && queue_count_reg == 3'd0))
+  else $error("input buffer holds %0d beats", queue_count_reg);
+
+  a_binding_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_moves && head_init |-> head_bound == expect_bound &&
+      (!expect_bound || head_vhost == leaving.vhost))
+  else $error("init segment of flow %0d with the wrong binding", $sampled(head_flow));
+
   // Release sweep
   a_sweep_starts :
   assert property (@(posedge clk) disable iff (!rst_n) release_start && !release_busy |=> release_busy)
@@ -163,6 +323,23 @@ bind tjw_ingress tjw_ingress_checker #(
     .m_seg_close      (m_seg_close),
     .m_seg_abort      (m_seg_abort),
     .m_seg_expire     (m_seg_expire),
+    .m_seg_bound      (m_seg_bound),
+    .m_seg_vhost      (m_seg_vhost),
     .release_start    (release_start),
-    .release_busy     (release_busy)
+    .release_busy     (release_busy),
+    .bind_valid       (bind_valid),
+    .bind_flow        (bind_flow),
+    .bind_vhost       (bind_vhost),
+    .bind_set         (bind_set),
+    .bind_done        (bind_done),
+    .ev_binding       (ev_binding),
+    .in_fire          (in_push),
+    .in_flow          (in_flow),
+    .head_moves       (head_moves),
+    .head_flow        (head_flow),
+    .head_init        (out_init),
+    .head_first       (out_first),
+    .head_bound       (out_bound),
+    .head_vhost       (out_vhost),
+    .bind_read        (bind_read)
 );
