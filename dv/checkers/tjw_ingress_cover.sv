@@ -1,4 +1,4 @@
-// Cover points on the ingress: repairs, opens and expire beats
+// Cover points on the ingress: repairs, opens, expire beats and flow bindings
 
 module tjw_ingress_cover #(
     parameter FLOW_ID_WIDTH = 12
@@ -14,7 +14,15 @@ module tjw_ingress_cover #(
     input logic                     m_seg_expire,
     input logic                     release_busy,
     input logic                     ev_implicit_open,
-    input logic                     ev_repair
+    input logic                     ev_repair,
+    input logic                     bind_set,
+    input logic                     bind_write,
+    input logic                     ev_binding,
+    input logic                     bind_flow_open,
+    input logic                     bind_flow_pending,
+    input logic                     bind_wait,
+    input logic                     stale_taken,
+    input logic                     link_cleared
 );
 
   localparam FW = FLOW_ID_WIDTH;
@@ -76,6 +84,31 @@ module tjw_ingress_cover #(
   cover property (@(posedge clk) disable iff (!rst_n)
       in_fire && in_first && in_last && in_close && !in_open);
 
+  // Flow bindings
+  c_bind_open_flow :
+  cover property (@(posedge clk) disable iff (!rst_n) bind_write && bind_set && bind_flow_open);
+
+  c_bind_replace :
+  cover property (@(posedge clk) disable iff (!rst_n) bind_write && bind_set && bind_flow_pending);
+
+  c_bind_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) bind_write && !bind_set && bind_flow_pending);
+
+  c_binding_implicit_open :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_binding && ev_implicit_open);
+
+  c_binding_reopen :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_binding && $past(reopen_reg, 2));
+
+  c_bind_waits_for_read :
+  cover property (@(posedge clk) disable iff (!rst_n) bind_wait && s_axis_seg_tvalid);
+
+  c_binding_stale_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) stale_taken);
+
+  c_binding_link_cleared :
+  cover property (@(posedge clk) disable iff (!rst_n) link_cleared);
+
   c_segment_gap_during_sweep :
   cover property (@(posedge clk) disable iff (!rst_n)
       release_busy && segment_open_reg && !s_axis_seg_tvalid);
@@ -96,5 +129,13 @@ bind tjw_ingress tjw_ingress_cover #(
     .m_seg_expire     (m_seg_expire),
     .release_busy     (release_busy),
     .ev_implicit_open (ev_implicit_open),
-    .ev_repair        (ev_repair)
+    .ev_repair        (ev_repair),
+    .bind_set         (bind_set),
+    .bind_write       (bind_write),
+    .ev_binding       (ev_binding),
+    .bind_flow_open   (open_reg[bind_flow]),
+    .bind_flow_pending(pending_reg[bind_flow]),
+    .bind_wait        (bind_wait_reg),
+    .stale_taken      (head_consumes && in0_stale_reg),
+    .link_cleared     (head_consumes && in1_valid_reg && in1_link_reg)
 );
