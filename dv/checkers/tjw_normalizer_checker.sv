@@ -13,6 +13,9 @@ module tjw_normalizer_checker #(
     input logic [`TJW_MARKERS*`TJW_MK_W-1:0] s_byte_mark,
     input logic                              s_byte_first,
     input logic                              s_byte_last,
+    input logic                              s_byte_init,
+    input logic [          `TJW_VHOST_W-1:0] s_byte_vhost,
+    input logic                              s_byte_bound,
     input logic                              m_norm_valid,
     input logic                              m_norm_ready,
     input logic [           `TJW_DATA_W-1:0] m_norm_data,
@@ -24,6 +27,8 @@ module tjw_normalizer_checker #(
     input logic                              m_norm_last,
     input logic                              m_norm_init,
     input logic                              m_norm_close,
+    input logic [          `TJW_VHOST_W-1:0] m_norm_vhost,
+    input logic                              m_norm_bound,
     input logic                              front_valid,
     input logic                              front_move,
     input logic [                       3:0] front_tail_in,
@@ -183,6 +188,45 @@ module tjw_normalizer_checker #(
   c_two_segments_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) out_fire && m_norm_last ##1 out_fire && m_norm_first);
 
+  // Binding of each init segment, in segment order, out on its first beat
+  localparam BIND_W = `TJW_VHOST_W + 1;
+  logic [BIND_W-1:0] binding_queue[32];
+  logic [4:0] binding_write_reg;
+  logic [4:0] binding_read_reg;
+  logic [5:0] binding_count_reg;
+  wire binding_in = in_fire && s_byte_first && s_byte_init;
+  wire binding_out = out_fire && m_norm_init;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      binding_write_reg <= '0;
+      binding_read_reg  <= '0;
+      binding_count_reg <= '0;
+    end else begin
+      if (binding_in) begin
+        binding_queue[binding_write_reg] <= {s_byte_vhost, s_byte_bound};
+        binding_write_reg <= binding_write_reg + 5'd1;
+      end
+      if (binding_out) binding_read_reg <= binding_read_reg + 5'd1;
+      binding_count_reg <= binding_count_reg + binding_in - binding_out;
+    end
+  end
+
+  a_binding_on_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_norm_valid && !m_norm_init |-> m_norm_vhost == '0 && !m_norm_bound)
+  else $error("vhost or bound on a beat without init");
+
+  a_binding_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      binding_out |-> binding_count_reg != '0 &&
+      {m_norm_vhost, m_norm_bound} == binding_queue[binding_read_reg])
+  else $error("init beat of flow %0d with the wrong vhost or bound bit", m_norm_flow);
+
+  a_binding_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) binding_count_reg <= 6'd32)
+  else $error("more init segments inside than the check can hold");
+
 endmodule
 
 bind tjw_normalizer tjw_normalizer_checker #(
@@ -196,6 +240,9 @@ bind tjw_normalizer tjw_normalizer_checker #(
     .s_byte_mark      (s_byte_mark),
     .s_byte_first     (s_byte_first),
     .s_byte_last      (s_byte_last),
+    .s_byte_init      (s_byte_init),
+    .s_byte_vhost     (s_byte_vhost),
+    .s_byte_bound     (s_byte_bound),
     .m_norm_valid     (m_norm_valid),
     .m_norm_ready     (m_norm_ready),
     .m_norm_data      (m_norm_data),
@@ -207,6 +254,8 @@ bind tjw_normalizer tjw_normalizer_checker #(
     .m_norm_last      (m_norm_last),
     .m_norm_init      (m_norm_init),
     .m_norm_close     (m_norm_close),
+    .m_norm_vhost     (m_norm_vhost),
+    .m_norm_bound     (m_norm_bound),
     .front_valid      (h_valid_reg),
     .front_move       (h_move),
     .front_tail_in    (hold_in[67:64]),
