@@ -2,13 +2,15 @@
 
 import itertools
 import random
+from urllib.parse import unquote_to_bytes
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+import tjw_norm_stream
 from tjw_framing import BODY, DROP, HDR, LINE, QUERY, SEP, URI
-from tjw_norm_stream import (BEAT_BYTES, FLAG_ENCODED, MARK_BITS, MARKERS, SECTION_BITS, Checker,
+from tjw_norm_stream import (BEAT_BYTES, FLAG_ENCODED, MARKERS, SECTION_BITS, Checker,
                              Expected, FlowSource, Segment, Stream, escape_piece, front_decoder,
                              front_streamer, mark_word, numeric_reference, sample, step3_piece)
 from tjw_normalize import normalize_run
@@ -16,10 +18,53 @@ from tjw_normalize import normalize_run
 HEX = b"0123456789abcdefABCDEF"
 NOT_HEX = b"ghijklmnopqrstuvwxyzGHIJKLMNOPQRSTUVWXYZ"
 SEP_BYTES = b" ?\r\n%0a"
-TEXT_SECTIONS = (LINE, URI, QUERY, HDR, BODY)
+HOST = 7
+TEXT_SECTIONS = (LINE, URI, QUERY, HDR, BODY, HOST)
 ALL_ON = 7
 FRONT_TAIL = 8
 BACK_TAIL = 9
+
+
+class Bindings:
+    """Vhost and bound bit of each init segment, which must leave on the segment's first output
+    beat and nowhere else. Other beats carry random values, which must not get through."""
+
+    def __init__(self, seed):
+        self.rng = random.Random(seed)
+        self.expected = []
+        self.noise = {}
+        self.errors = []
+
+    def add(self, segment):
+        if segment.init:
+            segment.binding = (self.rng.randrange(16), self.rng.getrandbits(1))
+            self.expected.append((segment.flow, segment.binding))
+
+    def drive(self, dut, prefix, segment, index):
+        if index == 0 and segment.init:
+            vhost, bound = segment.binding
+        else:
+            vhost, bound = self.noise.setdefault(
+                (id(segment), index), (self.rng.randrange(16), self.rng.getrandbits(1)))
+        getattr(dut, prefix + "vhost").value = vhost
+        getattr(dut, prefix + "bound").value = bound
+
+    def collect(self, dut):
+        seen = (int(dut.m_norm_vhost.value), int(dut.m_norm_bound.value))
+        flow = int(dut.m_norm_flow.value)
+        if int(dut.m_norm_init.value):
+            if not self.expected:
+                self.errors.append(f"flow {flow:#x}: init beat with no init segment left")
+                return
+            expected_flow, binding = self.expected.pop(0)
+            if (flow, seen) != (expected_flow, binding):
+                self.errors.append(f"flow {flow:#x}: init beat with vhost and bound {seen}, "
+                                   f"expected flow {expected_flow:#x} with {binding}")
+        elif seen != (0, 0):
+            self.errors.append(f"flow {flow:#x}: vhost and bound {seen} off an init beat")
+
+    def check(self):
+        assert not self.errors, f"{len(self.errors)} binding errors, first: {self.errors[0]}"
 
 
 class Beat:
@@ -27,7 +72,7 @@ class Beat:
     Lanes start as holes with random contents, which the normalizer must ignore."""
 
     def __init__(self, rng):
-        self.lanes = [(0, rng.getrandbits(8), rng.randrange(7), rng.getrandbits(1),
+        self.lanes = [(0, rng.getrandbits(8), rng.randrange(8), rng.getrandbits(1),
                        rng.getrandbits(1), rng.getrandbits(1)) for _ in range(BEAT_BYTES)]
         self.marks = []
 
@@ -41,7 +86,7 @@ class Beat:
             fields["image"] |= image << lane
             fields["no_dict"] |= no_dict << lane
         for slot, mark in enumerate(self.marks):
-            fields["mark"] |= mark_word(*mark) << (MARK_BITS * slot)
+            fields["mark"] |= mark_word(*mark) << (tjw_norm_stream.MARK_BITS * slot)
             fields["mark_valid"] |= 1 << slot
         return fields
 
@@ -181,6 +226,9 @@ class Harness:
         self.beats_in = 0
         self.input_waits = 0
         self.stall_cycles = 0
+        self.bindings = Bindings(seed + 0x5A5)
+        # The marker width follows the RTL's, which grew with the vhost fields
+        tjw_norm_stream.MARK_BITS = len(dut.s_byte_mark) // MARKERS
 
     def source(self, flow):
         if flow not in self.sources:
@@ -190,6 +238,7 @@ class Harness:
     def add(self, segment):
         self.queue.append(segment)
         self.checker.expect(segment.expected)
+        self.bindings.add(segment)
 
     def add_random(self, flows, segments, profiles, max_beats=6, close_chance=0.05):
         for _ in range(segments):
@@ -232,6 +281,7 @@ class Harness:
         dut.s_byte_init.value = int(index == 0 and segment.init)
         dut.s_byte_close.value = int(index == len(segment.beats) - 1 and segment.close)
         dut.s_byte_valid.value = 1
+        self.bindings.drive(dut, 's_byte_', segment, index)
 
     def ready_now(self, cycle):
         if self.ready_pattern is not None:
@@ -269,6 +319,7 @@ class Harness:
             self.stall_cycles += int(dut.ev_norm_stall.value)
             if int(dut.m_norm_valid.value) and int(dut.m_norm_ready.value):
                 checker.collect(sample(dut))
+                self.bindings.collect(dut)
             await RisingEdge(dut.clk)
             if taken:
                 position += 1
@@ -281,6 +332,7 @@ class Harness:
 
     def check(self):
         self.checker.finish()
+        self.bindings.check()
 
 
 async def start(dut, seed, clock=True, **kwargs):
@@ -908,6 +960,7 @@ async def test_pause_inside_segment(dut):
                         await ReadOnly()
                         if int(dut.m_norm_valid.value):
                             checker.collect(sample(dut))
+                            harness.bindings.collect(dut)
                         await RisingEdge(dut.clk)
                     key = id(segment.expected.stream)
                     sent = checker.position.get(key, 0)
@@ -922,6 +975,7 @@ async def test_pause_inside_segment(dut):
                     taken = int(dut.s_byte_ready.value)
                     if int(dut.m_norm_valid.value):
                         checker.collect(sample(dut))
+                        harness.bindings.collect(dut)
                     await RisingEdge(dut.clk)
                     if taken:
                         break
@@ -930,6 +984,7 @@ async def test_pause_inside_segment(dut):
             await ReadOnly()
             if int(dut.m_norm_valid.value):
                 checker.collect(sample(dut))
+                harness.bindings.collect(dut)
             await RisingEdge(dut.clk)
         harness.check()
 
@@ -1041,5 +1096,77 @@ async def test_level2_escapes_of_near_hex_characters(dut):
                                             section)
                     source.mark(beat, lane)
                     harness.add(source.segment([beat]))
+        await harness.run()
+        harness.check()
+
+
+# Host values
+
+HOST_VALUES = [b"Shop.Example.COM%3A8080", b"%53hop%2eExample%2Ecom", b"API.example.com:443",
+               b"%2541%2E%41", b"x%3Cscript%3Ealert(1)", b"[2001:DB8::1]:8080", b"&#65;&LT;%C1%81"]
+ESCAPE_HEADS = [b"%", b"%4", b"%25", b"%25%3", b"%2", b"&#6", b"\xc1"]
+ESCAPE_TAILS = [b"1", b"41", b"4", b"%34%31", b"5;", b"\x81", b"1zz"]
+
+
+def independent_host(raw):
+    """One level of decoding and case folding of a HOST run, from the standard library."""
+    return unquote_to_bytes(raw).lower()
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_host_runs(dut):
+    """HOST runs are decoded and folded as HDR runs are, and an escape cut by a change between
+    HDR and HOST does not join, whether the change is inside a beat, at a beat boundary or
+    between two segments of the flow."""
+    for value in HOST_VALUES:
+        if b"&" not in value and b"\xc1" not in value and b"%25" not in value:
+            decoded, _ = normalize_run(value, False, 0)
+            assert decoded == independent_host(value), f"model gives {decoded!r} for {value!r}"
+    first = True
+    for norm_ctrl in (0, ALL_ON):
+        harness = await start(dut, cocotb.RANDOM_SEED + 60 + norm_ctrl, clock=first,
+                              norm_ctrl=norm_ctrl)
+        first = False
+        rng = harness.rng
+        for value in HOST_VALUES:
+            for split in (None, 0, 5):
+                source = harness.source(0x900 + len(value) % 3)
+                beats = place_tail(harness, source, b"Host:", HDR)
+                beat = Beat(rng)
+                lane = source.put_bytes(beat, 0, b" ", SEP)
+                if split is None:
+                    lane = source.put_bytes(beat, lane, value, HOST)
+                else:
+                    lane = source.put_bytes(beat, lane, value[:split], HOST)
+                    beats.append(beat)
+                    harness.add(source.segment(beats))
+                    harness.add_filler()
+                    beats = []
+                    beat = Beat(rng)
+                    lane = source.put_bytes(beat, 0, value[split:], HOST)
+                lane = source.put_bytes(beat, lane, b"\r\n", SEP)
+                source.mark(beat, lane)
+                harness.add(source.segment(beats + [beat]))
+        for head, tail in itertools.product(ESCAPE_HEADS, ESCAPE_TAILS):
+            for order in ((HDR, HOST), (HOST, HDR)):
+                for place in ("beat", "boundary", "segment"):
+                    source = harness.source(0x910 + rng.randrange(3))
+                    beat = Beat(rng)
+                    start_lane = BEAT_BYTES - len(head) if place != "beat" else rng.randrange(8)
+                    fill(source, beat, 0, start_lane, order[0], rng)
+                    lane = source.put_bytes(beat, start_lane, head, order[0])
+                    beats = [beat]
+                    if place != "beat":
+                        if place == "segment":
+                            harness.add(source.segment(beats))
+                            harness.add_filler()
+                            beats = []
+                        beat = Beat(rng)
+                        beats.append(beat)
+                        lane = 0
+                    lane = source.put_bytes(beat, lane, tail, order[1])
+                    if lane < BEAT_BYTES and rng.random() < 0.5:
+                        source.mark(beat, lane)
+                    harness.add(source.segment(beats))
         await harness.run()
         harness.check()

@@ -6,13 +6,15 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+import tjw_norm_stream
 from tjw_framing import BODY, HDR, LINE, QUERY, SEP, URI
-from tjw_norm_stream import (FLAG_ENCODED, LETTERS, MARK_BITS, MARKERS, NAMED, SECTION_BITS,
+from tjw_norm_stream import (FLAG_ENCODED, LETTERS, MARKERS, NAMED, SECTION_BITS,
                              Checker, FlowSource, Stream, back_decoder, back_streamer, mark_word,
                              near_overlong, numeric_reference, overlong, sample, step3_piece)
 
 IN_LANES = 40
-TEXT_SECTIONS = (LINE, URI, QUERY, HDR, BODY)
+HOST = 7
+TEXT_SECTIONS = (LINE, URI, QUERY, HDR, BODY, HOST)
 SEP_BYTES = b" ?\r\n"
 SETTINGS = (0, 2, 4, 6)
 TAIL = 9
@@ -20,6 +22,48 @@ TAIL = 9
 # Whole sequences of every kind, for the split and cut tests
 SEQUENCES = NAMED + [b"&#65;", b"&#0000065;", b"&#0000065", b"&#x41;", b"&#X000041;",
                      b"&#x000041", b"&#255", b"\xC1\x81", b"\xE0\x81\x81", b"\xF0\x80\x81\x81"]
+
+
+class Bindings:
+    """Vhost and bound bit of each init segment, which must leave on the segment's first output
+    beat and nowhere else. Other beats carry random values, which must not get through."""
+
+    def __init__(self, seed):
+        self.rng = random.Random(seed)
+        self.expected = []
+        self.noise = {}
+        self.errors = []
+
+    def add(self, segment):
+        if segment.init:
+            segment.binding = (self.rng.randrange(16), self.rng.getrandbits(1))
+            self.expected.append((segment.flow, segment.binding))
+
+    def drive(self, dut, prefix, segment, index):
+        if index == 0 and segment.init:
+            vhost, bound = segment.binding
+        else:
+            vhost, bound = self.noise.setdefault(
+                (id(segment), index), (self.rng.randrange(16), self.rng.getrandbits(1)))
+        getattr(dut, prefix + "vhost").value = vhost
+        getattr(dut, prefix + "bound").value = bound
+
+    def collect(self, dut):
+        seen = (int(dut.m_norm_vhost.value), int(dut.m_norm_bound.value))
+        flow = int(dut.m_norm_flow.value)
+        if int(dut.m_norm_init.value):
+            if not self.expected:
+                self.errors.append(f"flow {flow:#x}: init beat with no init segment left")
+                return
+            expected_flow, binding = self.expected.pop(0)
+            if (flow, seen) != (expected_flow, binding):
+                self.errors.append(f"flow {flow:#x}: init beat with vhost and bound {seen}, "
+                                   f"expected flow {expected_flow:#x} with {binding}")
+        elif seen != (0, 0):
+            self.errors.append(f"flow {flow:#x}: vhost and bound {seen} off an init beat")
+
+    def check(self):
+        assert not self.errors, f"{len(self.errors)} binding errors, first: {self.errors[0]}"
 
 
 class Chunk:
@@ -41,10 +85,10 @@ class Chunk:
             fields["image"] |= image << lane
             fields["no_dict"] |= no_dict << lane
         for slot, mark in enumerate(self.marks):
-            fields["mark"] |= mark_word(*mark) << (MARK_BITS * slot)
+            fields["mark"] |= mark_word(*mark) << (tjw_norm_stream.MARK_BITS * slot)
             fields["mark_valid"] |= 1 << slot
         for slot in range(len(self.marks), MARKERS):
-            fields["mark"] |= rng.getrandbits(MARK_BITS) << (MARK_BITS * slot)
+            fields["mark"] |= rng.getrandbits(tjw_norm_stream.MARK_BITS) << (tjw_norm_stream.MARK_BITS * slot)
         fields["count"] = len(self.lanes)
         fields["hold"] = int(self.hold is not None)
         fields["hold_section"] = rng.randrange(8) if self.hold is None else self.hold
@@ -127,6 +171,9 @@ class Harness:
         self.input_waits = 0
         self.wait_cycles = []
         self.stall_cycles = 0
+        self.bindings = Bindings(seed + 0x5A5)
+        # The marker width follows the RTL's, which grew with the vhost fields
+        tjw_norm_stream.MARK_BITS = len(dut.s_chunk_mark) // MARKERS
 
     def source(self, flow):
         if flow not in self.sources:
@@ -136,6 +183,7 @@ class Harness:
     def add(self, segment):
         self.segments.append(segment)
         self.checker.expect(segment.expected)
+        self.bindings.add(segment)
 
     def add_random(self, flows, count, max_chunks=4, end_chance=0.03, close_chance=0.05):
         for _ in range(count):
@@ -200,6 +248,7 @@ class Harness:
         dut.s_chunk_init.value = int(index == 0 and segment.init)
         dut.s_chunk_close.value = int(index == len(segment.beats) - 1 and segment.close)
         dut.s_chunk_valid.value = 1
+        self.bindings.drive(dut, 's_chunk_', segment, index)
 
     async def run(self, limit=200000):
         dut = self.dut
@@ -230,6 +279,7 @@ class Harness:
             self.stall_cycles += int(dut.ev_norm_stall.value)
             if int(dut.m_norm_valid.value) and int(dut.m_norm_ready.value):
                 self.checker.collect(sample(dut))
+                self.bindings.collect(dut)
             await RisingEdge(dut.clk)
             if taken:
                 position += 1
@@ -242,6 +292,7 @@ class Harness:
 
     def check(self):
         self.checker.finish()
+        self.bindings.check()
 
 
 async def start(dut, seed, norm_ctrl, clock=False, **kwargs):
