@@ -156,9 +156,9 @@ module tjw_ingress_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) out_fire && m_seg_expire |-> !in_segment_reg)
   else $error("expire beat inside a segment");
 
-  // Binding requests. A request is held until it is answered, and the answer
-  // comes within two cycles, because a write that loses the RAM port to a
-  // read holds the input for the next cycle.
+  // Binding requests. A request waits at most two cycles for its answer,
+  // because a write that loses the RAM port to a read holds the input for the
+  // next cycle and then takes the port.
   logic [1:0] bind_age_reg;
 
   always_ff @(posedge clk) begin
@@ -177,7 +177,7 @@ module tjw_ingress_checker #(
 
   a_bind_done_soon :
   assert property (@(posedge clk) disable iff (!rst_n) bind_age_reg != 2'd3)
-  else $error("binding request of flow %0d not answered within two cycles", bind_flow);
+  else $error("binding request of flow %0d waited three cycles", bind_flow);
 
   // Binding on the output beat
   a_bound_on_init :

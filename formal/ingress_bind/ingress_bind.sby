@@ -2,7 +2,8 @@
 # depth bound that a binding answered before a beat is accepted is taken by
 # the flow's next init segment accepted after it, and by no other, that a
 # cancel or reset leaves that segment unbound, that the binding RAM is never
-# read unwritten and that each request is answered once, within two cycles.
+# read unwritten and that each request is answered once, after at most two
+# cycles of waiting.
 # The file paths are relative, so run sby from this folder.
 
 [tasks]
