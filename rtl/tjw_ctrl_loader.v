@@ -1,8 +1,8 @@
 // Dictionary loader on s_axi_dict. Each burst is judged once, when its
 // address is accepted, and then streams one beat per cycle: partition words
 // are encoded and go to every lane of the lookup when their high half
-// arrives, codebook vectors go to scoring as they arrive, and the option
-// word beat sets the image's option register. A refused or
+// arrives, codebook vectors go to scoring as they arrive, and the two option
+// word beats set the image's option registers. A refused or
 // malformed burst still takes all its beats, writes nothing and is answered
 // with SLVERR. A word the lookup makes wait stays presented, and the beats
 // behind it back up into wready.
@@ -60,14 +60,18 @@ module tjw_ctrl_loader #(
     output wire [                3:0] cb_wr_vector,
     output wire [      `TJW_CB_W-1:0] cb_wr_data,
 
-    output wire [2*`TJW_BIGRAM_OPT_W-1:0] options
+    output wire [2*`TJW_BIGRAM_OPT_W-1:0] options,
+    output wire [2*`TJW_VHOST_MASK_W-1:0] vhost_masks
 );
 
   // Beat addresses count 8-byte units, so bit 14 is the image
   localparam BEAT_ADDR_W = 15;
   localparam [17:0] OPTION_OFFSET = `TJW_BIGRAM_OPT_OFFSET;
   localparam [13:0] OPTION_BEAT = OPTION_OFFSET[16:3];
-  localparam [13:0] LAST_BEAT_OFFSET = OPTION_BEAT;
+  localparam [17:0] VHOST_OFFSET = `TJW_VHOST_OPT_OFFSET;
+  localparam [13:0] VHOST_BEAT = VHOST_OFFSET[16:3];
+  localparam [13:0] LAST_BEAT_OFFSET = VHOST_BEAT;
+  localparam MASK_W = `TJW_VHOST_MASK_W;
   localparam [1:0] CODEBOOK_REGION = 2'd3;
   localparam [1:0] BURST_INCR = 2'b01;
   localparam [2:0] SIZE_8_BYTES = 3'd3;
@@ -246,8 +250,10 @@ module tjw_ctrl_loader #(
   wire [             1:0] beat_region = beat_addr_reg[13:12];
   wire                    beat_high = beat_addr_reg[0];
   wire                    beat_codebook = beat_region == CODEBOOK_REGION;
-  // The option word is the only beat of the codebook region past vector 8
+  // The option words are the only beats of the codebook region past vector 8
   wire                    beat_option = beat_codebook && beat_addr_reg[3:0] == OPTION_BEAT[3:0];
+  wire                    beat_vhost = beat_codebook && beat_addr_reg[3:0] == VHOST_BEAT[3:0];
+  wire                    beat_vector = beat_codebook && !beat_option && !beat_vhost;
 
   reg  [            63:0] low_half_reg;
   wire [ `TJW_WORD_W-1:0] word = {beat_data_reg[7:0], low_half_reg};
@@ -274,8 +280,9 @@ module tjw_ctrl_loader #(
   // Output registers. A dictionary word stays presented while the lookup
   // asks it to wait, and the queue behind it stops.
   wire                       word_load = beat_pop && !beat_codebook && beat_high;
-  wire                       codebook_load = beat_pop && beat_codebook && !beat_option;
+  wire                       codebook_load = beat_pop && beat_vector;
   wire                       option_write = beat_pop && beat_option;
+  wire                       vhost_write = beat_pop && beat_vhost;
 
   reg                        dict_wr_image_reg;
   reg  [                1:0] dict_wr_part_reg;
@@ -316,21 +323,24 @@ module tjw_ctrl_loader #(
   end
 
   // Option words. The first accepted burst to an image after its commit
-  // clears the image's word as the address is taken, ahead of every beat of
-  // that burst, so an image loaded without the option word has bigrams off.
-  // No commit can meet an accepted address in one cycle, because addresses
-  // are held while a commit is pending.
+  // clears the image's words as the address is taken, ahead of every beat of
+  // that burst, so an image loaded without them has bigrams off and only
+  // vhost 0. No commit can meet an accepted address in one cycle, because
+  // addresses are held while a commit is pending. Bit 0 of a vhost mask is
+  // not stored, as it always reads as set.
   wire                              aw_image = s_axi_dict_awaddr[17];
   wire                              burst_accepted = aw_fire && burst_ok;
 
   reg     [                    1:0] committed_reg;
   reg     [2*`TJW_BIGRAM_OPT_W-1:0] options_reg;
+  reg     [       2*(MASK_W-1)-1:0] vhost_masks_reg;
   integer                           image;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      committed_reg <= 2'b00;
-      options_reg   <= {(2 * `TJW_BIGRAM_OPT_W) {1'b0}};
+      committed_reg   <= 2'b00;
+      options_reg     <= {(2 * `TJW_BIGRAM_OPT_W) {1'b0}};
+      vhost_masks_reg <= {(2 * (MASK_W - 1)) {1'b0}};
     end else begin
       for (image = 0; image < 2; image = image + 1) begin
         if (commit_valid && commit_image == image[0]) begin
@@ -344,6 +354,12 @@ module tjw_ctrl_loader #(
         end else if (option_write && beat_image == image[0]) begin
           options_reg[`TJW_BIGRAM_OPT_W*image+:`TJW_BIGRAM_OPT_W] <=
               beat_data_reg[`TJW_BIGRAM_OPT_W-1:0];
+        end
+
+        if (burst_accepted && aw_image == image[0] && committed_reg[image]) begin
+          vhost_masks_reg[(MASK_W-1)*image+:MASK_W-1] <= {(MASK_W - 1) {1'b0}};
+        end else if (vhost_write && beat_image == image[0]) begin
+          vhost_masks_reg[(MASK_W-1)*image+:MASK_W-1] <= beat_data_reg[MASK_W-1:1];
         end
       end
     end
@@ -372,5 +388,8 @@ module tjw_ctrl_loader #(
   assign cb_wr_vector = cb_wr_vector_reg;
   assign cb_wr_data = cb_wr_data_reg;
   assign options = options_reg;
+  assign vhost_masks = {
+    vhost_masks_reg[MASK_W-1+:MASK_W-1], 1'b1, vhost_masks_reg[0+:MASK_W-1], 1'b1
+  };
 
 endmodule
