@@ -25,7 +25,12 @@ module tjw_ctrl_counters #(
     input  wire [                  2:0] ev_verdict_class,
     input  wire                         ev_verdict_attack,
     input  wire [      `TJW_FLAG_W-1:0] ev_verdict_flags,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the seen and match bits are counted
+    input  wire [        `TJW_VH_W-1:0] ev_verdict_vh,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                  1:0] ev_early_ended,
+    input  wire                         ev_binding,
     input  wire                         ev_dict_refused,
     input  wire [                  1:0] ev_reg_errors,
     input  wire [          3*LANES-1:0] ev_ecc_corrected,
@@ -43,8 +48,9 @@ module tjw_ctrl_counters #(
 
   localparam STEP_W = `TJW_BYTE_COUNT_W;
 
-  // Flag f counts in FLAG0 + f up to NO_DICT only. ENCODED and EARLY have
-  // counters 39 and 41, because 17 is IMPLICIT_OPENS.
+  // Flag f counts in FLAG0 + f up to NO_DICT only. ENCODED, EARLY and the
+  // virtual host flags have counters of their own, because 17 is
+  // IMPLICIT_OPENS.
   localparam FLAG_COUNTERS = `TJW_CNT_IMPLICIT_OPEN - `TJW_CNT_FLAG0;
 
   integer k;
@@ -85,6 +91,10 @@ module tjw_ctrl_counters #(
       end
     end
   end
+
+  // Host key result of the verdict
+  wire host_seen = ev_verdict_vh[`TJW_VH_SEEN];
+  wire host_match = ev_verdict_vh[`TJW_VH_MATCH];
 
   // Increment per counter, registered
   reg [STEP_W-1:0] step_reg[0:`TJW_COUNTERS-1];
@@ -137,6 +147,22 @@ module tjw_ctrl_counters #(
       };
       step_reg[`TJW_CNT_EARLY_ENDED] <= {{(STEP_W - 2) {1'b0}}, ev_early_ended};
       step_reg[`TJW_CNT_BIGRAMS] <= {{(STEP_W - 4) {1'b0}}, ev_bigrams};
+      step_reg[`TJW_CNT_HOST_MATCHED] <= {
+        {(STEP_W - 1) {1'b0}}, ev_verdict && host_seen && host_match
+      };
+      step_reg[`TJW_CNT_HOST_UNMATCHED] <= {
+        {(STEP_W - 1) {1'b0}}, ev_verdict && host_seen && !host_match
+      };
+      step_reg[`TJW_CNT_BINDINGS] <= {{(STEP_W - 1) {1'b0}}, ev_binding};
+      step_reg[`TJW_CNT_FLAG_VHOST_MISMATCH] <= {
+        {(STEP_W - 1) {1'b0}}, ev_verdict && ev_verdict_flags[`TJW_FLAG_VHOST_MISMATCH]
+      };
+      step_reg[`TJW_CNT_FLAG_HOST_DUPLICATE] <= {
+        {(STEP_W - 1) {1'b0}}, ev_verdict && ev_verdict_flags[`TJW_FLAG_HOST_DUPLICATE]
+      };
+      step_reg[`TJW_CNT_FLAG_VHOST_ABSENT] <= {
+        {(STEP_W - 1) {1'b0}}, ev_verdict && ev_verdict_flags[`TJW_FLAG_VHOST_ABSENT]
+      };
     end
   end
 
