@@ -1,17 +1,16 @@
 // Control and status: the AXI4-Lite register block, image state and commit,
 // the ECC error log, with the dictionary loader and event counters as
 // submodules. Register writes and reads are handled one at a time, and a read
-// takes three cycles so that the delimiter table and counter selects get a
-// cycle each. A commit waits until the loader and the lookup's write path
-// have drained, then switches the active image.
+// takes three cycles so that the delimiter table, alias table and counter
+// selects get a cycle each. A commit waits until the loader and the lookup's
+// write path have drained, then switches the active image. A FLOW_BIND write
+// is held on the bind signals and answered only when the ingress reports it
+// done, and later writes wait behind it while reads go on.
 
 `include "tjw_defs.vh"
 
 module tjw_ctrl #(
-    /* verilator lint_off UNUSEDPARAM */
-    // Kept so that every unit takes the same parameter list from the top
     parameter FLOW_ID_WIDTH   = 12,
-    /* verilator lint_on UNUSEDPARAM */
     parameter DICT_ADDR_WIDTH = 11,
     parameter LANES           = 8,
     parameter DICT_ID_WIDTH   = 4
@@ -72,6 +71,20 @@ module tjw_ctrl #(
     output wire [        `TJW_NORM_W-1:0] norm_ctrl,
     output wire [       `TJW_EARLY_W-1:0] cfg_early,
 
+    // Virtual hosts
+    output wire                                     cfg_vhost_enable,
+    output wire [`TJW_ALIASES*`TJW_ALIAS_KEY_W-1:0] cfg_alias_key,
+    output wire [                 `TJW_ALIASES-1:0] cfg_alias_valid,
+    output wire [    `TJW_ALIASES*`TJW_VHOST_W-1:0] cfg_alias_vhost,
+    output wire [          2*`TJW_VHOST_MASK_W-1:0] cfg_vhost_mask,
+
+    // Flow bindings
+    output wire                     bind_valid,
+    output wire [FLOW_ID_WIDTH-1:0] bind_flow,
+    output wire [ `TJW_VHOST_W-1:0] bind_vhost,
+    output wire                     bind_set,
+    input  wire                     bind_done,
+
     // Images
     output wire                       dict_active_valid,
     output wire                       dict_active_image,
@@ -121,7 +134,9 @@ module tjw_ctrl #(
     input wire [                  2:0] ev_verdict_class,
     input wire                         ev_verdict_attack,
     input wire [      `TJW_FLAG_W-1:0] ev_verdict_flags,
+    input wire [        `TJW_VH_W-1:0] ev_verdict_vh,
     input wire [                  1:0] ev_early_ended,
+    input wire                         ev_binding,
     input wire [          3*LANES-1:0] ev_ecc_corrected,
     input wire [          3*LANES-1:0] ev_ecc_uncorr,
     input wire [          3*LANES-1:0] ev_scrub_corrected,
@@ -155,17 +170,27 @@ module tjw_ctrl #(
   localparam [9:0] REG_SCRUB_STATUS = 10'h015;
   localparam [9:0] REG_ECC_INJECT = 10'h016;
   localparam [9:0] REG_ECC_LOG = 10'h017;
+  localparam [9:0] REG_VHOST_CTRL = 10'h018;
+  localparam [9:0] REG_FLOW_BIND = 10'h019;
   localparam [6:0] THRESH_PAGE = 7'h04;
+  // Alias n is the word pair 0x040 + 2n (key) and 0x041 + 2n (vhost)
+  localparam [3:0] ALIAS_PAGE = 4'b0001;
   localparam [1:0] DELIM_PAGE = 2'b01;
   localparam [2:0] COUNTER_PAGE = 3'b100;
   // Two words per counter, from word 0x200 on
   localparam [6:0] COUNTER_LAST_WORD = 2 * `TJW_COUNTERS - 1;
 
-  localparam [31:0] BLOCK_ID = 32'h544A_5705;
+  localparam [31:0] BLOCK_ID = 32'h544A_5706;
   localparam [31:0] NO_ACTIVE_IMAGE = 32'h8000_0000;
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
   localparam [4:0] DELIM_ALL = 5'h1F;
+  localparam ALIAS_W = `TJW_ALIAS_KEY_W;
+  localparam VHOST_W = `TJW_VHOST_W;
+  // FLOW_BIND fields
+  localparam BIND_VHOST_LSB = 16;
+  localparam BIND_SET_BIT = 31;
+  localparam ALIAS_VALID_BIT = 31;
   localparam [4:0] SECTION_MASK_RESET = 5'h1F;
   localparam [15:0] MIN_TOKEN_LEN_RESET = 16'd1;
   localparam [31:0] ECC_INJECT_MASK = 32'h80FF_FF7F;
@@ -182,6 +207,7 @@ module tjw_ctrl #(
   localparam [1:0] SOURCE_REGISTER = 2'd0;
   localparam [1:0] SOURCE_DELIM = 2'd1;
   localparam [1:0] SOURCE_COUNTER = 2'd2;
+  localparam [1:0] SOURCE_ALIAS = 2'd3;
 
   function is_mapped;
     input [9:0] word;
@@ -190,10 +216,10 @@ module tjw_ctrl #(
         REG_ID, REG_CONTROL, REG_STATUS, REG_DICT_COMMIT, REG_DICT_ACTIVE, REG_DICT_RELEASE,
         REG_DICT_VALID, REG_DICT_REFCOUNT0, REG_DICT_REFCOUNT1, REG_IRQ_STATUS, REG_IRQ_ENABLE,
         REG_SECTION_MASK, REG_MIN_TOKEN_LEN, REG_NORM_CTRL, REG_EARLY_CTRL, REG_SCRUB_CTRL,
-        REG_SCRUB_STATUS, REG_ECC_INJECT, REG_ECC_LOG:
+        REG_SCRUB_STATUS, REG_ECC_INJECT, REG_ECC_LOG, REG_VHOST_CTRL, REG_FLOW_BIND:
         is_mapped = 1'b1;
         default:
-        is_mapped = word[9:3] == THRESH_PAGE || word[9:8] == DELIM_PAGE ||
+        is_mapped = word[9:3] == THRESH_PAGE || word[9:8] == DELIM_PAGE || word[9:6] == ALIAS_PAGE ||
                     (word[9:7] == COUNTER_PAGE && word[6:0] <= COUNTER_LAST_WORD);
       endcase
     end
@@ -216,6 +242,16 @@ module tjw_ctrl #(
     end
   endfunction
 
+  // The HOST column delimits at every byte that can't be in a host name
+  function host_delim_default;
+    input [7:0] code;
+    begin
+      host_delim_default = !((code >= "a" && code <= "z") || (code >= "A" && code <= "Z") ||
+                             (code >= "0" && code <= "9") ||
+                             code == "." || code == "-" || code == "_" || code == "[" || code == "]");
+    end
+  endfunction
+
   integer        code;
   integer        slot;
 
@@ -226,11 +262,18 @@ module tjw_ctrl #(
   reg     [31:0] w_data_reg;
   reg            bvalid_reg;
   reg     [ 1:0] bresp_reg;
+  reg            bind_valid_reg;
 
+  // A FLOW_BIND write takes its address and data out of the holding
+  // registers at once, so one more write can be taken while the ingress
+  // works. That write waits for the binding's answer, because B responses
+  // leave in write order.
   wire           aw_ready = rst_n && !aw_hold_reg;
   wire           w_ready = rst_n && !w_hold_reg;
-  wire           write_go = aw_hold_reg && w_hold_reg && !bvalid_reg;
+  wire           write_go = aw_hold_reg && w_hold_reg && !bvalid_reg && !bind_valid_reg;
   wire           write_mapped = is_mapped(aw_word_reg);
+  wire           bind_start = write_go && aw_word_reg == REG_FLOW_BIND;
+  wire           bind_finish = bind_valid_reg && bind_done;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -253,12 +296,36 @@ module tjw_ctrl #(
         w_hold_reg <= 1'b0;
       end
 
-      if (write_go) begin
+      if (write_go && !bind_start) begin
         bvalid_reg <= 1'b1;
         bresp_reg  <= write_mapped ? RESP_OKAY : RESP_SLVERR;
+      end else if (bind_finish) begin
+        bvalid_reg <= 1'b1;
+        bresp_reg  <= RESP_OKAY;
       end else if (s_axil_bready) begin
         bvalid_reg <= 1'b0;
       end
+    end
+  end
+
+  // Flow binding, held for the ingress until it is done
+  reg [FLOW_ID_WIDTH-1:0] bind_flow_reg;
+  reg [      VHOST_W-1:0] bind_vhost_reg;
+  reg                     bind_set_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bind_valid_reg <= 1'b0;
+      bind_flow_reg  <= {FLOW_ID_WIDTH{1'b0}};
+      bind_vhost_reg <= {VHOST_W{1'b0}};
+      bind_set_reg   <= 1'b0;
+    end else if (bind_start) begin
+      bind_valid_reg <= 1'b1;
+      bind_flow_reg  <= w_data_reg[FLOW_ID_WIDTH-1:0];
+      bind_vhost_reg <= w_data_reg[BIND_VHOST_LSB+:VHOST_W];
+      bind_set_reg   <= w_data_reg[BIND_SET_BIT];
+    end else if (bind_finish) begin
+      bind_valid_reg <= 1'b0;
     end
   end
 
@@ -275,14 +342,17 @@ module tjw_ctrl #(
   reg                             scrub_enable_reg;
   reg [`TJW_SCRUB_INTERVAL_W-1:0] scrub_interval_reg;
   reg [                     31:0] ecc_inject_reg;
+  reg                             vhost_enable_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (code = 0; code < 256; code = code + 1) begin
-        delim_reg[5*code+:5] <= delim_default(code[7:0]);
+        delim_reg[`TJW_DELIM_W*code+:`TJW_DELIM_W] <= {
+          host_delim_default(code[7:0]), delim_default(code[7:0])
+        };
       end
     end else if (write_go && aw_word_reg[9:8] == DELIM_PAGE) begin
-      delim_reg[5*aw_word_reg[7:0]+:5] <= w_data_reg[4:0];
+      delim_reg[`TJW_DELIM_W*aw_word_reg[7:0]+:`TJW_DELIM_W] <= w_data_reg[`TJW_DELIM_W-1:0];
     end
   end
 
@@ -305,6 +375,7 @@ module tjw_ctrl #(
       scrub_enable_reg   <= 1'b1;
       scrub_interval_reg <= `TJW_SCRUB_INTERVAL_RESET;
       ecc_inject_reg     <= 32'd0;
+      vhost_enable_reg   <= 1'b0;
     end else begin
       counter_clear_reg <= write_go && aw_word_reg == REG_CONTROL && w_data_reg[1];
       if (write_go) begin
@@ -319,9 +390,33 @@ module tjw_ctrl #(
           REG_MIN_TOKEN_LEN: min_len_reg <= w_data_reg[`TJW_TOKEN_LEN_W-1:0];
           REG_NORM_CTRL:     norm_ctrl_reg <= w_data_reg[`TJW_NORM_W-1:0];
           REG_EARLY_CTRL:    early_enable_reg <= w_data_reg[`TJW_EARLY_W-1:1];
+          REG_VHOST_CTRL:    vhost_enable_reg <= w_data_reg[0];
           default: begin
           end
         endcase
+      end
+    end
+  end
+
+  // Alias table
+  reg  [`TJW_ALIASES*ALIAS_W-1:0] alias_key_reg;
+  reg  [        `TJW_ALIASES-1:0] alias_valid_reg;
+  reg  [`TJW_ALIASES*VHOST_W-1:0] alias_vhost_reg;
+
+  wire                            alias_write = write_go && aw_word_reg[9:6] == ALIAS_PAGE;
+  wire [                     4:0] alias_index = aw_word_reg[5:1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alias_key_reg   <= {(`TJW_ALIASES * ALIAS_W) {1'b0}};
+      alias_valid_reg <= {`TJW_ALIASES{1'b0}};
+      alias_vhost_reg <= {(`TJW_ALIASES * VHOST_W) {1'b0}};
+    end else if (alias_write) begin
+      if (aw_word_reg[0]) begin
+        alias_valid_reg[alias_index] <= w_data_reg[ALIAS_VALID_BIT];
+        alias_vhost_reg[VHOST_W*alias_index+:VHOST_W] <= w_data_reg[VHOST_W-1:0];
+      end else begin
+        alias_key_reg[ALIAS_W*alias_index+:ALIAS_W] <= w_data_reg;
       end
     end
   end
@@ -477,7 +572,8 @@ module tjw_ctrl #(
   reg                      read_mapped_reg;
   reg                      read_high_word_reg;
   reg  [             31:0] read_register_reg;
-  reg  [              4:0] read_delim_reg;
+  reg  [ `TJW_DELIM_W-1:0] read_delim_reg;
+  reg  [             31:0] read_alias_reg;
   reg  [             31:0] read_low_reg;
   reg  [             31:0] read_high_reg;
   reg  [              2:0] read_carry_reg;
@@ -526,6 +622,7 @@ module tjw_ctrl #(
       };
       REG_ECC_INJECT: register_value = ecc_inject_reg;
       REG_ECC_LOG: register_value = {2'd0, log_entry_reg, log_overflow_reg, log_valid_reg};
+      REG_VHOST_CTRL: register_value = {31'd0, vhost_enable_reg};
       default: begin
         if (ar_word_reg[9:3] == THRESH_PAGE) begin
           register_value = thresh_reg[32*ar_word_reg[2:0]+:32];
@@ -569,12 +666,23 @@ module tjw_ctrl #(
       read_mapped_reg    <= is_mapped(ar_word_reg);
       read_high_word_reg <= ar_word_reg[0];
       read_register_reg  <= register_value;
-      read_delim_reg     <= delim_reg[5*ar_word_reg[7:0]+:5];
+      read_delim_reg     <= delim_reg[`TJW_DELIM_W*ar_word_reg[7:0]+:`TJW_DELIM_W];
       read_low_reg       <= counter_low;
       read_high_reg      <= counter_high;
       read_carry_reg     <= counter_carry;
+      if (ar_word_reg[0]) begin
+        read_alias_reg <= {
+          alias_valid_reg[ar_word_reg[5:1]],
+          {(31 - VHOST_W) {1'b0}},
+          alias_vhost_reg[VHOST_W*ar_word_reg[5:1]+:VHOST_W]
+        };
+      end else begin
+        read_alias_reg <= alias_key_reg[ALIAS_W*ar_word_reg[5:1]+:ALIAS_W];
+      end
       if (ar_word_reg[9:8] == DELIM_PAGE) begin
         read_source_reg <= SOURCE_DELIM;
+      end else if (ar_word_reg[9:6] == ALIAS_PAGE) begin
+        read_source_reg <= SOURCE_ALIAS;
       end else if (ar_word_reg[9:7] == COUNTER_PAGE) begin
         read_source_reg <= SOURCE_COUNTER;
       end else begin
@@ -589,7 +697,8 @@ module tjw_ctrl #(
   always @(posedge clk) begin
     if (read_finish_reg) begin
       case (read_source_reg)
-        SOURCE_DELIM: rdata_reg <= {27'd0, read_delim_reg};
+        SOURCE_DELIM: rdata_reg <= {{(32 - `TJW_DELIM_W) {1'b0}}, read_delim_reg};
+        SOURCE_ALIAS: rdata_reg <= read_alias_reg;
         SOURCE_COUNTER:
         rdata_reg <= read_high_word_reg ? counter_latch_reg : {read_low_upper, read_low_reg[15:0]};
         default: rdata_reg <= read_register_reg;
@@ -671,7 +780,9 @@ module tjw_ctrl #(
       .ev_verdict_class (ev_verdict_class),
       .ev_verdict_attack(ev_verdict_attack),
       .ev_verdict_flags (ev_verdict_flags),
+      .ev_verdict_vh    (ev_verdict_vh),
       .ev_early_ended   (ev_early_ended),
+      .ev_binding       (ev_binding),
       .ev_dict_refused  (loader_refused),
       .ev_reg_errors    ({1'b0, write_error} + {1'b0, read_error}),
       .ev_ecc_corrected (ev_ecc_corrected),
@@ -735,7 +846,8 @@ module tjw_ctrl #(
       .cb_wr_image       (cb_wr_image),
       .cb_wr_vector      (cb_wr_vector),
       .cb_wr_data        (cb_wr_data),
-      .options           (cfg_bigram)
+      .options           (cfg_bigram),
+      .vhost_masks       (cfg_vhost_mask)
   );
 
   // Outputs
@@ -756,6 +868,16 @@ module tjw_ctrl #(
   assign cfg_thresh = thresh_reg;
   assign norm_ctrl = norm_ctrl_reg;
   assign cfg_early = {early_enable_reg, 1'b0};
+
+  assign cfg_vhost_enable = vhost_enable_reg;
+  assign cfg_alias_key = alias_key_reg;
+  assign cfg_alias_valid = alias_valid_reg;
+  assign cfg_alias_vhost = alias_vhost_reg;
+
+  assign bind_valid = bind_valid_reg;
+  assign bind_flow = bind_flow_reg;
+  assign bind_vhost = bind_vhost_reg;
+  assign bind_set = bind_set_reg;
 
   assign dict_active_valid = active_valid_reg;
   assign dict_active_image = active_image_reg;
