@@ -1,4 +1,4 @@
-// Bound assertions for tjw_ctrl: bus handshakes, reference counts, loader safety, option words, EARLY_CTRL and the error log
+// Bound assertions for tjw_ctrl: bus handshakes, flow bindings, reference counts, loader safety, option words, EARLY_CTRL and the error log
 
 `include "tjw_defs.vh"
 
@@ -7,7 +7,7 @@ module tjw_ctrl_checker #(
     parameter LANES         = 8,
     parameter DICT_ID_WIDTH = 4
 ) (
-`include "tjw_ctrl_ports.svh"
+    `include "tjw_ctrl_ports.svh"
 );
 
   // Reset
@@ -130,20 +130,34 @@ module tjw_ctrl_checker #(
   // count alone, without that cycle's acquires.
   wire [15:0] word_image_count = dict_wr_image ? refcount1_reg : refcount0_reg;
   wire [15:0] codebook_image_count = cb_wr_image ? refcount1_reg : refcount0_reg;
-  wire [1:0] release0_count = 2'($countones(img_release & ~img_release_image));
-  wire [1:0] release1_count = 2'($countones(img_release & img_release_image));
+  wire [ 1:0] release0_count = 2'($countones(img_release & ~img_release_image));
+  wire [ 1:0] release1_count = 2'($countones(img_release & img_release_image));
 
   a_refcount0_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) 16'(release0_count) <= refcount0_reg)
   else
-    $error("reference count of image 0 underflows: %0d releases, count %0d",
-           $sampled(release0_count), $sampled(refcount0_reg));
+    $error(
+        "reference count of image 0 underflows: %0d releases, count %0d",
+        $sampled(
+            release0_count
+        ),
+        $sampled(
+            refcount0_reg
+        )
+    );
 
   a_refcount1_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) 16'(release1_count) <= refcount1_reg)
   else
-    $error("reference count of image 1 underflows: %0d releases, count %0d",
-           $sampled(release1_count), $sampled(refcount1_reg));
+    $error(
+        "reference count of image 1 underflows: %0d releases, count %0d",
+        $sampled(
+            release1_count
+        ),
+        $sampled(
+            refcount1_reg
+        )
+    );
 
   // The guard after a commit assumes the framer reports an acquire in the
   // cycle after it samples the image.
@@ -180,7 +194,8 @@ module tjw_ctrl_checker #(
   // Option words. Acceptance is judged here from the bus and the image
   // state, apart from the loader's own judgement.
   localparam int OPT_W = `TJW_BIGRAM_OPT_W;
-  localparam logic [18:0] IMAGE_END = 19'(`TJW_BIGRAM_OPT_OFFSET) + 19'd8;
+  localparam int MASK_W = `TJW_VHOST_MASK_W;
+  localparam logic [18:0] IMAGE_END = 19'(`TJW_VHOST_OPT_OFFSET) + 19'd8;
 
   wire dict_aw_fire = s_axi_dict_awvalid && s_axi_dict_awready;
   wire aw_image = s_axi_dict_awaddr[17];
@@ -217,8 +232,9 @@ module tjw_ctrl_checker #(
   always_ff @(posedge clk) reset_last_reg <= !rst_n;
 
   a_option_reset :
-  assert property (@(posedge clk) rst_n && reset_last_reg |-> cfg_bigram == '0)
-  else $error("option words %0h after reset", $sampled(cfg_bigram));
+  assert property (@(posedge clk) rst_n && reset_last_reg |->
+      cfg_bigram == '0 && cfg_vhost_mask == {16'h0001, 16'h0001})
+  else $error("option words %0h %0h after reset", $sampled(cfg_bigram), $sampled(cfg_vhost_mask));
 
   // Written out per image, without a generate loop, because Verilator gave
   // the assertions of both loop iterations one iteration's signals.
@@ -226,25 +242,36 @@ module tjw_ctrl_checker #(
     burst_accepted && aw_image && committed_reg[1], burst_accepted && !aw_image && committed_reg[0]
   };
   wire [1:0] option_load = {option_write && option_image, option_write && !option_image};
+  wire [1:0] mask_load = {vhost_write && option_image, vhost_write && !option_image};
   wire [OPT_W-1:0] word0 = cfg_bigram[OPT_W-1:0];
   wire [OPT_W-1:0] word1 = cfg_bigram[2*OPT_W-1:OPT_W];
+  wire [MASK_W-1:0] mask0 = cfg_vhost_mask[MASK_W-1:0];
+  wire [MASK_W-1:0] mask1 = cfg_vhost_mask[2*MASK_W-1:MASK_W];
 
   // Last cycle's words, use and causes of change
   logic running_reg;
   logic [2*OPT_W-1:0] words_last_reg;
+  logic [2*MASK_W-1:0] masks_last_reg;
   logic [1:0] in_use_last_reg;
   logic [1:0] loader_change_reg;
+  logic [1:0] mask_change_reg;
 
   always_ff @(posedge clk) begin
     running_reg       <= rst_n;
     words_last_reg    <= cfg_bigram;
+    masks_last_reg    <= cfg_vhost_mask;
     in_use_last_reg   <= image_in_use;
     loader_change_reg <= option_clear | option_load;
+    mask_change_reg   <= option_clear | mask_load;
   end
 
   wire [1:0] changed = {
     running_reg && word1 != words_last_reg[2*OPT_W-1:OPT_W],
     running_reg && word0 != words_last_reg[OPT_W-1:0]
+  };
+  wire [1:0] mask_changed = {
+    running_reg && mask1 != masks_last_reg[2*MASK_W-1:MASK_W],
+    running_reg && mask0 != masks_last_reg[MASK_W-1:0]
   };
 
   a_option0_cleared_after_commit :
@@ -273,6 +300,127 @@ module tjw_ctrl_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) changed[1] |-> loader_change_reg[1])
   else $error("option word of image 1 changed without an option beat or a clear");
 
+  // Vhost masks, the second option word
+  a_vhost_mask_default_set :
+  assert property (@(posedge clk) disable iff (!rst_n) mask0[0] && mask1[0])
+  else $error("vhost 0 missing from a vhost mask");
+
+  a_vhost_mask0_cleared_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) option_clear[0] |=> mask0 == 16'h0001)
+  else $error("vhost mask of image 0 not cleared by the first burst after its commit");
+
+  a_vhost_mask1_cleared_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) option_clear[1] |=> mask1 == 16'h0001)
+  else $error("vhost mask of image 1 not cleared by the first burst after its commit");
+
+  a_vhost_mask0_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_load[0] && !option_clear[0] |=> mask0 == {$past(
+      option_data[MASK_W-1:1]
+  ), 1'b1})
+  else $error("vhost mask beat of image 0 not taken");
+
+  a_vhost_mask1_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_load[1] && !option_clear[1] |=> mask1 == {$past(
+      option_data[MASK_W-1:1]
+  ), 1'b1})
+  else $error("vhost mask beat of image 1 not taken");
+
+  a_vhost_mask0_stable_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_changed[0] |-> !image_in_use[0] && !in_use_last_reg[0])
+  else $error("vhost mask of image 0 changed while the image is active or referenced");
+
+  a_vhost_mask1_stable_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_changed[1] |-> !image_in_use[1] && !in_use_last_reg[1])
+  else $error("vhost mask of image 1 changed while the image is active or referenced");
+
+  a_vhost_mask0_changed_by_loader :
+  assert property (@(posedge clk) disable iff (!rst_n) mask_changed[0] |-> mask_change_reg[0])
+  else $error("vhost mask of image 0 changed without a mask beat or a clear");
+
+  a_vhost_mask1_changed_by_loader :
+  assert property (@(posedge clk) disable iff (!rst_n) mask_changed[1] |-> mask_change_reg[1])
+  else $error("vhost mask of image 1 changed without a mask beat or a clear");
+
+  // Flow bindings. Each write's kind is kept from its address on the bus,
+  // so that the B response of a FLOW_BIND is known without the design's
+  // own decode.
+  localparam logic [9:0] WORD_FLOW_BIND = 10'h019;
+  localparam int BIND_SLOTS = 4;
+
+  wire bind_write = write_go && aw_word_reg == WORD_FLOW_BIND;
+  wire bind_finish = bind_valid && bind_done;
+
+  logic [BIND_SLOTS-1:0] write_is_bind_reg;
+  logic [1:0] write_in_reg;
+  logic [1:0] write_out_reg;
+  logic [7:0] binds_done_reg;
+  logic [7:0] binds_answered_reg;
+
+  wire head_is_bind = write_is_bind_reg[write_out_reg];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_in_reg       <= '0;
+      write_out_reg      <= '0;
+      binds_done_reg     <= '0;
+      binds_answered_reg <= '0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) begin
+        write_is_bind_reg[write_in_reg] <= s_axil_awaddr[11:2] == WORD_FLOW_BIND;
+        write_in_reg <= write_in_reg + 2'd1;
+      end
+      if (axil_b_fire) begin
+        write_out_reg <= write_out_reg + 2'd1;
+      end
+      binds_done_reg <= binds_done_reg + 8'(bind_finish);
+      binds_answered_reg <= binds_answered_reg + 8'(axil_b_fire && head_is_bind);
+    end
+  end
+
+  a_bind_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bind_write |=> bind_valid && bind_flow == $past(
+      w_data_reg[FLOW_ID_WIDTH-1:0]
+  ) && bind_vhost == $past(
+      w_data_reg[19:16]
+  ) && bind_set == $past(
+      w_data_reg[31]
+  ))
+  else $error("FLOW_BIND write not presented to the ingress");
+
+  a_bind_held_until_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bind_valid && !bind_done |=> bind_valid && $stable(
+      {bind_flow, bind_vhost, bind_set}
+  ))
+  else $error("binding dropped or changed before bind_done");
+
+  a_bind_released :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_finish |=> !bind_valid)
+  else $error("binding still presented after bind_done");
+
+  a_bind_only_from_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !bind_valid && !bind_write |=> !bind_valid)
+  else $error("binding presented without a FLOW_BIND write");
+
+  a_bind_done_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_done |-> bind_valid)
+  else $error("bind_done without a binding");
+
+  a_bind_answer_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && head_is_bind |-> binds_done_reg != binds_answered_reg)
+  else $error("FLOW_BIND answered before bind_done");
+
+  a_bind_answer_okay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && head_is_bind |-> s_axil_bresp == 2'b00)
+  else $error("FLOW_BIND answered with SLVERR");
+
   // EARLY_CTRL
   localparam logic [9:0] WORD_EARLY_CTRL = 10'h013;
   wire early_write = write_go && aw_word_reg == WORD_EARLY_CTRL;
@@ -282,13 +430,13 @@ module tjw_ctrl_checker #(
   else $error("EARLY_CTRL bit 0 set");
 
   a_early_write_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      early_write |=> cfg_early == {$past(w_data_reg[`TJW_EARLY_W-1:1]), 1'b0})
+  assert property (@(posedge clk) disable iff (!rst_n) early_write |=> cfg_early == {$past(
+      w_data_reg[`TJW_EARLY_W-1:1]
+  ), 1'b0})
   else $error("EARLY_CTRL write not taken");
 
   a_early_only_by_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !early_write |=> $stable(cfg_early))
+  assert property (@(posedge clk) disable iff (!rst_n) !early_write |=> $stable(cfg_early))
   else $error("EARLY_CTRL changed without a write");
 
   a_early_ended_range :
@@ -373,11 +521,32 @@ module tjw_ctrl_checker #(
   ))
   else $error("word event step differs from the events' population count");
 
+  a_vhost_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_reg != 2'd0 |->
+      step_host_matched == 6'($past(
+      ev_verdict && ev_verdict_vh[`TJW_VH_SEEN] && ev_verdict_vh[`TJW_VH_MATCH]
+  )) && step_host_unmatched == 6'($past(
+      ev_verdict && ev_verdict_vh[`TJW_VH_SEEN] && !ev_verdict_vh[`TJW_VH_MATCH]
+  )) && step_bindings == 6'($past(
+      ev_binding
+  )) && step_flag_vhost_mismatch == 6'($past(
+      ev_verdict && ev_verdict_flags[`TJW_FLAG_VHOST_MISMATCH]
+  )) && step_flag_host_duplicate == 6'($past(
+      ev_verdict && ev_verdict_flags[`TJW_FLAG_HOST_DUPLICATE]
+  )) && step_flag_vhost_absent == 6'($past(
+      ev_verdict && ev_verdict_flags[`TJW_FLAG_VHOST_ABSENT]
+  )))
+  else $error("virtual host counter step differs from its event");
+
   a_early_steps :
   assert property (@(posedge clk) disable iff (!rst_n)
       run_reg != 2'd0 |->
-      step_flag_early == 6'($past(ev_verdict && ev_verdict_flags[`TJW_FLAG_EARLY])) &&
-      step_early_ended == 6'($past(ev_early_ended)))
+      step_flag_early == 6'($past(
+      ev_verdict && ev_verdict_flags[`TJW_FLAG_EARLY]
+  )) && step_early_ended == 6'($past(
+      ev_early_ended
+  )))
   else $error("FLAG_EARLY or EARLY_ENDED step differs from its event");
 
   // Counter reads: the low word and the latched high word together give
@@ -421,7 +590,9 @@ module tjw_ctrl_checker #(
       .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
       .LANES        (LANES),
       .DICT_ID_WIDTH(DICT_ID_WIDTH)
-  ) u_cover (.*);
+  ) u_cover (
+      .*
+  );
 
 endmodule
 
@@ -431,16 +602,24 @@ bind tjw_ctrl tjw_ctrl_checker #(
     .DICT_ID_WIDTH(DICT_ID_WIDTH)
 ) u_tjw_ctrl_checker (
     .*,
-    .read_counter      (read_source_reg == SOURCE_COUNTER),
-    .step_ecc_corrected(u_counters.step_reg[`TJW_CNT_ECC_CORRECTED]),
-    .step_ecc_uncorr   (u_counters.step_reg[`TJW_CNT_ECC_UNCORRECTABLE]),
-    .step_scrub_written(u_counters.step_reg[`TJW_CNT_SCRUB_WRITTEN]),
-    .step_scrub_persist(u_counters.step_reg[`TJW_CNT_SCRUB_PERSISTENT]),
-    .step_scrub_uncorr (u_counters.step_reg[`TJW_CNT_SCRUB_UNCORRECTABLE]),
-    .step_scrub_passes (u_counters.step_reg[`TJW_CNT_SCRUB_PASSES]),
-    .step_scrub_holds  (u_counters.step_reg[`TJW_CNT_SCRUB_HOLDS]),
-    .step_flag_early   (u_counters.step_reg[`TJW_CNT_FLAG_EARLY]),
-    .step_early_ended  (u_counters.step_reg[`TJW_CNT_EARLY_ENDED]),
-    .option_write      (u_loader.option_write),
-    .option_image      (u_loader.beat_image)
+    .read_counter            (read_source_reg == SOURCE_COUNTER),
+    .step_ecc_corrected      (u_counters.step_reg[`TJW_CNT_ECC_CORRECTED]),
+    .step_ecc_uncorr         (u_counters.step_reg[`TJW_CNT_ECC_UNCORRECTABLE]),
+    .step_scrub_written      (u_counters.step_reg[`TJW_CNT_SCRUB_WRITTEN]),
+    .step_scrub_persist      (u_counters.step_reg[`TJW_CNT_SCRUB_PERSISTENT]),
+    .step_scrub_uncorr       (u_counters.step_reg[`TJW_CNT_SCRUB_UNCORRECTABLE]),
+    .step_scrub_passes       (u_counters.step_reg[`TJW_CNT_SCRUB_PASSES]),
+    .step_scrub_holds        (u_counters.step_reg[`TJW_CNT_SCRUB_HOLDS]),
+    .step_flag_early         (u_counters.step_reg[`TJW_CNT_FLAG_EARLY]),
+    .step_early_ended        (u_counters.step_reg[`TJW_CNT_EARLY_ENDED]),
+    .option_write            (u_loader.option_write),
+    .vhost_write             (u_loader.vhost_write),
+    .option_image            (u_loader.beat_image),
+    .option_data             (u_loader.beat_data_reg[15:0]),
+    .step_host_matched       (u_counters.step_reg[`TJW_CNT_HOST_MATCHED]),
+    .step_host_unmatched     (u_counters.step_reg[`TJW_CNT_HOST_UNMATCHED]),
+    .step_bindings           (u_counters.step_reg[`TJW_CNT_BINDINGS]),
+    .step_flag_vhost_mismatch(u_counters.step_reg[`TJW_CNT_FLAG_VHOST_MISMATCH]),
+    .step_flag_host_duplicate(u_counters.step_reg[`TJW_CNT_FLAG_HOST_DUPLICATE]),
+    .step_flag_vhost_absent  (u_counters.step_reg[`TJW_CNT_FLAG_VHOST_ABSENT])
 );

@@ -1,4 +1,4 @@
-// Cover points on commits, release sweeps, register traffic, option words, early verdicts, the error log and ECC events of the control unit
+// Cover points on commits, release sweeps, register traffic, flow bindings, option words, early verdicts, the error log and ECC events of the control unit
 
 `include "tjw_defs.vh"
 
@@ -7,7 +7,7 @@ module tjw_ctrl_cover #(
     parameter LANES         = 8,
     parameter DICT_ID_WIDTH = 4
 ) (
-`include "tjw_ctrl_ports.svh"
+    `include "tjw_ctrl_ports.svh"
 );
 
   localparam FLOWS = 1 << FLOW_ID_WIDTH;
@@ -211,6 +211,100 @@ module tjw_ctrl_cover #(
 
   c_option1_legacy_load_after_bigrams :
   cover property (@(posedge clk) disable iff (!rst_n) legacy_load[1]);
+
+  // Vhost masks
+  localparam int MASK_W = `TJW_VHOST_MASK_W;
+  wire [1:0] mask_load = {vhost_write && option_image, vhost_write && !option_image};
+  wire [1:0] mask_default = {
+    cfg_vhost_mask[2*MASK_W-1:MASK_W] == 16'h0001, cfg_vhost_mask[MASK_W-1:0] == 16'h0001
+  };
+  logic [1:0] mask_default_last_reg;
+  logic [1:0] mask_load_last_reg;
+
+  always_ff @(posedge clk) begin
+    mask_default_last_reg <= mask_default;
+    mask_load_last_reg    <= mask_load;
+  end
+
+  wire [1:0] mask_cleared = option_running_reg ?
+      ~mask_default_last_reg & mask_default & ~mask_load_last_reg : 2'b00;
+
+  c_vhost_mask0_written :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_load_last_reg[0] && !mask_default[0]);
+
+  c_vhost_mask1_written :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_load_last_reg[1] && !mask_default[1]);
+
+  c_vhost_mask0_cleared_by_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_cleared[0]);
+
+  c_vhost_mask1_cleared_by_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) mask_cleared[1]);
+
+  c_vhost_mask_full :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_vhost_mask[MASK_W-1:0] == 16'hFFFF);
+
+  // Flow bindings
+  localparam logic [9:0] WORD_FLOW_BIND = 10'h019;
+  wire bind_write = write_go && aw_word_reg == WORD_FLOW_BIND;
+  int  bind_wait_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !bind_valid) begin
+      bind_wait_reg <= 0;
+    end else begin
+      bind_wait_reg <= bind_wait_reg + 1;
+    end
+  end
+
+  c_bind_set :
+  cover property (@(posedge clk) disable iff (!rst_n) bind_write && w_data_reg[31]);
+
+  c_bind_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) bind_write && !w_data_reg[31]);
+
+  c_bind_flow_bits_ignored :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bind_write && w_data_reg[11:0] >> FLOW_ID_WIDTH != 0);
+
+  c_bind_done_next_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(bind_valid) && bind_done);
+
+  c_bind_long_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) bind_done && bind_wait_reg >= 8);
+
+  c_bind_write_queued_behind :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bind_valid && s_axil_awvalid && s_axil_awready);
+
+  c_bind_read_while_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) bind_valid && s_axil_rvalid && s_axil_rready);
+
+  c_bind_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) bind_valid && bind_done ##[1:8] bind_write);
+
+  c_bind_consumed :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_binding);
+
+  c_bind_consumed_while_writing :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_binding && bind_valid);
+
+  c_reset_mid_bind :
+  cover property (@(posedge clk) rst_n && bind_valid ##1 !rst_n);
+
+  // Host key counters
+  c_count_host_matched :
+  cover property (@(posedge clk) disable iff (!rst_n) step_host_matched != 0);
+
+  c_count_host_unmatched :
+  cover property (@(posedge clk) disable iff (!rst_n) step_host_unmatched != 0);
+
+  c_count_vhost_flags_together :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      step_flag_vhost_mismatch != 0 && step_flag_host_duplicate != 0);
+
+  c_count_vhost_absent :
+  cover property (@(posedge clk) disable iff (!rst_n) step_flag_vhost_absent != 0);
 
   // Injection
   c_inject_single :

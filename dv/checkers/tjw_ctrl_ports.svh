@@ -106,9 +106,27 @@
     input logic [        5:0] step_flag_early,
     input logic [        5:0] step_early_ended,
 
-    // Image option words and the loader's option beat
+    // Image option words and the loader's option beats
     input logic [2*`TJW_BIGRAM_OPT_W-1:0] cfg_bigram,
+    input logic [2*`TJW_VHOST_MASK_W-1:0] cfg_vhost_mask,
     input logic [                    1:0] dict_valid,
     input logic [                    3:0] cb_wr_vector,
     input logic                           option_write,
-    input logic                           option_image
+    input logic                           vhost_write,
+    input logic                           option_image,
+    input logic [                   15:0] option_data,
+
+    // Flow bindings and virtual host events
+    input logic                     bind_valid,
+    input logic [FLOW_ID_WIDTH-1:0] bind_flow,
+    input logic [ `TJW_VHOST_W-1:0] bind_vhost,
+    input logic                     bind_set,
+    input logic                     bind_done,
+    input logic                     ev_binding,
+    input logic [    `TJW_VH_W-1:0] ev_verdict_vh,
+    input logic [              5:0] step_host_matched,
+    input logic [              5:0] step_host_unmatched,
+    input logic [              5:0] step_bindings,
+    input logic [              5:0] step_flag_vhost_mismatch,
+    input logic [              5:0] step_flag_host_duplicate,
+    input logic [              5:0] step_flag_vhost_absent
