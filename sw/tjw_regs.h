@@ -23,17 +23,23 @@
 #define TJW_REG_SCRUB_STATUS   0x054u
 #define TJW_REG_ECC_INJECT     0x058u
 #define TJW_REG_ECC_LOG        0x05Cu
+#define TJW_REG_VHOST_CTRL     0x060u
+#define TJW_REG_FLOW_BIND      0x064u
 #define TJW_REG_THRESH(c)      (0x080u + 4u * (unsigned)(c))
+#define TJW_REG_ALIAS_KEY(n)   (0x100u + 8u * (unsigned)(n))
+#define TJW_REG_ALIAS_VHOST(n) (0x104u + 8u * (unsigned)(n))
 #define TJW_REG_DELIM_CLASS(b) (0x400u + 4u * (unsigned)(b))
 #define TJW_REG_COUNTER_LO(k)  (0x800u + 8u * (unsigned)(k))
 #define TJW_REG_COUNTER_HI(k)  (0x804u + 8u * (unsigned)(k))
 
 #define TJW_CLASSES       8u
 #define TJW_DELIM_ENTRIES 256u
-#define TJW_COUNTERS      44u
+#define TJW_ALIASES       32u
+#define TJW_VHOSTS        16u
+#define TJW_COUNTERS      50u
 
 /* ID */
-#define TJW_ID_VALUE 0x544A5705u
+#define TJW_ID_VALUE 0x544A5706u
 
 /* CONTROL, bit 0 reserved */
 #define TJW_CONTROL_COUNTER_CLEAR 0x2u
@@ -58,6 +64,10 @@
 #define TJW_SECTION_HDR   0x08u
 #define TJW_SECTION_BODY  0x10u
 #define TJW_SECTION_ALL   0x1Fu
+
+/* DELIM_CLASS only: the HOST column. HOST tokens are kept under TJW_SECTION_HDR. */
+#define TJW_DELIM_HOST    0x20u
+#define TJW_DELIM_ALL     0x3Fu
 
 #define TJW_MIN_TOKEN_LEN_MASK 0xFFFFu
 
@@ -105,6 +115,20 @@
 #define TJW_ECC_SOURCE_LOOKUP         0u
 #define TJW_ECC_SOURCE_SCRUB          1u
 
+/* VHOST_CTRL */
+#define TJW_VHOST_CTRL_ENABLE 0x1u
+
+/* FLOW_BIND, write only: BIND set binds the flow to the vhost, clear cancels */
+#define TJW_FLOW_BIND_FLOW(f)  ((unsigned)(f) & 0xFFFu)
+#define TJW_FLOW_BIND_VHOST(v) (((unsigned)(v) & 0xFu) << 16)
+#define TJW_FLOW_BIND_BIND     (1u << 31)
+#define TJW_FLOW_BIND(f, v)    (TJW_FLOW_BIND_FLOW(f) | TJW_FLOW_BIND_VHOST(v) | TJW_FLOW_BIND_BIND)
+#define TJW_FLOW_CANCEL(f)     TJW_FLOW_BIND_FLOW(f)
+
+/* ALIAS_VHOST */
+#define TJW_ALIAS_VHOST_VALID    (1u << 31)
+#define TJW_ALIAS_VHOST_VHOST(v) ((unsigned)(v) & 0xFu)
+
 /* Interrupt causes, IRQ_STATUS and IRQ_ENABLE */
 #define TJW_IRQ_FRAMING      (1u << 0)
 #define TJW_IRQ_DICT_REFUSED (1u << 1)
@@ -147,6 +171,12 @@
 #define TJW_CNT_FLAG_EARLY         41u
 #define TJW_CNT_EARLY_ENDED        42u
 #define TJW_CNT_BIGRAMS            43u
+#define TJW_CNT_HOST_MATCHED       44u
+#define TJW_CNT_HOST_UNMATCHED     45u
+#define TJW_CNT_BINDINGS           46u
+#define TJW_CNT_FLAG_VHOST_MISMATCH 47u
+#define TJW_CNT_FLAG_HOST_DUPLICATE 48u
+#define TJW_CNT_FLAG_VHOST_ABSENT  49u
 
 /* Classes */
 #define TJW_CLASS_VALID     0u
@@ -158,8 +188,8 @@
 #define TJW_CLASS_CMD       6u
 #define TJW_CLASS_SSI       7u
 
-/* Verdict flags; flags 0 to 8 are also the FLAG counter index offsets,
-   ENCODED is counted in TJW_CNT_FLAG_ENCODED and EARLY in TJW_CNT_FLAG_EARLY */
+/* Verdict flags; flags 0 to 8 are also the FLAG counter index offsets, and
+   flags 9 to 13 have the counters TJW_CNT_FLAG_ENCODED to TJW_CNT_FLAG_VHOST_ABSENT */
 #define TJW_FLAG_TRUNCATED        (1u << 0)
 #define TJW_FLAG_ABORTED          (1u << 1)
 #define TJW_FLAG_EXPIRED          (1u << 2)
@@ -171,12 +201,15 @@
 #define TJW_FLAG_NO_DICT          (1u << 8)
 #define TJW_FLAG_ENCODED          (1u << 9)
 #define TJW_FLAG_EARLY            (1u << 10)
+#define TJW_FLAG_VHOST_MISMATCH   (1u << 11)
+#define TJW_FLAG_HOST_DUPLICATE   (1u << 12)
+#define TJW_FLAG_VHOST_ABSENT     (1u << 13)
 
 /* Dictionary images on s_axi_dict */
 #define TJW_DICT_IMG0       0x00000u
 #define TJW_DICT_IMG1       0x20000u
 #define TJW_DICT_IMG(i)     (0x20000u * (unsigned)(i))
-#define TJW_DICT_IMG_BYTES  0x18050u
+#define TJW_DICT_IMG_BYTES  0x18058u
 
 /* Offsets within an image. A word's low half must be written before its high half. */
 #define TJW_DICT_PARTITIONS        3u
@@ -185,10 +218,14 @@
 #define TJW_DICT_WORD_LO           0x0u
 #define TJW_DICT_WORD_HI           0x8u
 
-/* Image option word; a file without it (0x18048 bytes) loads with bigrams off */
+/* Image option words. A file without the first (0x18048 bytes) loads with bigrams
+   off, and one without the second (0x18050 bytes) with vhost 0 alone. */
 #define TJW_DICT_OPTIONS              0x18048u
 #define TJW_DICT_OPT_BIGRAM_MASK(m)   ((unsigned)(m) & 0x1Fu)
 #define TJW_DICT_OPT_BIGRAM_MIN_LEN(n) (((unsigned)(n) & 0xFFu) << 8)
+#define TJW_DICT_VHOST_OPTIONS        0x18050u
+#define TJW_DICT_OPT_VHOST(v)         (1u << (unsigned)(v))
+#define TJW_DICT_OPT_VHOST_MASK       0xFFFEu
 #define TJW_DICT_VECTORS           9u
 #define TJW_DICT_LEVELS            8u
 #define TJW_DICT_CODEBOOK          0x18000u
