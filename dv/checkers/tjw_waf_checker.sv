@@ -130,7 +130,7 @@ module tjw_waf_checker #(
   // Verdict record fields
   verdict_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_verdict_tvalid |-> m_axis_verdict_tdata[47:37] == 0 && m_axis_verdict_tdata[127:75] == 0
+      m_axis_verdict_tvalid |-> m_axis_verdict_tdata[47] == 0 && m_axis_verdict_tdata[127:78] == 0
       && m_axis_verdict_tdata[15:0] >> FLOW_ID_WIDTH == 0)
   else fail("verdict_reserved");
   verdict_attack :
@@ -161,6 +161,33 @@ module tjw_waf_checker #(
       m_axis_verdict_tvalid && verdict_flags[`TJW_FLAG_EARLY] |->
       m_axis_verdict_tdata[`TJW_VD_ATTACK] && !verdict_flags[`TJW_FLAG_NO_DICT] && !end_flags)
   else fail("verdict_early_fields");
+
+  // Vhost fields. A key that matches no alias names vhost 0, and a request
+  // whose vhost is absent from its image's mask uses vhost 0.
+  wire [`TJW_VH_W-1:0] verdict_vh = m_axis_verdict_tdata[`TJW_VD_VH];
+  wire [`TJW_VHOST_W-1:0] vhost_used = verdict_vh[`TJW_VH_USED];
+  wire [`TJW_VHOST_W-1:0] vhost_named = verdict_vh[`TJW_VH_NAMED];
+  wire host_seen = verdict_vh[`TJW_VH_SEEN];
+  wire host_match = verdict_vh[`TJW_VH_MATCH];
+
+  verdict_host_named :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_verdict_tvalid && !host_match |-> vhost_named == 0)
+  else fail("verdict_host_named");
+  verdict_host_match_seen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_verdict_tvalid && host_match |-> host_seen)
+  else fail("verdict_host_match_seen");
+  verdict_vhost_mismatch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_verdict_tvalid |->
+      verdict_flags[`TJW_FLAG_VHOST_MISMATCH] == (host_seen && vhost_named != vhost_used))
+  else fail("verdict_vhost_mismatch");
+  verdict_vhost_absent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_verdict_tvalid && verdict_flags[`TJW_FLAG_VHOST_ABSENT] |->
+      vhost_used == 0 && !verdict_flags[`TJW_FLAG_NO_DICT])
+  else fail("verdict_vhost_absent");
 
   // Request numbers per flow. Each open of a flow, explicit or implicit,
   // starts a life numbered from 0, and a life may end with no request at all.

@@ -18,6 +18,7 @@ module tjw_waf_cover #(
   wire [`TJW_FLAG_W-1:0] flags = m_axis_verdict_tdata[`TJW_VD_FLAGS];
   wire [2:0] class_won = m_axis_verdict_tdata[`TJW_VD_CLASS];
   wire attack = m_axis_verdict_tdata[`TJW_VD_ATTACK];
+  wire [`TJW_VH_W-1:0] vh = m_axis_verdict_tdata[`TJW_VD_VH];
 
   covergroup cg_attack_class @(posedge clk);
     cp_class: coverpoint class_won iff (rst_n && verdict_fire && attack) {
@@ -70,6 +71,32 @@ module tjw_waf_cover #(
   c_flag_early_saturated :
   cover property (@(posedge clk) disable iff (!rst_n)
       verdict_fire && flags[`TJW_FLAG_EARLY] && flags[`TJW_FLAG_SATURATED]);
+
+  c_flag_vhost_mismatch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      verdict_fire && flags[`TJW_FLAG_VHOST_MISMATCH]);
+
+  c_flag_host_duplicate :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      verdict_fire && flags[`TJW_FLAG_HOST_DUPLICATE]);
+
+  c_flag_vhost_absent :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_fire && flags[`TJW_FLAG_VHOST_ABSENT]);
+
+  c_flag_early_host_seen :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      verdict_fire && flags[`TJW_FLAG_EARLY] && vh[`TJW_VH_SEEN]);
+
+  // Host keys and vhosts
+  c_host_matched :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_fire && vh[`TJW_VH_MATCH]);
+
+  c_host_unmatched :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      verdict_fire && vh[`TJW_VH_SEEN] && !vh[`TJW_VH_MATCH]);
+
+  c_vhost_fifteen :
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_fire && vh[`TJW_VH_USED] == 4'd15);
 
   c_verdict_valid_class :
   cover property (@(posedge clk) disable iff (!rst_n) verdict_fire && !attack && class_won == 0);
