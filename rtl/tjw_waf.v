@@ -70,6 +70,7 @@ module tjw_waf #(
 
   localparam TR_W = `TJW_TR_W(DICT_ADDR_WIDTH);
   localparam SR_W = `TJW_SR_W(FLOW_ID_WIDTH);
+  localparam ALIAS_KEYS_W = `TJW_ALIASES * `TJW_ALIAS_KEY_W;
 
   // Ingress to framer
   wire                                    seg_valid;
@@ -83,6 +84,8 @@ module tjw_waf #(
   wire                                    seg_close;
   wire                                    seg_abort;
   wire                                    seg_expire;
+  wire [                `TJW_VHOST_W-1:0] seg_vhost;
+  wire                                    seg_bound;
 
   // Framer to normalizer
   wire                                    byte_valid;
@@ -100,6 +103,8 @@ module tjw_waf #(
   wire                                    byte_last;
   wire                                    byte_init;
   wire                                    byte_close;
+  wire [                `TJW_VHOST_W-1:0] byte_vhost;
+  wire                                    byte_bound;
 
   // Normalizer to tokenizer
   wire                                    norm_valid;
@@ -116,6 +121,8 @@ module tjw_waf #(
   wire                                    norm_last;
   wire                                    norm_init;
   wire                                    norm_close;
+  wire [                `TJW_VHOST_W-1:0] norm_vhost;
+  wire                                    norm_bound;
 
   // Tokenizer to hash engine
   wire                                    tok_valid;
@@ -133,6 +140,8 @@ module tjw_waf #(
   wire                                    tok_last;
   wire                                    tok_init;
   wire                                    tok_close;
+  wire [                `TJW_VHOST_W-1:0] tok_vhost;
+  wire                                    tok_bound;
 
   // Hash engine to lane scheduler
   wire                                    rec_valid;
@@ -214,6 +223,18 @@ module tjw_waf #(
   wire [                             3:0] cb_wr_vector;
   wire [                   `TJW_CB_W-1:0] cb_wr_data;
 
+  // Virtual hosts and flow bindings
+  wire                                    cfg_vhost_enable;
+  wire [                ALIAS_KEYS_W-1:0] cfg_alias_key;
+  wire [                `TJW_ALIASES-1:0] cfg_alias_valid;
+  wire [   `TJW_ALIASES*`TJW_VHOST_W-1:0] cfg_alias_vhost;
+  wire [         2*`TJW_VHOST_MASK_W-1:0] cfg_vhost_mask;
+  wire                                    bind_valid;
+  wire [               FLOW_ID_WIDTH-1:0] bind_flow;
+  wire [                `TJW_VHOST_W-1:0] bind_vhost;
+  wire                                    bind_set;
+  wire                                    bind_done;
+
   // Events for counters
   wire [           `TJW_BYTE_COUNT_W-1:0] ev_bytes;
   wire                                    ev_implicit_open;
@@ -233,6 +254,8 @@ module tjw_waf #(
   wire                                    ev_verdict_attack;
   wire [                 `TJW_FLAG_W-1:0] ev_verdict_flags;
   wire [                             1:0] ev_early_ended;
+  wire [                   `TJW_VH_W-1:0] ev_verdict_vh;
+  wire                                    ev_binding;
 
   // Dictionary ECC and scrubbing
   wire                                    scrub_hold;
@@ -273,13 +296,21 @@ module tjw_waf #(
       .m_seg_close      (seg_close),
       .m_seg_abort      (seg_abort),
       .m_seg_expire     (seg_expire),
+      .m_seg_vhost      (seg_vhost),
+      .m_seg_bound      (seg_bound),
       .release_start    (release_start),
       .release_busy     (release_busy),
+      .bind_valid       (bind_valid),
+      .bind_flow        (bind_flow),
+      .bind_vhost       (bind_vhost),
+      .bind_set         (bind_set),
+      .bind_done        (bind_done),
       .ev_bytes         (ev_bytes),
       .ev_implicit_open (ev_implicit_open),
       .ev_repair        (ev_repair),
       .ev_input_stall   (ev_input_stall),
-      .ev_slow          (ev_slow_ingress)
+      .ev_slow          (ev_slow_ingress),
+      .ev_binding       (ev_binding)
   );
 
   // 2 request framer
@@ -299,6 +330,8 @@ module tjw_waf #(
       .s_seg_close      (seg_close),
       .s_seg_abort      (seg_abort),
       .s_seg_expire     (seg_expire),
+      .s_seg_vhost      (seg_vhost),
+      .s_seg_bound      (seg_bound),
       .m_byte_valid     (byte_valid),
       .m_byte_ready     (byte_ready),
       .m_byte_data      (byte_data),
@@ -314,11 +347,14 @@ module tjw_waf #(
       .m_byte_last      (byte_last),
       .m_byte_init      (byte_init),
       .m_byte_close     (byte_close),
+      .m_byte_vhost     (byte_vhost),
+      .m_byte_bound     (byte_bound),
       .dict_active_valid(dict_active_valid),
       .dict_active_image(dict_active_image),
       .img_acquire      (img_acquire),
       .img_acquire_image(img_acquire_image),
       .cfg_early        (cfg_early),
+      .cfg_vhost_enable (cfg_vhost_enable),
       .ev_discard_bytes (ev_discard_bytes),
       .ev_slow          (ev_slow_framer),
       .ev_slice_wait    (ev_slice_wait[0])
@@ -345,6 +381,8 @@ module tjw_waf #(
       .s_byte_last      (byte_last),
       .s_byte_init      (byte_init),
       .s_byte_close     (byte_close),
+      .s_byte_vhost     (byte_vhost),
+      .s_byte_bound     (byte_bound),
       .m_norm_valid     (norm_valid),
       .m_norm_ready     (norm_ready),
       .m_norm_data      (norm_data),
@@ -359,6 +397,8 @@ module tjw_waf #(
       .m_norm_last      (norm_last),
       .m_norm_init      (norm_init),
       .m_norm_close     (norm_close),
+      .m_norm_vhost     (norm_vhost),
+      .m_norm_bound     (norm_bound),
       .ev_slice_wait    (ev_slice_wait[1]),
       .norm_ctrl        (norm_ctrl),
       .ev_norm_stall    (ev_norm_stall)
@@ -384,6 +424,8 @@ module tjw_waf #(
       .s_norm_last      (norm_last),
       .s_norm_init      (norm_init),
       .s_norm_close     (norm_close),
+      .s_norm_vhost     (norm_vhost),
+      .s_norm_bound     (norm_bound),
       .cfg_delim        (cfg_delim),
       .cfg_section_mask (cfg_section_mask),
       .cfg_min_len      (cfg_min_len),
@@ -403,6 +445,8 @@ module tjw_waf #(
       .m_tok_last       (tok_last),
       .m_tok_init       (tok_init),
       .m_tok_close      (tok_close),
+      .m_tok_vhost      (tok_vhost),
+      .m_tok_bound      (tok_bound),
       .ev_slow          (ev_slow_tokenizer),
       .ev_slice_wait    (ev_slice_wait[2])
   );
@@ -429,6 +473,13 @@ module tjw_waf #(
       .s_tok_last      (tok_last),
       .s_tok_init      (tok_init),
       .s_tok_close     (tok_close),
+      .s_tok_vhost     (tok_vhost),
+      .s_tok_bound     (tok_bound),
+      .cfg_vhost_enable(cfg_vhost_enable),
+      .cfg_alias_key   (cfg_alias_key),
+      .cfg_alias_valid (cfg_alias_valid),
+      .cfg_alias_vhost (cfg_alias_vhost),
+      .cfg_vhost_mask  (cfg_vhost_mask),
       .m_rec_valid     (rec_valid),
       .m_rec_ready     (rec_ready),
       .m_rec_slot_valid(rec_slot_valid),
@@ -591,6 +642,7 @@ module tjw_waf #(
       .ev_verdict_class     (ev_verdict_class),
       .ev_verdict_attack    (ev_verdict_attack),
       .ev_verdict_flags     (ev_verdict_flags),
+      .ev_verdict_vh        (ev_verdict_vh),
       .ev_early_ended       (ev_early_ended)
   );
 
@@ -646,6 +698,16 @@ module tjw_waf #(
       .cfg_thresh        (cfg_thresh),
       .norm_ctrl         (norm_ctrl),
       .cfg_early         (cfg_early),
+      .cfg_vhost_enable  (cfg_vhost_enable),
+      .cfg_alias_key     (cfg_alias_key),
+      .cfg_alias_valid   (cfg_alias_valid),
+      .cfg_alias_vhost   (cfg_alias_vhost),
+      .cfg_vhost_mask    (cfg_vhost_mask),
+      .bind_valid        (bind_valid),
+      .bind_flow         (bind_flow),
+      .bind_vhost        (bind_vhost),
+      .bind_set          (bind_set),
+      .bind_done         (bind_done),
       .dict_active_valid (dict_active_valid),
       .dict_active_image (dict_active_image),
       .img_acquire       (img_acquire),
@@ -690,7 +752,9 @@ module tjw_waf #(
       .ev_verdict_class  (ev_verdict_class),
       .ev_verdict_attack (ev_verdict_attack),
       .ev_verdict_flags  (ev_verdict_flags),
+      .ev_verdict_vh     (ev_verdict_vh),
       .ev_early_ended    (ev_early_ended),
+      .ev_binding        (ev_binding),
       .ev_ecc_corrected  (ev_ecc_corrected),
       .ev_ecc_uncorr     (ev_ecc_uncorr),
       .ev_scrub_corrected(ev_scrub_corrected),
