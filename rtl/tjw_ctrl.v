@@ -219,7 +219,8 @@ module tjw_ctrl #(
         REG_SCRUB_STATUS, REG_ECC_INJECT, REG_ECC_LOG, REG_VHOST_CTRL, REG_FLOW_BIND:
         is_mapped = 1'b1;
         default:
-        is_mapped = word[9:3] == THRESH_PAGE || word[9:8] == DELIM_PAGE || word[9:6] == ALIAS_PAGE ||
+        is_mapped = word[9:3] == THRESH_PAGE || word[9:6] == ALIAS_PAGE ||
+                    word[9:8] == DELIM_PAGE ||
                     (word[9:7] == COUNTER_PAGE && word[6:0] <= COUNTER_LAST_WORD);
       endcase
     end
@@ -247,8 +248,8 @@ module tjw_ctrl #(
     input [7:0] code;
     begin
       host_delim_default = !((code >= "a" && code <= "z") || (code >= "A" && code <= "Z") ||
-                             (code >= "0" && code <= "9") ||
-                             code == "." || code == "-" || code == "_" || code == "[" || code == "]");
+                             (code >= "0" && code <= "9") || code == "." || code == "-" ||
+                             code == "_" || code == "[" || code == "]");
     end
   endfunction
 
