@@ -263,11 +263,12 @@ module tjw_ctrl_cover #(
   c_bind_cancel :
   cover property (@(posedge clk) disable iff (!rst_n) bind_write && !w_data_reg[31]);
 
-  c_bind_flow_bits_ignored :
+  // Bits 30:20 and 15:12 are unused, and flow bits from FLOW_ID_WIDTH up are ignored
+  c_bind_ignored_bits :
   cover property (@(posedge clk) disable iff (!rst_n)
-      bind_write && w_data_reg[11:0] >> FLOW_ID_WIDTH != 0);
+      bind_write && (w_data_reg[30:20] != 0 || w_data_reg[15:0] >> FLOW_ID_WIDTH != 0));
 
-  c_bind_done_next_cycle :
+  c_bind_done_first_cycle :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(bind_valid) && bind_done);
 
   c_bind_long_wait :
