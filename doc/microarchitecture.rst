@@ -26,7 +26,7 @@ Units
 #  Module              Job                                                          Slice    Latency
 == =================== ============================================================ ======== =======
 1  ``tjw_ingress``     Input register, segment framing repair, open bits, implicit  flops    2
-                       opens, release sweep
+                       opens, release sweep, flow bindings
 2  ``tjw_framer``      HTTP framing, sections, request ends, request numbers, image 189 bits 12
                        sampling
 3  ``tjw_normalizer``  DROP removal, plus-to-space, percent-decoding, references,   156 bits 9
@@ -189,6 +189,9 @@ Segment beat (ingress to framer)
     between its segments. A repair closes a segment with an empty beat with
     ``last`` (flow not closed). A reopen sends an empty beat with ``first``,
     ``last`` and ``close`` before the new segment, which then has ``init``.
+    ``vhost`` and ``bound`` hold a consumed binding on the first beat of an
+    ``init`` segment and are 0 on every other beat. Every unit up to the
+    hash engine passes them on that beat.
 
 Byte beat (framer to normalizer)
     Per byte: ``keep`` (the byte belongs to a request, including DROP
@@ -355,7 +358,7 @@ Control signals
 ================================ ============ ==================================================
 Signal                           From, to     Meaning
 ================================ ============ ==================================================
-``cfg_delim``                    ctrl, tok    ``DELIM_CLASS[b]`` in bits 5b+4:5b
+``cfg_delim``                    ctrl, tok    ``DELIM_CLASS[b]`` in bits 6b+5:6b
 ``cfg_section_mask``             ctrl, tok    ``SECTION_MASK``
 ``cfg_min_len``                  ctrl, tok    ``MIN_TOKEN_LEN``
 ``cfg_bigram``                   ctrl, tok    Option word of image i in bits 16i+15:16i
@@ -555,6 +558,52 @@ keeps each flow's vhost state and tags every lookup slot and marker. No
 stage is added and every unit keeps its latency, so the path stays at 44
 cycles.
 
+Ingress. A flow's pending binding is one bit in flops beside its open bit,
+cleared by reset, and its vhost is one word of a 4,096 x 4 binding RAM
+(``tjw_ram_sp``). The ingress looks at every beat as it is accepted on
+``s_axis_seg``. When the beat can start a segment (no segment is open at
+the input, or it has ``first`` or ``open``, or its flow differs from the
+beat before it) and its flow's pending bit is set, the RAM is read in that
+cycle. The RAM is therefore read only under a set pending bit and never
+before it was written. Each of the two input buffer entries keeps a
+snapshot of the binding with its beat, which is the pending bit at
+acceptance and the vhost that the RAM gives in the next cycle. The head
+beat consumes its snapshot when it leaves with ``init``. It then carries
+the vhost and the bound bit (``seg_vhost``, ``seg_bound``), the pending bit
+is cleared and ``ev_binding`` counts it. A beat that leaves without
+``init`` drops its snapshot, and the binding stays pending. Bindings are
+thus consumed in acceptance order, however long the head waits for a
+repair, an expire beat or a full output.
+
+Two marks keep the snapshots exact. A write to a flow after one of its
+beats was accepted marks that beat's snapshot stale, and a stale snapshot
+that is consumed leaves the pending bit to the later write. An entry
+accepted behind one of the same flow shares its snapshot and loses it when
+the one ahead consumes it, and so does a beat accepted in the cycle of that
+consumption. The read is decided from the port's flow ID in the cycle of
+acceptance, through the select of that flow's pending bit, so the RAM's
+pins are reached from the input port in one cycle.
+
+The control unit holds a ``FLOW_BIND`` write on ``bind_valid``,
+``bind_flow``, ``bind_vhost`` and ``bind_set`` until ``bind_done``. The
+ingress writes the RAM (for a bind) and the pending bit on one clock edge
+and pulses ``bind_done`` in the next cycle, so the write is answered after
+both. A read has the RAM port first. A bind that meets a read waits, and
+``s_axis_seg_tready`` is low in the next cycle so that the write takes the
+port then, and ``SLOW_INGRESS`` counts that cycle. A cancel writes only the
+pending bit and never waits. When a consumption and a write to the same
+flow meet in one cycle, the write is applied after the consumption, so its
+binding stays pending. A later register write waits in the control unit's
+holding registers until the binding is answered, because B responses leave
+in write order, and reads go on meanwhile.
+
+Normalizer. Neither half has a rule for HDR that HOST would need, because
+both treat every section but SEP and DROP alike, and a run ends at any
+section change. The binding rides with ``init`` through the front half's
+stages and the back half's stages K and M. The repacker keeps it with the
+pool's first flag and puts it on the segment's first output beat only
+(``norm_vhost``, ``norm_bound``), which holds ``init``.
+
 Hash engine. A flow's vhost state is kept in the second context slice, next
 to the bigram share, because both are complete only in stage 6. It grows
 that slice from 22 to 2 * DAW + 17 bits (39 at full size):
@@ -679,6 +728,18 @@ Decision. The verdict takes the record's report into bits 46:37.
 ``ev_verdict_vh`` is registered from the leaving verdict beside
 ``ev_verdict_flags``, which is now 14 bits wide.
 
+Control. ``VHOST_CTRL`` drives ``cfg_vhost_enable``. The 32 alias entries
+are flops (a 32-bit key, a valid bit and a vhost each), written word by
+word and read back through a registered select of their own beside the
+delimiter and counter selects, so a register read still takes three
+cycles. ``DELIM_CLASS`` widens to six bits per byte, and reset fills the
+HOST column from a function of the byte value. The loader keeps bits 15:1
+of each image's second option word beside the first and clears them under
+the same rule, and ``cfg_vhost_mask`` adds the constant bit 0. Counters 44
+to 49 take one-bit steps, HOST_MATCHED and HOST_UNMATCHED from the seen and
+match bits of ``ev_verdict_vh``, BINDINGS from ``ev_binding`` and the flag
+counters from ``ev_verdict_flags``.
+
 The records grow as follows.
 
 ================================== ============ ==============================================
@@ -700,9 +761,19 @@ New signals between the units:
 ===================================== ============ ==============================================
 Signal                                From, to     Meaning
 ===================================== ============ ==============================================
-``tok_vhost[3:0]``, ``tok_bound``     tok, hash    Binding of an ``init`` segment, on its first
-                                                   beat, and 0 elsewhere
-``cfg_vhost_enable``                  ctrl, hash   ``VHOST_CTRL`` bit 0
+``seg_vhost[3:0]``, ``seg_bound``     ingr, framer Binding consumed by an ``init`` segment, on its
+                                                   first beat, and 0 elsewhere
+``byte_vhost``, ``byte_bound``        framer, norm The same, on the first beat with ``init``
+``norm_vhost``, ``norm_bound``        norm, tok    The same
+``tok_vhost``, ``tok_bound``          tok, hash    The same, the flow's starting vhost state
+``bind_valid``, ``bind_set``,         ctrl, ingr   A ``FLOW_BIND`` write (``bind_set`` 1 binds,
+``bind_flow[FW-1:0]``,                             0 cancels), held until ``bind_done``
+``bind_vhost[3:0]``
+``bind_done``                         ingr, ctrl   One-cycle pulse after the RAM write and the
+                                                   pending bit's update
+``ev_binding``                        ingr, ctrl   A binding consumed this cycle (``BINDINGS``)
+``cfg_vhost_enable``                  ctrl, framer ``VHOST_CTRL`` bit 0
+                                      and hash
 ``cfg_alias_key[1023:0]``,            ctrl, hash   Entry n: key in bits 32n+31:32n, valid in bit
 ``cfg_alias_valid[31:0]``,                         n, vhost in bits 4n+3:4n
 ``cfg_alias_vhost[127:0]``
@@ -912,7 +983,12 @@ Hash slices          2 banks of 2,048 x 64    1 each    2 x 2 and 2 x 1
 Tokenizer slice      2 banks of 2,048 x 26    1         2 x 1
 Normalizer front and 2 banks of 2,048 x 74    1 each    2 x 2 and 2 x 3
 back slices          and 82
+Flow bindings        4,096 x 4                1         2 x 1
 ==================== ======================== ========= =========================
+
+The binding RAM is tiled like any other array over 4,096 bits, so at full
+size it takes two fakeram7_2048x39 and uses 4 bits of each, and at layout
+size its 1,024 bits are flops. The pending bits are flops at both sizes.
 
 The vhost state fills the hash engine's second slice to the 39 bits of one
 fakeram7_2048x39 at full size. At layout size that slice is 128 words of 35
@@ -926,7 +1002,7 @@ the dictionary partitions, with three macros each (144 in all), do not.
 Counters
 --------
 
-The 44 event counters are 64 bits wide, held as a low and a high 32-bit
+The 50 event counters are 64 bits wide, held as a low and a high 32-bit
 register. Each counter adds in four 16-bit pieces. A piece's carry reaches
 the next piece one cycle later through a carry register, so no carry chain
 is longer than 16 bits. The value of a counter is therefore its two words
@@ -943,7 +1019,7 @@ than others and the population count stays off the counter's add path.
 
 A counter read captures both words and the pending carries of the counter
 in one cycle. The counter is picked by a one-hot register that is set when
-the read address is taken, so the 44-way select is plain AND-OR logic with
+the read address is taken, so the 50-way select is plain AND-OR logic with
 no address decode in front of it. The low word is returned with the carry
 into bit 16 added. A low word read also loads the high word latch, with the
 other carries and the low word's wrap added. The latch finishes its upper half one cycle
