@@ -581,14 +581,14 @@ that is consumed leaves the pending bit to the later write. An entry
 accepted behind one of the same flow shares its snapshot and loses it when
 the one ahead consumes it, and so does a beat accepted in the cycle of that
 consumption. The read is decided from the port's flow ID in the cycle of
-acceptance, through the select of that flow's pending bit, so the RAM's
-pins are reached from the input port in one cycle.
+acceptance, through the select of that flow's pending bit, so a path runs
+from the input port to the RAM's pins within one cycle.
 
 The control unit holds a ``FLOW_BIND`` write on ``bind_valid``,
 ``bind_flow``, ``bind_vhost`` and ``bind_set`` until ``bind_done``. The
 ingress writes the RAM (for a bind) and the pending bit on one clock edge
-and pulses ``bind_done`` in the next cycle, so the write is answered after
-both. A read has the RAM port first. A bind that meets a read waits, and
+and raises ``bind_done`` for one cycle from the same edge, so the write is
+answered after both. A read has the RAM port first. A bind that meets a read waits, and
 ``s_axis_seg_tready`` is low in the next cycle so that the write takes the
 port then, and ``SLOW_INGRESS`` counts that cycle. A cancel writes only the
 pending bit and never waits. When a consumption and a write to the same
