@@ -691,9 +691,9 @@ vhost 2 and no key yet.
 Stage 5 picks two keys per beat. A request has one key at most, so a
 second key in one beat belongs to a request that starts in the beat. A
 third key is ignored, which leaves its request without a Host result and its
-flow without learning, and the hash engine's checker reports it. Three keys
-fit in a beat only with requests of about ten bytes (``a\nHost:b\n\n``
-three times is 30 bytes).
+flow without learning, and the hash engine's checker reports it. A third
+key fits in a beat only with requests of about ten bytes, such as
+``a\nHost:b\n\n``, which the framing rules accept.
 
 The state update in stage 6 is a one-cycle loop, like the carry. The
 working register feeds the start select, the flow vhost picks its mask bits,
