@@ -10,6 +10,7 @@ URI = 3
 QUERY = 4
 HDR = 5
 BODY = 6
+HOST = 7
 
 # Verdict flags set by the framer
 TRUNCATED = 1 << 0
@@ -23,6 +24,9 @@ SATURATED = 1 << 7
 NO_DICT = 1 << 8
 ENCODED = 1 << 9
 EARLY = 1 << 10
+VHOST_MISMATCH = 1 << 11
+HOST_DUPLICATE = 1 << 12
+VHOST_ABSENT = 1 << 13
 
 MAX_LINE = 8192
 MAX_SIZE = (1 << 32) - 1
@@ -32,6 +36,7 @@ SP = 0x20
 HTAB = 0x09
 QMARK = 0x3F
 SEMICOLON = 0x3B
+COLON = 0x3A
 
 FORM_TYPE = b"application/x-www-form-urlencoded"
 HEX_DIGITS = b"0123456789abcdefABCDEF"
@@ -73,6 +78,7 @@ class FlowFramer:
     def __init__(self):
         self.discarded = 0
         self.starts = 0
+        self.vhost_enable = False
         self.reset()
 
     def reset(self):
@@ -91,6 +97,8 @@ class FlowFramer:
         self.line_length = 0
         self.line = bytearray()
         self.line_blank = True
+        self.line_colon = False
+        self.host_value = False
 
     def _clear_request(self):
         self.length_seen = False
@@ -102,6 +110,7 @@ class FlowFramer:
         self.remaining = 0
         self.chunk_digits = 0
         self.chunk_bad = False
+        self.host_lines = 0
 
     @property
     def holding(self):
@@ -113,6 +122,11 @@ class FlowFramer:
     @property
     def open_request(self):
         return self.in_request and not self.muted
+
+    @property
+    def host_duplicate(self):
+        """The open request has had a second Host field line so far."""
+        return self.host_lines > 1
 
     # Request start and end
 
@@ -131,6 +145,8 @@ class FlowFramer:
     def _end_flags(self, flags):
         if self.no_dict:
             flags |= NO_DICT
+        if self.host_duplicate:
+            flags |= HOST_DUPLICATE
         return FEnd(self.reqnum, self.image, flags)
 
     def _cut(self, items, flags):
@@ -184,6 +200,14 @@ class FlowFramer:
         elif name == b"content-type":
             media = value.split(b";")[0].replace(b" ", b"").replace(b"\t", b"")
             self.form = media.lower() == FORM_TYPE
+
+    # The name is known at the first colon, so a Host value is tagged from the next byte on.
+    # A Host line whose colon falls in a muted part was never a field of the request.
+    def _field_name(self):
+        self.line_colon = True
+        if self.vhost_enable and not self.muted and bytes(self.line).lower() == b"host":
+            self.host_value = True
+            self.host_lines += 1
 
     def _headers_done(self, items):
         if self.encoding_seen:
@@ -272,7 +296,9 @@ class FlowFramer:
                 self._emit(items, value, SEP)
             else:
                 self.line_blank = False
-                self._emit(items, value, HDR)
+                self._emit(items, value, HOST if self.host_value else HDR)
+                if state == HEADER and value == COLON and not self.line_colon:
+                    self._field_name()
             if state == HEADER:
                 self.line.append(value)
             return
@@ -351,7 +377,8 @@ class FlowFramer:
 
     # Beats
 
-    def feed(self, data, active_image, close=False, abort=False):
+    def feed(self, data, active_image, close=False, abort=False, vhost_enable=False):
+        self.vhost_enable = vhost_enable
         items = []
         data = bytes(data)
         position = 0

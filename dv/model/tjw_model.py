@@ -8,8 +8,9 @@ import crc32c
 
 import tjw_ecc
 from tjw_framing import (
-    DICT_ERROR, DROP, EARLY, ENCODED, MALFORMED_CHUNK, MALFORMED_LENGTH, MALFORMED_LINE, NO_DICT,
-    SATURATED, SEP, FByte, FlowFramer)
+    BODY, DICT_ERROR, DROP, EARLY, ENCODED, HDR, HOST, HOST_DUPLICATE, LINE, MALFORMED_CHUNK,
+    MALFORMED_LENGTH, MALFORMED_LINE, NO_DICT, QUERY, SATURATED, SEP, URI, VHOST_ABSENT,
+    VHOST_MISMATCH, FByte, FlowFramer)
 from tjw_normalize import NORM_ALL, RunDecoder
 
 # Register map
@@ -32,11 +33,15 @@ SCRUB_CTRL = 0x050
 SCRUB_STATUS = 0x054
 ECC_INJECT = 0x058
 ECC_LOG = 0x05C
+VHOST_CTRL = 0x060
+FLOW_BIND = 0x064
 THRESH = 0x080
+ALIAS_KEY = 0x100
+ALIAS_VHOST = 0x104
 DELIM_CLASS = 0x400
 COUNTER = 0x800
 
-ID_VALUE = 0x544A5705
+ID_VALUE = 0x544A5706
 NO_IMAGE = 0x80000000
 OKAY = 0
 SLVERR = 2
@@ -51,15 +56,21 @@ SCRUB_CTRL_MASK = 0xFFFF0001
 SCRUB_ENABLE = 1 << 0
 ECC_INJECT_MASK = 0x80FFFF7F
 ECC_LOG_CLEAR = 1 << 0
+VHOST_ENABLE = 1 << 0
+BIND = 1 << 31
+ALIAS_VALID = 1 << 31
+ALIAS_VHOST_MASK = 0x8000000F
 
 # Dictionary address map
 DICT_IMG0 = 0x00000
 DICT_IMG1 = 0x20000
 IMAGE_SPAN = 0x20000
-# A release 1.3 file ends before the option word, the range after it
+# Files of releases 1.3 and 1.4 end before the first and the second option word
 IMAGE_BYTES = 0x18048
 OPTION_OFFSET = 0x18048
 BIGRAM_IMAGE_BYTES = 0x18050
+VHOST_OPTION_OFFSET = 0x18050
+VHOST_IMAGE_BYTES = 0x18058
 PARTITION_SPAN = 0x8000
 CODEBOOK = 0x18000
 PARTITIONS = 3
@@ -103,7 +114,13 @@ CNT_SLOW_NORMALIZER = 40
 CNT_FLAG_EARLY = 41
 CNT_EARLY_ENDED = 42
 CNT_BIGRAMS = 43
-COUNTERS = 44
+CNT_HOST_MATCHED = 44
+CNT_HOST_UNMATCHED = 45
+CNT_BINDINGS = 46
+CNT_FLAG_VHOST_MISMATCH = 47
+CNT_FLAG_HOST_DUPLICATE = 48
+CNT_FLAG_VHOST_ABSENT = 49
+COUNTERS = 50
 
 # Cycle counters read 0 in the model, so testbenches skip them
 TIMING_COUNTERS = frozenset(range(25, 31)) | {CNT_SLOW_NORMALIZER}
@@ -112,12 +129,16 @@ TIMING_COUNTERS = frozenset(range(25, 31)) | {CNT_SLOW_NORMALIZER}
 SCRUB_COUNTERS = frozenset(range(34, 39))
 
 SCORE_MAX = (1 << 32) - 1
-FLAGS_MASK = 0x7FF
+FLAGS_MASK = 0x3FFF
 COUNT_MAX = 0xFFFF
 MALFORMED = MALFORMED_LINE | MALFORMED_CHUNK | MALFORMED_LENGTH
 
-# Section mask bit of a section code
-MASK_BIT = {2: 0, 3: 1, 4: 2, 5: 3, 6: 4}
+# SECTION_MASK and bigram mask bit of a section code, HOST under HDR
+MASK_BIT = {LINE: 0, URI: 1, QUERY: 2, HDR: 3, BODY: 4, HOST: 3}
+
+# DELIM_CLASS column of a section code
+DELIM_BIT = {LINE: 0, URI: 1, QUERY: 2, HDR: 3, BODY: 4, HOST: 5}
+DELIM_MASK = 0x3F
 
 # Option word fields
 OPTION_MASK = 0xFFFF
@@ -134,10 +155,16 @@ def bigram_setting(options):
     return options & BIGRAM_SECTIONS, max(options >> 8 & 0xFF, BIGRAM_MIN_FLOOR)
 
 
+HOST_NAME_BYTES = frozenset(b"abcdefghijklmnopqrstuvwxyzABCDEFGHIJKLMNOPQRSTUVWXYZ0123456789.-_[]")
+
+
 def default_delim_class():
     table = [0] * 256
     for value in list(range(0x21)) + [0x7F] + list(b"\"&'()*+,/:;<=>?[\\]^`{|}"):
         table[value] = 0x1F
+    for value in range(256):
+        if value not in HOST_NAME_BYTES:
+            table[value] |= 1 << DELIM_BIT[HOST]
     return table
 
 
@@ -151,14 +178,25 @@ def token_hashes(token):
     return zlib.crc32(message), crc32c.crc32c(message)
 
 
-def hash_indices(hashes, dict_addr_width):
+VHOSTS = 16
+ALIASES = 32
+SALT_MULTIPLIERS = (0x5A3, 0x3B9, 0x6D7)
+VHOST_MASK_BITS = 0xFFFE
+
+
+def salt(vhost, part, dict_addr_width=11):
+    return (vhost * SALT_MULTIPLIERS[part]) % 2048 & ((1 << dict_addr_width) - 1)
+
+
+def hash_indices(hashes, dict_addr_width, vhost=0):
     h1, h2 = hashes
     mask = (1 << dict_addr_width) - 1
-    return [((h1 + part * h2) & 0xFFFFFFFF) & mask for part in range(PARTITIONS)]
+    return [(((h1 + part * h2) & 0xFFFFFFFF) & mask) ^ salt(vhost, part, dict_addr_width)
+            for part in range(PARTITIONS)]
 
 
-def token_indices(token, dict_addr_width):
-    return hash_indices(token_hashes(token), dict_addr_width)
+def token_indices(token, dict_addr_width, vhost=0):
+    return hash_indices(token_hashes(token), dict_addr_width, vhost)
 
 
 def bigram_hashes(hashes_a, hashes_b):
@@ -168,8 +206,8 @@ def bigram_hashes(hashes_a, hashes_b):
     return h1, h2
 
 
-def bigram_indices(hashes_a, hashes_b, dict_addr_width):
-    return hash_indices(bigram_hashes(hashes_a, hashes_b), dict_addr_width)
+def bigram_indices(hashes_a, hashes_b, dict_addr_width, vhost=0):
+    return hash_indices(bigram_hashes(hashes_a, hashes_b), dict_addr_width, vhost)
 
 
 def term_hashes(term):
@@ -179,8 +217,18 @@ def term_hashes(term):
     return token_hashes(term)
 
 
-def term_indices(term, dict_addr_width):
-    return hash_indices(term_hashes(term), dict_addr_width)
+def term_indices(term, dict_addr_width, vhost=0):
+    return hash_indices(term_hashes(term), dict_addr_width, vhost)
+
+
+def flow_bind(flow, vhost, bind=True):
+    """FLOW_BIND value of a bind, or of a cancel with bind False."""
+    return (flow & 0xFFF) | (vhost & 0xF) << 16 | (BIND if bind else 0)
+
+
+def alias_vhost(vhost, valid=True):
+    """ALIAS_VHOST value of an entry."""
+    return (vhost & 0xF) | (ALIAS_VALID if valid else 0)
 
 
 def winner(scores, thresh):
@@ -233,6 +281,16 @@ class Verdict:
     tokens: int
     flags: int
     scores: List[int] = field(default_factory=lambda: [0] * CLASSES)
+    vhost: int = 0
+    host_seen: bool = False
+    host_match: bool = False
+    host_vhost: int = 0
+
+    @property
+    def vh(self):
+        """Verdict bits 46:37 as one field."""
+        return ((self.vhost & 0xF) | int(bool(self.host_seen)) << 4 | int(bool(self.host_match)) << 5
+                | (self.host_vhost & 0xF) << 6)
 
     def pack(self):
         value = self.flow & 0xFFFF
@@ -240,6 +298,7 @@ class Verdict:
         value |= (self.cls & 7) << 32
         value |= int(bool(self.attack)) << 35
         value |= (self.image & 1) << 36
+        value |= self.vh << 37
         value |= (self.tokens & 0xFFFF) << 48
         value |= (self.flags & FLAGS_MASK) << 64
         for cls, score in enumerate(self.scores):
@@ -256,12 +315,16 @@ class Verdict:
             image=(value >> 36) & 1,
             tokens=(value >> 48) & 0xFFFF,
             flags=(value >> 64) & FLAGS_MASK,
-            scores=[(value >> (128 + 32 * c)) & SCORE_MAX for c in range(CLASSES)])
+            scores=[(value >> (128 + 32 * c)) & SCORE_MAX for c in range(CLASSES)],
+            vhost=(value >> 37) & 0xF,
+            host_seen=bool((value >> 41) & 1),
+            host_match=bool((value >> 42) & 1),
+            host_vhost=(value >> 43) & 0xF)
 
     @staticmethod
     def reserved(value):
         """Reserved bits of a packed record (must be zero)."""
-        return ((value >> 37) & 0x7FF) | (((value >> 75) & ((1 << 53) - 1)) << 11)
+        return ((value >> 47) & 1) | (((value >> 78) & ((1 << 50) - 1)) << 1)
 
 
 @dataclass
@@ -277,12 +340,13 @@ class Image:
         self.words = [[0] * words for _ in range(PARTITIONS)]
         self.codebook = [[0] * LEVELS for _ in range(VECTORS)]
         self.options = 0
+        self.vhost_mask = 0
 
 
 class RequestScore:
-    """Running scores of one request."""
+    """Running scores of one request, with the vhost it uses and its Host result."""
 
-    def __init__(self, image, no_dict, options=0):
+    def __init__(self, image, no_dict, options=0, vhost=0, absent=False):
         self.image = image
         self.no_dict = no_dict
         self.options = 0 if no_dict else options
@@ -290,11 +354,31 @@ class RequestScore:
         self.tokens = 0
         self.flags = 0
         self.early = None
+        self.vhost = vhost
+        self.absent = absent
+        self.key = None
+        self.match = False
+        self.named = 0
+
+    @property
+    def seen(self):
+        return self.key is not None
+
+    def vhost_flags(self):
+        flags = VHOST_ABSENT if self.absent else 0
+        if self.seen and self.named != self.vhost:
+            flags |= VHOST_MISMATCH
+        return flags
+
+    def host_fields(self):
+        return dict(vhost=self.vhost, host_seen=self.seen, host_match=self.match, host_vhost=self.named)
 
 
 class FlowState:
     def __init__(self):
         self.framer = FlowFramer()
+        self.vhost = 0
+        self.bound = False
         self.fresh()
 
     def fresh(self):
@@ -339,6 +423,11 @@ class Model:
         self.early_ctrl = 0
         self.thresh = [0] * CLASSES
         self.delim_class = list(DEFAULT_DELIM_CLASS)
+        self.vhost_ctrl = 0
+        self.alias_keys = [0] * ALIASES
+        self.alias_vhosts = [0] * ALIASES
+        # Pending bindings: flow -> vhost
+        self.bindings = {}
         self.counters = [0] * COUNTERS
         self.counter_high = 0
         self.valid = [False, False]
@@ -346,6 +435,7 @@ class Model:
         self.clear_options = [False, False]
         for image in self.images:
             image.options = 0
+            image.vhost_mask = 0
         self.active = None
         self.refcount = [0, 0]
         self.release_pending = False
@@ -368,15 +458,20 @@ class Model:
             state = self.flows[flow] = FlowState()
         return state
 
+    @property
+    def vhost_enable(self):
+        return bool(self.vhost_ctrl & VHOST_ENABLE)
+
     # Registers
 
     def _listed(self, addr):
         if addr in (ID, CONTROL, STATUS, DICT_COMMIT, DICT_ACTIVE, DICT_RELEASE, DICT_VALID,
                     DICT_REFCOUNT0, DICT_REFCOUNT1, IRQ_STATUS, IRQ_ENABLE, SECTION_MASK,
                     MIN_TOKEN_LEN, NORM_CTRL, EARLY_CTRL, SCRUB_CTRL, SCRUB_STATUS, ECC_INJECT,
-                    ECC_LOG):
+                    ECC_LOG, VHOST_CTRL, FLOW_BIND):
             return True
         return THRESH <= addr < THRESH + 4 * CLASSES or DELIM_CLASS <= addr < COUNTER \
+            or ALIAS_KEY <= addr < ALIAS_KEY + 8 * ALIASES \
             or COUNTER <= addr < COUNTER + 8 * COUNTERS
 
     def _reg_error(self):
@@ -421,7 +516,17 @@ class Model:
         elif THRESH <= addr < THRESH + 4 * CLASSES:
             self.thresh[(addr - THRESH) // 4] = value
         elif DELIM_CLASS <= addr < COUNTER:
-            self.delim_class[(addr - DELIM_CLASS) // 4] = value & 0x1F
+            self.delim_class[(addr - DELIM_CLASS) // 4] = value & DELIM_MASK
+        elif addr == VHOST_CTRL:
+            self.vhost_ctrl = value & VHOST_ENABLE
+        elif addr == FLOW_BIND:
+            self._bind(value)
+        elif ALIAS_KEY <= addr < ALIAS_KEY + 8 * ALIASES:
+            entry = (addr - ALIAS_KEY) // 8
+            if addr & 4:
+                self.alias_vhosts[entry] = value & ALIAS_VHOST_MASK
+            else:
+                self.alias_keys[entry] = value
         return OKAY
 
     def reg_read(self, addr):
@@ -464,6 +569,11 @@ class Model:
             return self.thresh[(addr - THRESH) // 4], OKAY
         if DELIM_CLASS <= addr < COUNTER:
             return self.delim_class[(addr - DELIM_CLASS) // 4], OKAY
+        if addr == VHOST_CTRL:
+            return self.vhost_ctrl, OKAY
+        if ALIAS_KEY <= addr < ALIAS_KEY + 8 * ALIASES:
+            entry = (addr - ALIAS_KEY) // 8
+            return (self.alias_vhosts if addr & 4 else self.alias_keys)[entry], OKAY
         if COUNTER <= addr < COUNTER + 8 * COUNTERS:
             index = (addr - COUNTER) // 8
             if addr & 4:
@@ -487,16 +597,17 @@ class Model:
         image = addr // IMAGE_SPAN
         offset = addr % IMAGE_SPAN
         good = (awsize == 3 and burst == 1 and len(data) % 8 == 0 and 1 <= beats <= 256
-                and addr % 8 == 0 and image < 2 and offset + 8 * beats <= BIGRAM_IMAGE_BYTES)
+                and addr % 8 == 0 and image < 2 and offset + 8 * beats <= VHOST_IMAGE_BYTES)
         if not good or not self._acceptable(image):
             return self._dict_refused()
         target = self.images[image]
 
-        # The first burst accepted after a commit clears the option word before its beats land.
-        # Acceptance is judged on the address, so a burst that later fails on a strobe clears it too.
+        # The first burst accepted after a commit clears the option words before its beats land.
+        # Acceptance is judged on the address, so a burst that later fails on a strobe clears them too.
         if self.clear_options[image]:
             self.clear_options[image] = False
             target.options = 0
+            target.vhost_mask = 0
         if strobes is not None and any(strobe != 0xFF for strobe in strobes):
             return self._dict_refused()
 
@@ -504,7 +615,9 @@ class Model:
         for beat in range(beats):
             where = offset + 8 * beat
             value = int.from_bytes(data[8 * beat:8 * beat + 8], "little")
-            if where >= OPTION_OFFSET:
+            if where >= VHOST_OPTION_OFFSET:
+                target.vhost_mask = value & VHOST_MASK_BITS
+            elif where >= OPTION_OFFSET:
                 target.options = value & OPTION_MASK
             elif where >= CODEBOOK:
                 vector = (where - CODEBOOK) // 8
@@ -527,6 +640,47 @@ class Model:
         """Option word of an image (bits 15:0 of the word at 0x18048)."""
         return self.images[image].options
 
+    def vhost_mask(self, image):
+        """Vhost mask of an image (bits 15:0 of the word at 0x18050, bit 0 set)."""
+        return self.images[image].vhost_mask | 1
+
+    # Virtual hosts
+
+    def _bind(self, value):
+        flow = value & 0xFFF & ((1 << self.flow_id_width) - 1)
+        if value & BIND:
+            self.bindings[flow] = value >> 16 & 0xF
+        else:
+            self.bindings.pop(flow, None)
+
+    # A flow start takes the pending binding, whatever ENABLE says
+    def _flow_start(self, flow, state):
+        vhost = self.bindings.pop(flow, None)
+        state.bound = vhost is not None
+        state.vhost = vhost or 0
+        if state.bound:
+            self._count(CNT_BINDINGS)
+
+    def flow_vhost(self, flow):
+        """(vhost, bound) that a flow holds now."""
+        state = self.flows.get(flow)
+        return (state.vhost, state.bound) if state else (0, False)
+
+    def alias(self, key):
+        """(match, named vhost) of a key against the alias table."""
+        for entry in range(ALIASES):
+            if self.alias_vhosts[entry] & ALIAS_VALID and self.alias_keys[entry] == key:
+                return True, self.alias_vhosts[entry] & 0xF
+        return False, 0
+
+    def _request(self, state, image, no_dict):
+        """A request starting on a flow: the vhost it uses, fixed to its end."""
+        vhost = state.vhost if self.vhost_enable else 0
+        absent = False
+        if not no_dict and not self.vhost_mask(image) >> vhost & 1:
+            absent = vhost != 0
+            vhost = 0
+        return RequestScore(image, no_dict, self.images[image].options, vhost, absent)
     def _store(self, image, part, index, word):
         """A loader write of one partition word into every lane, with ECC_INJECT applied."""
         self.images[image].words[part][index] = word
@@ -674,6 +828,7 @@ class Model:
                 self.open_flows.add(flow)
                 state.framer.reset()
                 state.fresh()
+                self._flow_start(flow, state)
 
         # Bytes and the segment end
         ending = last and (close or abort)
@@ -689,7 +844,7 @@ class Model:
         starts = framer.starts
         discarded = framer.discarded
         verdicts = []
-        items = framer.feed(data, self.active, close=close, abort=abort)
+        items = framer.feed(data, self.active, close=close, abort=abort, vhost_enable=self.vhost_enable)
         if framer.starts != starts and self.active is not None:
             self.refcount[self.active] += framer.starts - starts
         self._count(CNT_DISCARDED_BYTES, framer.discarded - discarded)
@@ -706,7 +861,7 @@ class Model:
 
     def _byte(self, state, item):
         if state.request is None:
-            state.request = RequestScore(item.image, item.no_dict, self.images[item.image].options)
+            state.request = self._request(state, item.image, item.no_dict)
         section = item.section
         if section == DROP:
             return
@@ -748,7 +903,7 @@ class Model:
             self._token_end(state)
         if state.chain is not None and state.chain[1] != section:
             state.chain = None
-        if (self.delim_class[value] >> MASK_BIT[section]) & 1:
+        if (self.delim_class[value] >> DELIM_BIT[section]) & 1:
             self._token_end(state)
             return
         state.token.append(value)
@@ -762,10 +917,17 @@ class Model:
         section = state.token_section
         state.token = bytearray()
         state.token_section = None
+        if section == HOST and not state.request.seen:
+            self._key(state.request, bytes(token))
         if (self.section_mask >> MASK_BIT[section]) & 1 and length >= self.min_token_len:
             self._count(CNT_TOKENS)
             self._score(state.request, bytes(token))
             self._pair(state, bytes(token), section, length)
+
+    # The first HOST token is the key, kept or not
+    def _key(self, request, token):
+        request.key = token_hashes(token)[0]
+        request.match, request.named = self.alias(request.key)
 
     # Bigrams
 
@@ -782,13 +944,13 @@ class Model:
 
     # Lookup and scoring
 
-    def lookup(self, image, token, lane=0):
+    def lookup(self, image, token, lane=0, vhost=0):
         """ANDed word of a term in one lane's copy of an image, and the errors (EccError) it read.
-        The term is a token (bytes) or a bigram (a tuple of two tokens)."""
+        The term is a token (bytes) or a bigram (a tuple of two tokens), salted for a vhost."""
         target = self.images[image]
         word = tjw_ecc.DATA_MASK
         errors = []
-        for part, index in enumerate(term_indices(token, self.dict_addr_width)):
+        for part, index in enumerate(term_indices(token, self.dict_addr_width, vhost)):
             codeword = self.copies.get((lane, image, part, index))
             if codeword is None:
                 word &= target.words[part][index]
@@ -811,7 +973,7 @@ class Model:
     def _apply(self, request, term):
         if request.no_dict:
             return
-        word, errors = self.lookup(request.image, term, self.lane)
+        word, errors = self.lookup(request.image, term, self.lane, request.vhost)
         for error in errors:
             if error.kind == tjw_ecc.UNCORRECTABLE:
                 self._count(CNT_ECC_UNCORR)
@@ -847,14 +1009,16 @@ class Model:
         cls = winner(request.scores, self.thresh)
         if not self.early_ctrl >> cls & 1:
             return []
-        flags = request.flags | EARLY
+        flags = request.flags | request.vhost_flags() | EARLY
         if state.decoder is not None and state.decoder.encoded:
             flags |= ENCODED
         if request.no_dict:
             flags |= NO_DICT
+        if state.framer.host_duplicate:
+            flags |= HOST_DUPLICATE
         request.early = Verdict(flow=flow, request=state.framer.reqnum, cls=cls, attack=True,
                                 image=request.image, tokens=min(request.tokens, COUNT_MAX),
-                                flags=flags, scores=list(request.scores))
+                                flags=flags, scores=list(request.scores), **request.host_fields())
         return [request.early]
 
     def early_sent(self, flow):
@@ -873,12 +1037,15 @@ class Model:
         """The request's verdict, or None after an early verdict (its reference released here)."""
         self._flush_run(state)
         self._token_end(state)
-        request = state.request or RequestScore(end.image, bool(end.flags & NO_DICT))
+        request = state.request or self._request(state, end.image, bool(end.flags & NO_DICT))
         state.fresh()
+        if request.seen and not state.bound:
+            state.vhost = request.named
         cls = winner(request.scores, self.thresh)
         verdict = Verdict(flow=flow, request=end.reqnum, cls=cls, attack=cls != 0,
                           image=end.image, tokens=min(request.tokens, COUNT_MAX),
-                          flags=end.flags | request.flags, scores=list(request.scores))
+                          flags=end.flags | request.flags | request.vhost_flags(),
+                          scores=list(request.scores), **request.host_fields())
         if request.early is None:
             return verdict
         if not verdict.flags & NO_DICT:
@@ -899,6 +1066,12 @@ class Model:
             self._count(CNT_FLAG_ENCODED)
         if verdict.flags & EARLY:
             self._count(CNT_FLAG_EARLY)
+        if verdict.host_seen:
+            self._count(CNT_HOST_MATCHED if verdict.host_match else CNT_HOST_UNMATCHED)
+        for flag, index in ((VHOST_MISMATCH, CNT_FLAG_VHOST_MISMATCH), (HOST_DUPLICATE, CNT_FLAG_HOST_DUPLICATE),
+                            (VHOST_ABSENT, CNT_FLAG_VHOST_ABSENT)):
+            if verdict.flags & flag:
+                self._count(index)
         self._count(CNT_REQUESTS)
         if verdict.attack:
             self._count(CNT_ATTACKS)
@@ -924,21 +1097,56 @@ class TokenCollector(Model):
         self.collected.append(pair)
 
 
-def request_tokens(data, norm_ctrl=0, **kwargs):
-    """Kept tokens of a flow's payload under the reset register values but NORM_CTRL."""
+def request_tokens(data, norm_ctrl=0, vhost_enable=False, **kwargs):
+    """Kept tokens of a flow's payload under the reset register values but NORM_CTRL and
+    VHOST_CTRL."""
     collector = TokenCollector(**kwargs)
     collector.reg_write(NORM_CTRL, norm_ctrl)
+    collector.reg_write(VHOST_CTRL, int(vhost_enable))
     collector.beat(0, data, True, True, close=True)
     return collector.collected
 
 
-def request_terms(data, norm_ctrl=0, option_word=0, **kwargs):
+def request_terms(data, norm_ctrl=0, option_word=0, vhost_enable=False, **kwargs):
     """Terms of a flow's payload in stream order, a token as bytes and a bigram as a tuple
-    (token_a, token_b), under the reset register values but NORM_CTRL and an image whose
-    option word is option_word."""
+    (token_a, token_b), under the reset register values but NORM_CTRL and VHOST_CTRL, and an
+    image whose option word is option_word."""
     collector = TokenCollector(**kwargs)
     collector.reg_write(NORM_CTRL, norm_ctrl)
+    collector.reg_write(VHOST_CTRL, int(vhost_enable))
     collector.dict_write(DICT_IMG0 + OPTION_OFFSET, (option_word & OPTION_MASK).to_bytes(8, "little"))
     collector.reg_write(DICT_COMMIT, 0)
     collector.beat(0, data, True, True, close=True)
     return collector.collected
+
+
+class KeyCollector(Model):
+    """A model that records the key of each request that has one, as (h1, first HOST token)."""
+
+    def __init__(self, **kwargs):
+        super().__init__(**kwargs)
+        self.keys = []
+
+    def _key(self, request, token):
+        super()._key(request, token)
+        self.keys.append((request.key, token))
+
+
+def request_keys(data, norm_ctrl=0, delim_class=None, **kwargs):
+    """Keys of a flow's requests with VHOST_CTRL.ENABLE set, the reset registers otherwise but
+    NORM_CTRL and an optional DELIM_CLASS table."""
+    collector = KeyCollector(**kwargs)
+    collector.reg_write(NORM_CTRL, norm_ctrl)
+    collector.reg_write(VHOST_CTRL, VHOST_ENABLE)
+    for value, entry in enumerate(delim_class or []):
+        collector.reg_write(DELIM_CLASS + 4 * value, entry)
+    collector.beat(0, data, True, True, close=True)
+    return collector.keys
+
+
+def host_key(value, norm_ctrl=0, delim_class=None):
+    """Key of a Host field value (bytes or str), as an alias entry needs it; None without a token."""
+    if isinstance(value, str):
+        value = value.encode()
+    keys = request_keys(b"GET / HTTP/1.1\r\nHost: " + value + b"\r\n\r\n", norm_ctrl, delim_class)
+    return keys[0][0] if keys else None
