@@ -418,7 +418,8 @@ def test_ecc_registers():
     assert model.reg_read(COUNTER + 8 * 40) == (0, OKAY)
     assert model.reg_read(COUNTER + 8 * 42) == (0, OKAY)
     assert model.reg_read(COUNTER + 8 * 43) == (0, OKAY)
-    assert model.reg_read(COUNTER + 8 * 44) == (0, SLVERR)
+    assert model.reg_read(COUNTER + 8 * 49) == (0, OKAY)
+    assert model.reg_read(COUNTER + 8 * 50) == (0, SLVERR)
     model.reg_write(SCRUB_CTRL, 0)
     model.reg_write(DICT_COMMIT, 0)
     assert model.reg_read(SCRUB_STATUS) == (0, OKAY)
@@ -434,7 +435,7 @@ def test_no_dict_and_acceptance():
     assert verdicts[0].flags == NO_DICT and verdicts[0].image == 0
     image = image_with(model, {b"a": {0: 1}}, CODEBOOK)
     assert model.dict_write(0, image[:8], awsize=2) == SLVERR
-    assert model.dict_write(0x18050, b"\0" * 8) == SLVERR
+    assert model.dict_write(0x18058, b"\0" * 8) == SLVERR
     assert model.load_image(0, image)[0] == OKAY
     model.reg_write(DICT_COMMIT, 0)
     assert model.reg_read(DICT_ACTIVE) == (0, OKAY) and model.reg_read(DICT_VALID) == (1, OKAY)
@@ -473,15 +474,15 @@ def test_segment_repairs_and_opens():
 
 def test_registers():
     model = Model()
-    assert model.reg_read(0) == (0x544A5705, OKAY)
+    assert model.reg_read(0) == (0x544A5706, OKAY)
     assert model.reg_read(DICT_ACTIVE) == (NO_IMAGE, OKAY)
     assert model.reg_read(SECTION_MASK) == (0x1F, OKAY)
     assert model.reg_read(MIN_TOKEN_LEN) == (1, OKAY)
-    assert model.reg_read(DELIM_CLASS + 4 * ord("&")) == (0x1F, OKAY)
-    assert model.reg_read(DELIM_CLASS + 4 * ord("!")) == (0, OKAY)
+    assert model.reg_read(DELIM_CLASS + 4 * ord("&")) == (0x3F, OKAY)
+    assert model.reg_read(DELIM_CLASS + 4 * ord("!")) == (0x20, OKAY)
     assert model.reg_write(0x00C, 1) == SLVERR
-    assert model.reg_read(0x960) == (0, SLVERR)
-    assert model.reg_write(0, 5) == OKAY and model.reg_read(0)[0] == 0x544A5705
+    assert model.reg_read(0x990) == (0, SLVERR)
+    assert model.reg_write(0, 5) == OKAY and model.reg_read(0)[0] == 0x544A5706
     assert model.reg_read(COUNTER + 8 * CNT_REG_ERRORS) == (2, OKAY)
     assert model.reg_read(IRQ_STATUS) == (4, OKAY)
     model.reg_write(IRQ_STATUS, 4)
