@@ -19,8 +19,10 @@ SCRUB_CTRL = 0x050
 SCRUB_STATUS = 0x054
 ECC_INJECT = 0x058
 ECC_LOG = 0x05C
+VHOST_CTRL = 0x060
+FLOW_BIND = 0x064
 
-ID_VALUE = 0x544A5705
+ID_VALUE = 0x544A5706
 NO_IMAGE = 0x80000000
 
 CONTROL_COUNTER_CLEAR = 1 << 1
@@ -89,6 +91,44 @@ SECTION_HDR = 1 << 3
 SECTION_BODY = 1 << 4
 SECTION_ALL = 0x1F
 
+# DELIM_CLASS columns: the five of SECTION_MASK, then HOST
+DELIM_HOST = 1 << 5
+DELIM_ALL = 0x3F
+
+
+# VHOST_CTRL, FLOW_BIND and the alias table
+VHOST_ENABLE = 1 << 0
+BIND = 1 << 31
+ALIAS_VALID = 1 << 31
+ALIASES = 32
+VHOSTS = 16
+
+
+def flow_bind(flow, vhost, bind=True):
+    """FLOW_BIND value: bind a flow's next start to vhost, or cancel with bind False."""
+    return (flow & 0xFFF) | (vhost & 0xF) << 16 | (BIND if bind else 0)
+
+
+def alias_key(entry):
+    return 0x100 + 8 * entry
+
+
+def alias_vhost(entry):
+    return 0x104 + 8 * entry
+
+
+def alias_entry(vhost, valid=True):
+    """ALIAS_VHOST value."""
+    return (vhost & 0xF) | (ALIAS_VALID if valid else 0)
+
+
+# Salt of vhost v in partition i, at the full width; a smaller width takes its low bits
+SALT_MULTIPLIERS = (0x5A3, 0x3B9, 0x6D7)
+
+
+def salt(vhost, part, dict_addr_width=11):
+    return (vhost * SALT_MULTIPLIERS[part]) % 2048 & ((1 << dict_addr_width) - 1)
+
 
 def thresh(cls):
     return 0x080 + 4 * cls
@@ -144,10 +184,19 @@ CNT_SLOW_NORMALIZER = 40
 CNT_FLAG_EARLY = 41
 CNT_EARLY_ENDED = 42
 CNT_BIGRAMS = 43
-COUNTERS = 44
+CNT_HOST_MATCHED = 44
+CNT_HOST_UNMATCHED = 45
+CNT_BINDINGS = 46
+CNT_FLAG_VHOST_MISMATCH = 47
+CNT_FLAG_HOST_DUPLICATE = 48
+CNT_FLAG_VHOST_ABSENT = 49
+COUNTERS = 50
 
 # Counters whose value follows from the traffic and the stored copies alone
 MODEL_COUNTERS = list(range(0, 25)) + [CNT_ATTACKS, CNT_ECC_CORRECTED, CNT_ECC_UNCORR, CNT_BIGRAMS]
+
+# Virtual host counters, which follow from the traffic too
+VHOST_COUNTERS = list(range(CNT_HOST_MATCHED, COUNTERS))
 
 # Verdict flags
 TRUNCATED = 1 << 0
@@ -161,14 +210,19 @@ SATURATED = 1 << 7
 NO_DICT = 1 << 8
 ENCODED = 1 << 9
 EARLY = 1 << 10
+VHOST_MISMATCH = 1 << 11
+HOST_DUPLICATE = 1 << 12
+VHOST_ABSENT = 1 << 13
 
 # Dictionary image layout
 DICT_IMG0 = 0x00000
 DICT_IMG1 = 0x20000
-# An image without the option word, as release 1.3 wrote it, and the full range
+# Files of release 1.3 (no option word), of release 1.4 (bigram option word) and the full range
 IMAGE_BYTES = 0x18048
 OPTION_OFFSET = 0x18048
 BIGRAM_IMAGE_BYTES = 0x18050
+VHOST_OPTION_OFFSET = 0x18050
+VHOST_IMAGE_BYTES = 0x18058
 PARTITION_STRIDE = 0x8000
 CODEBOOK_OFFSET = 0x18000
 
