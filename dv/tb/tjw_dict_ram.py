@@ -3,7 +3,35 @@
 import cocotb
 from cocotb.triggers import FallingEdge
 
+import tjw_ecc
+
 CODE_BITS = 80
+LANES = 8
+PARTS = 3
+PARTITION_STRIDE = 0x8000
+CODEBOOK_OFFSET = 0x18000
+
+# An image range ends with the codebook and the two option words. Older files are shorter.
+IMAGE_BYTES = 0x18058
+
+
+def image_words(data, words):
+    """Partition words of an image file, words[part][index]."""
+    result = []
+    for part in range(PARTS):
+        row = []
+        for index in range(words):
+            offset = part * PARTITION_STRIDE + 16 * index
+            row.append(int.from_bytes(data[offset:offset + 8], "little") | data[offset + 8] << 64)
+        result.append(row)
+    return result
+
+
+def image_tail(data):
+    """The part of an image file that the back door does not hold: codebook and option words."""
+    if len(data) > IMAGE_BYTES:
+        raise ValueError(f"image file of {len(data):#x} bytes, the range ends at {IMAGE_BYTES - 1:#x}")
+    return bytes(data[CODEBOOK_OFFSET:])
 
 
 class DictRam:
@@ -23,6 +51,18 @@ class DictRam:
             handle = lookup.g_lane[lane].g_image[image].g_part[part].u_ram.g_array.mem
             self.arrays[key] = handle
         return handle
+
+    def deposit_image(self, image, data, dict_addr_width, lanes=LANES):
+        """Every lane's copy of an image file's partition words, without the model, which takes
+        the file through load_image(). Returns the words and the tail to write on s_axi_dict."""
+        tail = image_tail(data)
+        words = image_words(data, 1 << dict_addr_width)
+        for part in range(PARTS):
+            for index, word in enumerate(words[part]):
+                code = tjw_ecc.encode(word)
+                for lane in range(lanes):
+                    self.deposit(lane, image, part, index, code, model=False)
+        return words, tail
 
     def read(self, lane, image, part, index):
         value = self.array(lane, image, part)[index].value
