@@ -9,7 +9,9 @@ acceleration of a document-similarity classifier to detect web attacks"
 class form its reference document, idf is taken over the training requests,
 and a term's category weight is its tf-idf in the class document divided by
 that document's tf-idf norm. With bigrams, a bigram is one more term, ranked
-with the tokens for the image's term budget.
+with the tokens for the image's term budget. With virtual hosts, each vhost is
+trained on its own corpus and takes its share of the budget, and all of them
+are quantized onto the image's one codebook.
 """
 
 import argparse
@@ -17,6 +19,7 @@ import os
 import re
 import sys
 from collections import Counter
+from typing import List, NamedTuple
 
 import numpy as np
 
@@ -24,7 +27,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from tjw_model import (  # noqa: E402
     BIGRAM_IMAGE_BYTES, BIGRAM_MIN_FLOOR, CLASSES, CODEBOOK, IMAGE_BYTES, LEVELS, MASK_BIT,
-    OPTION_OFFSET, PARTITION_SPAN, PARTITIONS, VECTORS, option_word, request_terms, term_indices)
+    OPTION_OFFSET, PARTITION_SPAN, PARTITIONS, VECTORS, VHOST_IMAGE_BYTES, VHOST_MASK_BITS,
+    VHOST_OPTION_OFFSET, VHOSTS, option_word, request_terms, term_indices)
 from tjw_framing import BODY, HDR, LINE, QUERY, URI  # noqa: E402
 from tjw_normalize import NORM_HTML_ENTITY, NORM_PCT_NESTED, NORM_UTF8_OVERLONG  # noqa: E402
 
@@ -84,12 +88,14 @@ def read_corpus(root):
 
 
 class Statistics:
-    """Full, unquantized TF-IDF statistics of a training set, tokenized under one NORM_CTRL.
-    Its terms are the tokens, and the bigrams too when options is nonzero."""
+    """Full, unquantized TF-IDF statistics of a training set, tokenized under one NORM_CTRL,
+    with Host values under the HOST column when vhost_enable is set. Its terms are the tokens,
+    and the bigrams too when options is nonzero."""
 
-    def __init__(self, requests, norm_ctrl=0, options=0):
+    def __init__(self, requests, norm_ctrl=0, options=0, vhost_enable=False):
         self.norm_ctrl = norm_ctrl
         self.options = options
+        self.vhost_enable = vhost_enable
         documents = [(cls, Counter(self.terms_of(data))) for cls, data in requests]
         vocabulary = sorted(set().union(*(counts for _, counts in documents)), key=term_key)
         self.terms = vocabulary
@@ -113,7 +119,7 @@ class Statistics:
         self.weights = np.divide(tfidf, norms, out=np.zeros_like(tfidf), where=norms > 0)
 
     def terms_of(self, data):
-        return request_terms(data, self.norm_ctrl, self.options)
+        return request_terms(data, self.norm_ctrl, self.options, self.vhost_enable)
 
     # Older callers name the terms tokens, which they are when options is 0
     tokens = terms_of
@@ -180,59 +186,88 @@ def to_bytes(centers, scale):
     return np.clip(np.rint(centers * scale), 1, 255).astype(int)
 
 
+class QuantizedTerms(NamedTuple):
+    """Kept terms of one dictionary, their level per vector (-1 for none) and the codebook."""
+    terms: List
+    levels: np.ndarray
+    codebook: np.ndarray
+
+
+def quantize(parts, levels):
+    """Quantize the kept terms of several dictionaries, each a (stats, chosen) pair, onto one
+    codebook. Each vector is clustered over the terms of all of them together."""
+    sizes = [len(chosen) for _, chosen in parts]
+    bounds = np.cumsum([0] + sizes)
+    all_levels = np.full((VECTORS, bounds[-1]), -1, dtype=int)
+    codebook = np.zeros((VECTORS, LEVELS), dtype=int)
+    vectors = [np.concatenate([stats.idf[chosen] for stats, chosen in parts])]
+    vectors += [np.concatenate([stats.weights[cls, chosen] for stats, chosen in parts])
+                for cls in range(CLASSES)]
+    frequency = [np.concatenate([stats.class_counts[:, chosen].sum(axis=0) for stats, chosen in parts])]
+    frequency += [np.concatenate([stats.class_counts[cls, chosen] for stats, chosen in parts])
+                  for cls in range(CLASSES)]
+    centers = []
+    for vector, (values, counts) in enumerate(zip(vectors, frequency)):
+        present = values > 0
+        if not np.any(present):
+            centers.append(np.zeros(0))
+            continue
+
+        # Weighted by term frequency, so the common terms keep their balance
+        level_centers, assignment = lloyd(values[present], counts[present], levels)
+
+        # A Bloom collision can only raise a level, so the crowded levels get the low
+        # numbers and the sparse ones (the frequent terms) cannot be overridden.
+        population = np.bincount(assignment, minlength=len(level_centers))
+        order = np.argsort(-population, kind="stable")
+        rank = np.empty_like(order)
+        rank[order] = np.arange(len(order))
+        all_levels[vector, present] = rank[assignment]
+        centers.append(level_centers[order])
+
+    idf_scale = 255 / centers[0].max()
+    class_max = max((c.max() for c in centers[1:] if len(c)), default=1.0)
+    for vector, level_centers in enumerate(centers):
+        scale = idf_scale if vector == 0 else 255 / class_max
+        codebook[vector, :len(level_centers)] = to_bytes(level_centers, scale)
+    return [QuantizedTerms([stats.terms[position] for position in chosen],
+                           all_levels[:, bounds[part]:bounds[part + 1]], codebook)
+            for part, (stats, chosen) in enumerate(parts)]
+
+
 class Quantized:
     """Levels and 8-bit codebooks of the kept terms."""
 
     def __init__(self, stats, chosen, levels):
-        self.terms = [stats.terms[position] for position in chosen]
-        self.levels = np.full((VECTORS, len(chosen)), -1, dtype=int)
-        self.codebook = np.zeros((VECTORS, LEVELS), dtype=int)
-        vectors = [stats.idf[chosen]] + [stats.weights[cls, chosen] for cls in range(CLASSES)]
-        frequency = [stats.class_counts[:, chosen].sum(axis=0)] + \
-            [stats.class_counts[cls, chosen] for cls in range(CLASSES)]
-        centers = []
-        for vector, (values, counts) in enumerate(zip(vectors, frequency)):
-            present = values > 0
-            if not np.any(present):
-                centers.append(np.zeros(0))
-                continue
-
-            # Weighted by term frequency, so the common terms keep their balance
-            level_centers, assignment = lloyd(values[present], counts[present], levels)
-
-            # A Bloom collision can only raise a level, so the crowded levels get the low
-            # numbers and the sparse ones (the frequent terms) cannot be overridden.
-            population = np.bincount(assignment, minlength=len(level_centers))
-            order = np.argsort(-population, kind="stable")
-            rank = np.empty_like(order)
-            rank[order] = np.arange(len(order))
-            self.levels[vector, present] = rank[assignment]
-            centers.append(level_centers[order])
-
-        idf_scale = 255 / centers[0].max()
-        class_max = max((c.max() for c in centers[1:] if len(c)), default=1.0)
-        for vector, level_centers in enumerate(centers):
-            scale = idf_scale if vector == 0 else 255 / class_max
-            self.codebook[vector, :len(level_centers)] = to_bytes(level_centers, scale)
+        self.terms, self.levels, self.codebook = quantize([(stats, chosen)], levels)[0]
 
 
-def build_image(quantized, k=3, dict_addr_width=11, options=0):
+def build_image(quantized, k=3, dict_addr_width=11, options=0, vhosts=None):
+    """Image file of one dictionary, or with vhosts ({vhost: quantized terms}, all on the
+    codebook of quantized) of several, each stored under its vhost's salt."""
+    dictionaries = vhosts if vhosts is not None else {0: quantized}
     words_per_partition = 1 << dict_addr_width
     words = np.zeros((PARTITIONS, words_per_partition), dtype=object)
     for part in range(k, PARTITIONS):
         words[part, :] = (1 << 72) - 1
-    for position, term in enumerate(quantized.terms):
-        word = 0
-        for vector in range(VECTORS):
-            level = int(quantized.levels[vector, position])
-            if level >= 0:
-                word |= 1 << (8 * vector + level)
-        for part, index in enumerate(term_indices(term, dict_addr_width)[:k]):
-            words[part, index] |= word
+    for vhost, dictionary in sorted(dictionaries.items()):
+        for position, term in enumerate(dictionary.terms):
+            word = 0
+            for vector in range(VECTORS):
+                level = int(dictionary.levels[vector, position])
+                if level >= 0:
+                    word |= 1 << (8 * vector + level)
+            for part, index in enumerate(term_indices(term, dict_addr_width, vhost)[:k]):
+                words[part, index] |= word
 
-    # Every alias of a word carries it, since a layout-size block folds the index.
-    # Without bigrams the file keeps the release 1.3 size, so old images stay byte-identical.
-    image = bytearray(BIGRAM_IMAGE_BYTES if options else IMAGE_BYTES)
+    # Every alias of a word carries it, since a layout-size block folds the index. The salt's
+    # low bits are the layout-size salt, so the fold keeps each vhost's terms apart too.
+    # Without bigrams or vhosts the file keeps the older sizes, so old images stay byte-identical.
+    if vhosts is not None:
+        size = VHOST_IMAGE_BYTES
+    else:
+        size = BIGRAM_IMAGE_BYTES if options else IMAGE_BYTES
+    image = bytearray(size)
     for part in range(PARTITIONS):
         for address in range(PARTITION_SPAN // 16):
             word = int(words[part, address % words_per_partition])
@@ -242,17 +277,53 @@ def build_image(quantized, k=3, dict_addr_width=11, options=0):
     for vector in range(VECTORS):
         image[CODEBOOK + 8 * vector:CODEBOOK + 8 * vector + 8] = bytes(
             int(value) for value in quantized.codebook[vector])
-    if options:
+    if options or vhosts is not None:
         image[OPTION_OFFSET:OPTION_OFFSET + 8] = options.to_bytes(8, "little")
+    if vhosts is not None:
+        image[VHOST_OPTION_OFFSET:VHOST_OPTION_OFFSET + 8] = vhost_mask_word(vhosts).to_bytes(8, "little")
     return bytes(image)
 
 
+def vhost_mask_word(vhosts):
+    """Second option word: a bit per named vhost present (bit 0 is implied)."""
+    return sum(1 << vhost for vhost in vhosts) & VHOST_MASK_BITS
+
+
+def vhost_budgets(terms, vhosts):
+    """Term budget per vhost: equal shares for vhost 0 and each named vhost, the remainder to 0."""
+    named = sorted(set(vhosts) - {0})
+    share = terms // (len(named) + 1)
+    budgets = {vhost: share for vhost in named}
+    budgets[0] = terms - share * len(named)
+    return budgets
+
+
 def build(requests, terms=4096, levels=8, k=3, dict_addr_width=11, norm_ctrl=0,
-          bigram_sections=0, bigram_min_len=BIGRAM_MIN_FLOOR):
+          bigram_sections=0, bigram_min_len=BIGRAM_MIN_FLOOR, vhost_enable=False):
     options = image_options(bigram_sections, bigram_min_len)
-    stats = Statistics(requests, norm_ctrl, options)
+    stats = Statistics(requests, norm_ctrl, options, vhost_enable)
     quantized = Quantized(stats, select_terms(stats, terms), levels)
     return build_image(quantized, k, dict_addr_width, options), stats, quantized
+
+
+def build_vhosts(requests, vhosts, terms=4096, levels=8, k=3, dict_addr_width=11, norm_ctrl=0,
+                 bigram_sections=0, bigram_min_len=BIGRAM_MIN_FLOOR):
+    """An image with vhost 0 trained on requests and each named vhost on its own requests
+    ({vhost: requests}, vhosts 1 to 15). Host values tokenize under the HOST column, as the
+    block does with VHOST_CTRL.ENABLE set. Returns the image and, per vhost, the statistics and
+    the quantized terms."""
+    if not set(vhosts) <= set(range(1, VHOSTS)):
+        raise ValueError(f"named vhosts are 1 to {VHOSTS - 1}")
+    options = image_options(bigram_sections, bigram_min_len)
+    corpora = dict(vhosts)
+    corpora[0] = requests
+    budgets = vhost_budgets(terms, corpora)
+    stats = {vhost: Statistics(corpus, norm_ctrl, options, vhost_enable=True)
+             for vhost, corpus in sorted(corpora.items())}
+    order = sorted(stats)
+    shared = quantize([(stats[vhost], select_terms(stats[vhost], budgets[vhost])) for vhost in order], levels)
+    quantized = dict(zip(order, shared))
+    return build_image(quantized[0], k, dict_addr_width, options, quantized), stats, quantized
 
 
 def image_option_word(image):
@@ -260,6 +331,24 @@ def image_option_word(image):
     if len(image) < OPTION_OFFSET + 8:
         return 0
     return int.from_bytes(image[OPTION_OFFSET:OPTION_OFFSET + 8], "little") & 0xFFFF
+
+
+def image_vhost_mask(image):
+    """Vhost mask of an image file with bit 0 set, 1 for a file of release 1.4 or older."""
+    if len(image) < VHOST_OPTION_OFFSET + 8:
+        return 1
+    return int.from_bytes(image[VHOST_OPTION_OFFSET:VHOST_OPTION_OFFSET + 8], "little") & VHOST_MASK_BITS | 1
+
+
+def parse_vhost(text):
+    """(vhost, folder) of a --vhost V=DIR argument."""
+    number, separator, folder = text.partition("=")
+    if not separator or not folder or not number.strip().isdigit():
+        raise ValueError(f"{text!r} is not V=DIR")
+    vhost = int(number)
+    if not 1 <= vhost < VHOSTS:
+        raise ValueError(f"vhost {vhost} out of range 1 to {VHOSTS - 1}")
+    return vhost, folder
 
 
 # The image only matches a block whose NORM_CTRL is set the same way
@@ -286,6 +375,11 @@ def main(argv=None):
                         help="sections whose bigrams are terms: comma list of LINE,URI,QUERY,HDR,BODY, or all")
     parser.add_argument("--bigram-min-len", type=int, default=BIGRAM_MIN_FLOOR, metavar="N",
                         help="shortest token that pairs (2 to 255)")
+    parser.add_argument("--vhost", action="append", default=[], metavar="V=DIR",
+                        help="named vhost V (1 to 15) trained on the corpus root DIR; repeatable")
+    parser.add_argument("--host-section", action="store_true",
+                        help="tokenize Host values as the block does with VHOST_CTRL.ENABLE set "
+                             "(always so with --vhost)")
     parser.add_argument("--out", required=True)
     args = parser.parse_args(argv)
     if not 1 <= args.levels <= LEVELS:
@@ -300,18 +394,38 @@ def main(argv=None):
         sections = parse_sections(args.bigrams)
     except ValueError as error:
         parser.error(f"--bigrams: {error}")
+    named = {}
+    for text in args.vhost:
+        try:
+            vhost, folder = parse_vhost(text)
+        except ValueError as error:
+            parser.error(f"--vhost: {error}")
+        if vhost in named:
+            parser.error(f"--vhost: vhost {vhost} given twice")
+        named[vhost] = read_corpus(folder)
+        if not named[vhost]:
+            parser.error(f"no requests under {folder}")
 
     requests = read_corpus(args.train)
     if not requests:
         parser.error(f"no requests under {args.train}")
     norm_ctrl = norm_setting(args)
-    image, stats, quantized = build(requests, args.terms, args.levels, args.k,
-                                    args.dict_addr_width, norm_ctrl, sections, args.bigram_min_len)
+    if named:
+        image, stats, quantized = build_vhosts(requests, named, args.terms, args.levels, args.k,
+                                               args.dict_addr_width, norm_ctrl, sections,
+                                               args.bigram_min_len)
+    else:
+        image, single, kept = build(requests, args.terms, args.levels, args.k, args.dict_addr_width,
+                                    norm_ctrl, sections, args.bigram_min_len, args.host_section)
+        stats, quantized = {0: single}, {0: kept}
     with open(args.out, "wb") as handle:
         handle.write(image)
-    bigrams = sum(isinstance(term, tuple) for term in quantized.terms)
-    print(f"{len(requests)} requests, {len(stats.terms)} terms, {len(quantized.terms)} kept "
-          f"({bigrams} bigrams), NORM_CTRL {norm_ctrl}, options {stats.options:#06x}, "
+    for vhost in sorted(stats):
+        corpus = named.get(vhost, requests)
+        bigrams = sum(isinstance(term, tuple) for term in quantized[vhost].terms)
+        print(f"vhost {vhost:2d}: {len(corpus)} requests, {len(stats[vhost].terms)} terms, "
+              f"{len(quantized[vhost].terms)} kept ({bigrams} bigrams)")
+    print(f"NORM_CTRL {norm_ctrl}, options {stats[0].options:#06x}, vhost mask {image_vhost_mask(image):#06x}, "
           f"{len(image)} bytes to {args.out}")
 
 
