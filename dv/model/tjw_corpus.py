@@ -2,12 +2,14 @@
 """Synthetic labelled HTTP requests: valid traffic and inert attack strings."""
 
 import argparse
+import json
 import logging
 import os
 import random
+import re
 import sys
 import urllib.parse
-from typing import NamedTuple, Optional, Tuple
+from typing import List, NamedTuple, Optional, Tuple
 
 logging.getLogger("scapy.runtime").setLevel(logging.ERROR)
 
@@ -619,6 +621,298 @@ def generate_multi_segment(rounds, seed=MULTI_SEED, encoded=False, segment=SEGME
     return requests
 
 
+# Virtual host sites
+
+# Seeds of the site sets, apart from the others so that the default corpus stays as it was
+VHOST_SEEDS = {"train": 21, "heldout": 22}
+VHOST_DEFAULT_SEED = 23
+KEEP_ALIVE_SHARE = 0.6
+KEEP_ALIVE_REQUESTS = (2, 6)
+PORTS = ["8080", "443", "80", "8443"]
+
+SHOP_WORDS = ["sku", "cart", "checkout", "basket", "wishlist", "coupon", "voucher", "shipping",
+              "sneaker", "jacket", "hoodie", "backpack", "wallet", "sunglasses", "scarf", "gloves",
+              "cotton", "leather", "denim", "wool", "navy", "crimson", "olive", "charcoal", "beige",
+              "small", "medium", "large", "xl", "slim", "regular", "discount", "bundle", "giftcard"]
+SHOP_PATHS = ["/cart/add", "/cart/update", "/product/view", "/category/browse", "/checkout/review",
+              "/wishlist/add", "/search/products", "/checkout/shipping"]
+SHOP_PARAMS = ["sku", "qty", "color", "size", "coupon", "variant", "sort_by", "price_max", "brand",
+               "cart_id"]
+
+API_KEYS = ["order_id", "customer_id", "items", "quantity", "unit_price", "currency", "status",
+            "created_at", "updated_at", "metadata", "idempotency_key", "webhook_url", "limit",
+            "cursor", "line_items", "tax_rate", "fulfillment", "warehouse"]
+API_VALUES = ["pending", "paid", "refunded", "shipped", "cancelled", "eur", "usd", "gbp", "express",
+              "standard", "backorder", "allocated", "captured", "authorized"]
+API_PATHS = ["/v2/orders", "/v2/customers", "/v2/payments", "/v2/refunds", "/v2/inventory",
+             "/v2/shipments", "/v2/webhooks", "/v2/invoices"]
+
+WIKI_WORDS = ["photosynthesis", "renaissance", "volcano", "mitochondria", "symphony", "archipelago",
+              "medieval", "glacier", "quantum", "orchestra", "byzantine", "tectonic", "monastery",
+              "cathedral", "peninsula", "dynasty", "chromosome", "telescope", "migration", "treaty",
+              "parliament", "enzyme", "baroque", "equator", "fossil", "manuscript", "astronomy",
+              "philosophy", "aqueduct", "harbour", "the", "of", "and", "history", "in", "early",
+              "union", "select", "script", "alert", "shell", "command", "include", "exec", "table",
+              "passwd", "echo", "drop"]
+WIKI_PATHS = ["/w/index.php", "/wiki/Special:Search", "/w/api.php", "/wiki/Talk"]
+
+
+class Site(NamedTuple):
+    """A web site behind one port: its vhost, folder name and Host names (aliases)."""
+    vhost: int
+    name: str
+    hosts: Tuple[str, ...]
+
+
+SITES = [
+    Site(1, "shop", ("shop.example.com", "www.shop.example.com")),
+    Site(2, "api", ("api.example.net", "[2001:db8::a1]")),
+    Site(3, "wiki", ("wiki.example.org", "en.wiki.example.org")),
+]
+
+
+def site_folder(site):
+    return f"{site.vhost}-{site.name}"
+
+
+def mixed_case(generator, text):
+    shape = generator.randrange(4)
+    if shape == 0:
+        return text
+    if shape == 1:
+        return text.upper()
+    if shape == 2:
+        return ".".join(part.capitalize() for part in text.split("."))
+    return "".join(char.upper() if generator.random() < 0.5 else char for char in text)
+
+
+def host_value(generator, site):
+    """A Host value of the site: one of its names in mixed case, sometimes with a port."""
+    host = pick(generator, site.hosts)
+    if not host.startswith("["):
+        host = mixed_case(generator, host)
+    if generator.random() < 0.4:
+        host += ":" + pick(generator, PORTS)
+    return host
+
+
+def site_headers(generator, site, agents):
+    headers = {"User_Agent": pick(generator, agents).encode(), "Accept": b"*/*"}
+    unknown = {}
+
+    # Most clients spell the field name Host, some do not
+    name = pick(generator, ["Host"] * 6 + ["host", "HOST"])
+    if name == "Host":
+        headers["Host"] = host_value(generator, site).encode()
+    else:
+        unknown[name.encode()] = host_value(generator, site).encode()
+    if generator.random() < 0.4:
+        headers["Accept_Language"] = pick(generator, LANGUAGES).encode()
+    return headers, unknown
+
+
+def shop_value(generator):
+    shape = generator.randrange(5)
+    if shape == 0:
+        return f"SKU-{generator.randrange(10000, 99999)}"
+    if shape == 1:
+        return str(generator.randint(1, 9))
+    if shape == 2:
+        return " ".join(pick(generator, SHOP_WORDS) for _ in range(generator.randint(1, 3)))
+    if shape == 3:
+        return f"{pick(generator, SHOP_WORDS)}-{pick(generator, SHOP_WORDS)}"
+    return f"{generator.randrange(5, 400)}.{generator.randrange(100):02d}"
+
+
+def shop_request(generator, cls, agents):
+    site = SITES[0]
+    headers, unknown = site_headers(generator, site, agents)
+    count = generator.randint(1, 4)
+    names = generator.sample(SHOP_PARAMS, count)
+    values = [shop_value(generator) for _ in range(count)]
+    if cls:
+        values[generator.randrange(count)] = PAYLOADS[cls](generator)
+    pairs = list(zip(names, values))
+    path = pick(generator, SHOP_PATHS)
+    if generator.random() < 0.5:
+        target = path + "?" + "&".join(f"{name}={encode(generator, value, False)}" for name, value in pairs)
+        body = None
+        method = b"GET"
+    else:
+        target = path
+        body = "&".join(f"{name}={encode(generator, value, True)}" for name, value in pairs).encode()
+        headers["Content_Type"] = b"application/x-www-form-urlencoded"
+        headers["Content_Length"] = str(len(body)).encode()
+        method = b"POST"
+    if generator.random() < 0.5:
+        headers["Cookie"] = b"cart_id=%012x; currency=%s" % (generator.getrandbits(48),
+                                                            pick(generator, API_VALUES[4:7]).encode())
+    return method, target, headers, unknown, body
+
+
+def api_value(generator, key):
+    if key in ("quantity", "limit"):
+        return generator.randint(1, 100)
+    if key in ("unit_price", "tax_rate"):
+        return round(generator.uniform(0.5, 500), 2)
+    if key.endswith("_id") or key in ("cursor", "idempotency_key"):
+        return f"{key.split('_')[0][:3]}_{generator.getrandbits(40):010x}"
+    if key.endswith("_at"):
+        return f"2024-{generator.randint(1, 12):02d}-{generator.randint(1, 28):02d}T10:00:00Z"
+    if key == "items" or key == "line_items":
+        return [{"sku": f"SKU-{generator.randrange(10000, 99999)}", "quantity": generator.randint(1, 5)}]
+    if key == "webhook_url":
+        return f"https://hooks.example.net/{generator.getrandbits(32):08x}"
+    return pick(generator, API_VALUES)
+
+
+def api_request(generator, cls, agents):
+    site = SITES[1]
+    headers, unknown = site_headers(generator, site, agents)
+    headers["Accept"] = b"application/json"
+    unknown[b"Authorization"] = b"Bearer %024x" % generator.getrandbits(96)
+    path = pick(generator, API_PATHS)
+    keys = generator.sample(API_KEYS, generator.randint(2, 6))
+    document = {key: api_value(generator, key) for key in keys}
+    if generator.random() < 0.3:
+        query = {key: document[key] for key in keys[:2] if not isinstance(document[key], (list, dict))}
+        if cls:
+            query[keys[0]] = PAYLOADS[cls](generator)
+        target = path + "?" + "&".join(f"{key}={encode(generator, str(value), False)}"
+                                       for key, value in query.items())
+        return b"GET", target, headers, unknown, None
+    if cls:
+        document[pick(generator, keys)] = PAYLOADS[cls](generator)
+    body = json.dumps(document).encode()
+    headers["Content_Type"] = b"application/json"
+    headers["Content_Length"] = str(len(body)).encode()
+    method = pick(generator, [b"POST", b"POST", b"PUT", b"PATCH"])
+    if method != b"POST":
+        path += f"/{pick(generator, ['ord', 'cus', 'pay'])}_{generator.getrandbits(40):010x}"
+    return method, path, headers, unknown, body
+
+
+def wiki_query(generator, size):
+    return " ".join(pick(generator, WIKI_WORDS) for _ in range(size))
+
+
+def wiki_request(generator, cls, agents):
+    site = SITES[2]
+    headers, unknown = site_headers(generator, site, agents)
+    path = pick(generator, WIKI_PATHS)
+    title = "_".join(pick(generator, WIKI_WORDS).capitalize() for _ in range(generator.randint(1, 3)))
+    pairs = [("search", wiki_query(generator, generator.randint(5, 15))), ("title", title),
+             ("fulltext", "1"), ("ns0", "1"), ("limit", str(pick(generator, [20, 50, 100])))]
+    if generator.random() < 0.3:
+        pairs = [("title", title), ("action", pick(generator, ["edit", "history", "raw"]))]
+    if cls:
+        position = generator.randrange(len(pairs))
+        name, value = pairs[position]
+        attack = PAYLOADS[cls](generator)
+        pairs[position] = (name, f"{value} {attack}" if name == "search" else attack)
+    target = path + "?" + "&".join(f"{name}={encode(generator, value, True)}" for name, value in pairs)
+    if generator.random() < 0.3:
+        headers["Cookie"] = b"wikiUserName=%s; wikiSession=%016x" % (
+            pick(generator, WIKI_WORDS).capitalize().encode(), generator.getrandbits(64))
+    return b"GET", target, headers, unknown, None
+
+
+SITE_REQUESTS = {1: shop_request, 2: api_request, 3: wiki_request}
+
+
+def site_request(generator, site, cls, agents):
+    method, target, headers, unknown, body = SITE_REQUESTS[site.vhost](generator, cls, agents)
+    packet = HTTPRequest(Method=method, Path=target.encode(), Http_Version=b"HTTP/1.1",
+                         Unknown_Headers=unknown or None, **headers)
+    if body is not None:
+        packet = packet / Raw(load=body)
+    return bytes(packet)
+
+
+def site_requests(split, site, per_class, seed=None):
+    """(class, request) pairs of one site, classes interleaved."""
+    seed = (VHOST_SEEDS[split] if seed is None else seed) * 16 + site.vhost
+    generator = random.Random(seed)
+    agents = Templates(split).agents
+    return [(cls, site_request(generator, site, cls, agents))
+            for _ in range(per_class) for cls in range(len(PAYLOADS))]
+
+
+def default_requests(per_class, seed=VHOST_DEFAULT_SEED):
+    """Training requests of vhost 0: every class from a site drawn at random."""
+    generator = random.Random(seed)
+    agents = Templates("train").agents
+    return [(cls, site_request(generator, pick(generator, SITES), cls, agents))
+            for _ in range(per_class) for cls in range(len(PAYLOADS))]
+
+
+class Connection(NamedTuple):
+    """Requests of one site sent on one flow, (class, bytes) each, in order."""
+    site: Site
+    requests: List[Tuple[int, bytes]]
+
+
+def connections(split, per_class, seed=None):
+    """Each site's requests grouped into keep-alive connections of several requests and
+    single-request connections, sites interleaved."""
+    seed = VHOST_SEEDS[split] if seed is None else seed
+    generator = random.Random(seed * 16)
+    groups = []
+    for site in SITES:
+        requests = site_requests(split, site, per_class, seed)
+        generator.shuffle(requests)
+        position = 0
+        while position < len(requests):
+            count = 1
+            if generator.random() < KEEP_ALIVE_SHARE:
+                count = generator.randint(*KEEP_ALIVE_REQUESTS)
+            groups.append(Connection(site, requests[position:position + count]))
+            position += count
+    generator.shuffle(groups)
+    return groups
+
+
+def write_vhosts(root, per_class_train, per_class_heldout):
+    """vhosts/train/<v>-<site>/ per site and 0-default, and vhosts/heldout/<v>-<site>/ with
+    each file named by its connection and its place in it."""
+    base = os.path.join(root, "vhosts")
+    write(base, os.path.join("train", "0-default"), default_requests(per_class_train))
+    for site in SITES:
+        write(base, os.path.join("train", site_folder(site)), site_requests("train", site, per_class_train))
+    count = 0
+    for number, connection in enumerate(connections("heldout", per_class_heldout)):
+        for place, (cls, data) in enumerate(connection.requests):
+            folder = os.path.join(base, "heldout", site_folder(connection.site), f"{cls}-{CLASS_NAMES[cls]}")
+            os.makedirs(folder, exist_ok=True)
+            with open(os.path.join(folder, f"c{number:05d}-r{place:02d}.http"), "wb") as handle:
+                handle.write(data)
+            count += 1
+    return count
+
+
+def read_connections(root):
+    """Connections of a held-out folder written by write_vhosts: (site folder, [(class, bytes)])
+    in connection order."""
+    found = {}
+    for site_name in sorted(os.listdir(root)):
+        site_root = os.path.join(root, site_name)
+        if not os.path.isdir(site_root):
+            continue
+        for class_name in sorted(os.listdir(site_root)):
+            match = re.match(r"(\d+)", class_name)
+            if not match:
+                continue
+            for name in os.listdir(os.path.join(site_root, class_name)):
+                number = re.match(r"c(\d+)-r(\d+)\.http$", name)
+                if not number:
+                    continue
+                with open(os.path.join(site_root, class_name, name), "rb") as handle:
+                    found.setdefault(int(number.group(1)), (site_name, {}))[1][int(number.group(2))] = (
+                        int(match.group(1)), handle.read())
+    return [(site_name, [requests[place] for place in sorted(requests)])
+            for _, (site_name, requests) in sorted(found.items())]
+
+
 def write(root, split, requests):
     for number, (cls, data) in enumerate(requests):
         folder = os.path.join(root, split, f"{cls}-{CLASS_NAMES[cls]}")
@@ -647,6 +941,10 @@ def main(argv=None):
                         help="also write multi/, long requests of 3 to 12 kB in rounds of 63")
     parser.add_argument("--segment-bytes", type=int, default=SEGMENT_BYTES,
                         help="segment size that places the attack strings of multi/ early or late")
+    parser.add_argument("--vhosts", action="store_true",
+                        help="also write vhosts/, the sets of three sites on one port")
+    parser.add_argument("--vhost-train", type=int, default=150, help="site training requests per class")
+    parser.add_argument("--vhost-heldout", type=int, default=40, help="site held-out requests per class")
     args = parser.parse_args(argv)
     for split, count in (("train", args.train), ("heldout", args.heldout)):
         write(args.out, split, generate(split, count, encoded=args.encoded))
@@ -657,6 +955,10 @@ def main(argv=None):
                                           segment=args.segment_bytes)
         write_multi_segment(args.out, requests)
         print(f"wrote {len(requests)} multi-segment requests under {os.path.join(args.out, 'multi')}")
+    if args.vhosts:
+        count = write_vhosts(args.out, args.vhost_train, args.vhost_heldout)
+        print(f"wrote {8 * args.vhost_train} training requests for each of {len(SITES)} sites and vhost 0, "
+              f"and {count} held-out requests under {os.path.join(args.out, 'vhosts')}")
 
 
 if __name__ == "__main__":
