@@ -557,3 +557,126 @@ def test_malformed_end_teaches():
                     open=True)
     assert verdict.flags == MALFORMED_LINE | VHOST_MISMATCH and verdict.host_vhost == 2
     assert model.flow_vhost(2) == (2, False)
+
+
+# Builder and corpus
+
+from tjw_corpus import (  # noqa: E402
+    SITES, connections, default_requests, read_connections, site_requests, write_vhosts)
+from tjw_cosine import site_aliases, vhost_verdicts  # noqa: E402
+from tjw_dict import (  # noqa: E402
+    build, build_vhosts, image_vhost_mask, main as build_main, parse_vhost, vhost_budgets, vhost_mask_word)
+
+
+@pytest.fixture(scope="module")
+def small_sites():
+    named = {site.vhost: site_requests("train", site, 5) for site in SITES}
+    return default_requests(5), named
+
+
+@pytest.fixture(scope="module")
+def small_build(small_sites):
+    default, named = small_sites
+    return build_vhosts(default, named, terms=301)
+
+
+def test_term_budget_split():
+    assert vhost_budgets(4096, [0, 1, 2, 3]) == {0: 1024, 1: 1024, 2: 1024, 3: 1024}
+    assert vhost_budgets(4097, [1, 2, 3]) == {0: 1025, 1: 1024, 2: 1024, 3: 1024}
+    assert vhost_budgets(100, [0, 5, 9, 12, 15, 1, 2]) == {0: 16, 1: 14, 2: 14, 5: 14, 9: 14, 12: 14, 15: 14}
+    assert vhost_budgets(512, []) == {0: 512}
+
+
+def test_vhost_build_split_and_mask_word(small_build):
+    image, stats, quantized = small_build
+    assert len(image) == VHOST_IMAGE_BYTES
+    assert image[OPTION_OFFSET:VHOST_OPTION_OFFSET] == bytes(8)
+    assert image[VHOST_OPTION_OFFSET:] == (0x000E).to_bytes(8, "little")
+    assert image_vhost_mask(image) == 0x000F and vhost_mask_word([1, 2, 3]) == 0x000E
+    assert {vhost: len(terms.terms) for vhost, terms in quantized.items()} == {0: 76, 1: 75, 2: 75, 3: 75}
+    assert all(stats[vhost].vhost_enable for vhost in stats)
+    assert all(terms.codebook is quantized[0].codebook for terms in quantized.values())
+    assert image[0x18000:0x18048] == bytes(int(value) for value in quantized[0].codebook.flatten())
+
+
+def test_vhost_build_salted_words(small_build):
+    image, _, quantized = small_build
+    model = Model()
+    model.load_image(0, image)
+    for vhost, dictionary in quantized.items():
+        for position, term in enumerate(dictionary.terms[:20]):
+            expected = 0
+            for vector in range(9):
+                level = int(dictionary.levels[vector, position])
+                if level >= 0:
+                    expected |= 1 << (8 * vector + level)
+            word, errors = model.lookup(0, term, vhost=vhost)
+            assert word & expected == expected and not errors
+
+
+def test_vhost_build_ranks_each_corpus(small_sites, small_build):
+    default, named = small_sites
+    _, stats, quantized = small_build
+    assert b"checkout" in stats[1].terms and b"checkout" not in stats[2].terms
+    assert b"order_id" in stats[2].terms and b"order_id" not in stats[3].terms
+    assert set(quantized[1].terms) != set(quantized[2].terms)
+    alone, _, _ = build(default, terms=301, vhost_enable=True)
+    plain, _, _ = build_vhosts(default, {}, terms=301)
+    assert plain[:OPTION_OFFSET] == alone[:OPTION_OFFSET] and plain[VHOST_OPTION_OFFSET:] == bytes(8)
+
+
+def test_builder_vhost_arguments(tmp_path, capsys):
+    assert parse_vhost("3=corpus/wiki") == (3, "corpus/wiki")
+    for text in ("0=a", "16=a", "x=a", "3", "3="):
+        with pytest.raises(ValueError):
+            parse_vhost(text)
+    write_vhosts(str(tmp_path), 1, 1)
+    train = tmp_path / "vhosts" / "train"
+    for extra in (["--vhost", "16=" + str(train / "1-shop")],
+                  ["--vhost", "1=" + str(train / "1-shop"), "--vhost", "1=" + str(train / "2-api")]):
+        with pytest.raises(SystemExit) as stopped:
+            build_main(["--train", str(train / "0-default"), "--out", str(tmp_path / "x.img")] + extra)
+        assert stopped.value.code == 2 and "--vhost" in capsys.readouterr().err
+    build_main(["--train", str(train / "0-default"), "--vhost", "2=" + str(train / "2-api"),
+                "--terms", "64", "--out", str(tmp_path / "v.img")])
+    image = (tmp_path / "v.img").read_bytes()
+    assert len(image) == VHOST_IMAGE_BYTES and image_vhost_mask(image) == 0x0005
+
+
+def test_site_connections_and_hosts():
+    groups = connections("heldout", 3)
+    sizes = [len(group.requests) for group in groups]
+    assert 1 in sizes and max(sizes) > 2 and sum(sizes) == 3 * 8 * len(SITES)
+    hosts = [line.split(b":", 1)[1].strip() for group in groups for _, data in group.requests
+             for line in data.split(b"\r\n") if line.lower().startswith(b"host:")]
+    assert len(hosts) == sum(sizes)
+    assert any(host.startswith(b"[2001:db8::a1]") for host in hosts)
+    assert any(host != host.lower() for host in hosts) and any(b"]:" in host or host.count(b":") == 1
+                                                                for host in hosts)
+    aliases = dict(site_aliases())
+    assert aliases[host_key("[2001:db8::a1]")] == 2 and len(aliases) == 6
+    for group in groups:
+        for _, data in group.requests:
+            key = request_keys(data)[0][0]
+            assert aliases[key] == group.site.vhost
+
+
+def test_site_connections_round_trip(tmp_path):
+    write_vhosts(str(tmp_path), 1, 2)
+    groups = connections("heldout", 2)
+    found = read_connections(str(tmp_path / "vhosts" / "heldout"))
+    assert [(name, requests) for name, requests in found] == [
+        (f"{group.site.vhost}-{group.site.name}", group.requests) for group in groups]
+
+
+def test_learned_and_bound_connections(small_build):
+    image, _, _ = small_build
+    groups = [(f"{group.site.vhost}-{group.site.name}", group.requests) for group in connections("heldout", 2)]
+    bound = vhost_verdicts(image, groups, bind=True, aliases=site_aliases())
+    learned = vhost_verdicts(image, groups, aliases=site_aliases())
+    sites = [int(name.split("-")[0]) for name, requests in groups for _ in requests]
+    places = [place for _, requests in groups for place in range(len(requests))]
+    assert all(verdict.vhost == site and verdict.flags == 0 for verdict, site in zip(bound, sites))
+    for verdict, site, place in zip(learned, sites, places):
+        assert verdict.vhost == (site if place else 0) and verdict.host_vhost == site
+        assert bool(verdict.flags & VHOST_MISMATCH) == (place == 0)
