@@ -8,7 +8,7 @@ import tjw_traffic as traffic
 from tjw_env import TjwEnv
 
 OPTION = 0x18048
-ID_BIGRAMS = 0x544A5705
+ID_BIGRAMS = regs.ID_VALUE
 BIGRAMS = 43
 
 # Option words that name only the BODY section, so the GET requests sent here form no bigram
@@ -42,7 +42,7 @@ async def write_option(env, image, value, expect_resp):
 
 @cocotb.test()
 async def test_id_range_and_counter(dut):
-    """ID 0x544A5705, OKAY at 0x18048 and SLVERR from 0x18050 on, bits 63:16 ignored, BIGRAMS at 0."""
+    """ID, OKAY at 0x18048 and SLVERR from 0x18058 on, bits 63:16 ignored, BIGRAMS at 0."""
     env = TjwEnv(dut, seed=71)
     await env.start()
     assert await env.reg_read(regs.ID, check=False) == (ID_BIGRAMS, regs.OKAY)
@@ -56,19 +56,19 @@ async def test_id_range_and_counter(dut):
     assert resp == regs.OKAY, "burst of vector 8 and the option word refused"
     await expect_words(env, 0x0214, 0x0312, "image 1 option beat after vector 8")
 
-    # Past the image's end: a burst that starts at 0x18050 or crosses it
-    for address, data in ((regs.DICT_IMG0 + 0x18050, beat(1)), (regs.DICT_IMG0 + OPTION, beat(2) + beat(3)),
-                          (regs.DICT_IMG1 + 0x18050, beat(4)), (regs.DICT_IMG1 + 0x18040, beat(5) * 3),
+    # Past the image's end: a burst that starts at 0x18058 or crosses it
+    for address, data in ((regs.DICT_IMG0 + 0x18058, beat(1)), (regs.DICT_IMG0 + OPTION, beat(2) * 3),
+                          (regs.DICT_IMG1 + 0x18058, beat(4)), (regs.DICT_IMG1 + 0x18040, beat(5) * 4),
                           (regs.DICT_IMG1 + 0x1FFF8, beat(6))):
         resp = await env.dict_write(address, data, model=False, expect_resp=regs.SLVERR)
         assert resp == regs.SLVERR, f"burst at {address:#07x} of {len(data)} bytes not refused"
     await expect_words(env, 0x0214, 0x0312, "after refused bursts")
     assert await env.read_counter(regs.CNT_DICT_REFUSED, check=False) == 5
 
-    # Counter 43 is mapped, the word after it is not
+    # Counter 43 is mapped, and so is every counter up to the last one
     assert await env.reg_read(regs.counter(BIGRAMS), check=False) == (0, regs.OKAY)
     assert await env.reg_read(regs.counter(BIGRAMS) + 4, check=False) == (0, regs.OKAY)
-    assert (await env.reg_read(regs.counter(BIGRAMS + 1), check=False))[1] == regs.SLVERR
+    assert (await env.reg_read(regs.counter(regs.COUNTERS), check=False))[1] == regs.SLVERR
     env.check()
 
 

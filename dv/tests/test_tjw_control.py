@@ -172,7 +172,7 @@ async def test_register_map(dut):
 
     # Unmapped addresses
     first_unused = regs.counter(regs.COUNTERS)
-    for address in (0x00C, 0x028, 0x02C, 0x038, 0x03C, 0x07C, 0x0A0, 0x3FC, 0x060, first_unused, first_unused + 4,
+    for address in (0x00C, 0x028, 0x02C, 0x038, 0x03C, 0x07C, 0x0A0, 0x3FC, 0x068, first_unused, first_unused + 4,
                     0x9FC, 0xFFC):
         await env.reg_read(address)
         await env.reg_write(address, 0x55)
