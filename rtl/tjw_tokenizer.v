@@ -9,6 +9,9 @@
 // we reserve in stage D from the token alone. Whether the pair forms is a scan
 // over the ends, also done in stage D up to the flow's chain state, which the
 // last stage applies.
+// The first HOST token end of each request is its Host key. Stage I lists every
+// HOST end that can be the key, and the last stage sets KEY on it unless the
+// flow's earlier bytes gave the request its key already.
 
 `include "tjw_defs.vh"
 
@@ -32,6 +35,8 @@ module tjw_tokenizer #(
     input  wire                                  s_norm_last,
     input  wire                                  s_norm_init,
     input  wire                                  s_norm_close,
+    input  wire [              `TJW_VHOST_W-1:0] s_norm_vhost,
+    input  wire                                  s_norm_bound,
 
     input wire [ `TJW_DELIM_TABLE_W-1:0] cfg_delim,
     input wire [        `TJW_MASK_W-1:0] cfg_section_mask,
@@ -53,6 +58,8 @@ module tjw_tokenizer #(
     output reg                                  m_tok_last,
     output reg                                  m_tok_init,
     output reg                                  m_tok_close,
+    output reg  [             `TJW_VHOST_W-1:0] m_tok_vhost,
+    output reg                                  m_tok_bound,
 
     output reg  ev_slow,
     output wire ev_slice_wait
@@ -65,25 +72,14 @@ module tjw_tokenizer #(
   localparam MK_W = `TJW_MK_W;
   localparam SLOTS = `TJW_TOKEN_ENDS;
   localparam TE_W = `TJW_TE_W;
-  localparam DELIM_W = `TJW_MASK_W;
+  localparam DELIM_W = `TJW_DELIM_W;
   localparam OPT_W = `TJW_BIGRAM_OPT_W;
-  localparam CARRY_W = 26;
-  localparam SKID_W = `TJW_DATA_W + BYTES * (SEC_W + 3) + MARKERS * (MK_W + 1) + FLOW_ID_WIDTH + 4;
+  localparam VHOST_W = `TJW_VHOST_W;
+  localparam CARRY_W = 27;
+  localparam SKID_W = `TJW_DATA_W + BYTES * (SEC_W + 3) + MARKERS * (MK_W + 1) + FLOW_ID_WIDTH +
+      VHOST_W + 5;
 
-  function bigram_in;
-    input [SEC_W-1:0] section;
-    input [`TJW_MASK_W-1:0] option;
-    begin
-      case (section)
-        `TJW_SEC_LINE:  bigram_in = option[`TJW_MASK_LINE];
-        `TJW_SEC_URI:   bigram_in = option[`TJW_MASK_URI];
-        `TJW_SEC_QUERY: bigram_in = option[`TJW_MASK_QUERY];
-        `TJW_SEC_HDR:   bigram_in = option[`TJW_MASK_HDR];
-        `TJW_SEC_BODY:  bigram_in = option[`TJW_MASK_BODY];
-        default:        bigram_in = 1'b0;
-      endcase
-    end
-  endfunction
+  `include "tjw_tokenizer.vh"
 
   // Input skid buffer
   wire                     in_valid;
@@ -101,6 +97,8 @@ module tjw_tokenizer #(
   wire                     in_last;
   wire                     in_init;
   wire                     in_close;
+  wire [      VHOST_W-1:0] in_vhost;
+  wire                     in_bound;
 
   tjw_skid #(
       .WIDTH(SKID_W)
@@ -121,7 +119,9 @@ module tjw_tokenizer #(
         s_norm_first,
         s_norm_last,
         s_norm_init,
-        s_norm_close
+        s_norm_close,
+        s_norm_vhost,
+        s_norm_bound
       }),
       .m_valid(in_valid),
       .m_ready(in_ready),
@@ -130,7 +130,7 @@ module tjw_tokenizer #(
   );
 
   assign {in_data, in_keep, in_section, in_image, in_no_dict, in_mark_valid, in_mark, in_flow,
-          in_first, in_last, in_init, in_close} = in_bus;
+          in_first, in_last, in_init, in_close, in_vhost, in_bound} = in_bus;
 
   // Delimiter lookup
   reg     [  BYTES-1:0] token;
@@ -148,14 +148,7 @@ module tjw_tokenizer #(
     for (i = 0; i < BYTES; i = i + 1) begin
       delim_class = cfg_delim[in_data[i*8+:8]*DELIM_W+:DELIM_W];
       section     = in_section[i*SEC_W+:SEC_W];
-      case (section)
-        `TJW_SEC_LINE:  token[i] = in_keep[i] && !delim_class[`TJW_MASK_LINE];
-        `TJW_SEC_URI:   token[i] = in_keep[i] && !delim_class[`TJW_MASK_URI];
-        `TJW_SEC_QUERY: token[i] = in_keep[i] && !delim_class[`TJW_MASK_QUERY];
-        `TJW_SEC_HDR:   token[i] = in_keep[i] && !delim_class[`TJW_MASK_HDR];
-        `TJW_SEC_BODY:  token[i] = in_keep[i] && !delim_class[`TJW_MASK_BODY];
-        default:        token[i] = 1'b0;
-      endcase
+      token[i]    = in_keep[i] && section_bit(section, ~delim_class);
       if (in_keep[i]) begin
         count = i[POS_W-1:0] + 1'b1;
       end
@@ -170,7 +163,6 @@ module tjw_tokenizer #(
   reg     [              BYTES:0] end_inner;
   reg     [              BYTES:0] listed_inner;
   reg     [MARKERS*(BYTES+1)-1:0] mark_upto;
-  reg                             masked;
   integer                         p;
   integer                         d;
 
@@ -215,15 +207,48 @@ module tjw_tokenizer #(
       end else if ((p < BYTES) && kept_above[p]) begin
         end_inner[p] = token[p-1] && !link[p];
       end
-      case (in_section[(p-1)*SEC_W+:SEC_W])
-        `TJW_SEC_LINE:  masked = cfg_section_mask[`TJW_MASK_LINE];
-        `TJW_SEC_URI:   masked = cfg_section_mask[`TJW_MASK_URI];
-        `TJW_SEC_QUERY: masked = cfg_section_mask[`TJW_MASK_QUERY];
-        `TJW_SEC_HDR:   masked = cfg_section_mask[`TJW_MASK_HDR];
-        `TJW_SEC_BODY:  masked = cfg_section_mask[`TJW_MASK_BODY];
-        default:        masked = 1'b0;
-      endcase
-      listed_inner[p] = end_inner[p] && masked;
+      listed_inner[p] = end_inner[p] &&
+          section_bit(in_section[(p-1)*SEC_W+:SEC_W], host_as_header(cfg_section_mask));
+    end
+  end
+
+  // Key candidates. The first HOST end after a request end is the new request's
+  // key. One before the beat's first request end is the key only when the
+  // flow's earlier bytes gave none, which the last stage knows from the carry,
+  // so it takes a slot either way. This stage has slack, the next has none.
+  reg [BYTES:0] host_end;
+  reg [BYTES:0] host_seen;
+  reg [BYTES:0] host_pass;
+  reg [BYTES:0] no_request_end;
+  reg [BYTES:0] key_inner;
+  reg [BYTES:0] key_open;
+  reg [BYTES:0] slot_inner;
+
+  always @* begin
+    host_end = {(BYTES + 1) {1'b0}};
+    for (p = 1; p <= BYTES; p = p + 1) begin
+      host_end[p] = end_inner[p] && (in_section[(p-1)*SEC_W+:SEC_W] == `TJW_SEC_HOST);
+    end
+
+    // Segmented scans: a HOST end since the last request end, and no request end yet
+    host_seen      = host_end & ~mark_at;
+    host_pass      = ~mark_at;
+    no_request_end = ~mark_at;
+    for (d = 1; d <= BYTES; d = d * 2) begin
+      for (p = BYTES; p >= d; p = p - 1) begin
+        host_seen[p]      = host_seen[p] || (host_pass[p] && host_seen[p-d]);
+        host_pass[p]      = host_pass[p] && host_pass[p-d];
+        no_request_end[p] = no_request_end[p] && no_request_end[p-d];
+      end
+    end
+
+    key_inner  = {(BYTES + 1) {1'b0}};
+    key_open   = {(BYTES + 1) {1'b0}};
+    slot_inner = listed_inner;
+    for (p = 1; p <= BYTES; p = p + 1) begin
+      key_inner[p]  = host_end[p] && !host_seen[p-1];
+      key_open[p]   = key_inner[p] && no_request_end[p-1];
+      slot_inner[p] = listed_inner[p] || key_inner[p];
     end
   end
 
@@ -255,6 +280,10 @@ module tjw_tokenizer #(
   reg d_boundary_reg;
   reg [BYTES:0] d_end_reg;
   reg [BYTES:0] d_listed_reg;
+  reg [BYTES:0] d_slot_reg;
+  reg [BYTES:0] d_key_reg;
+  reg [BYTES:0] d_key_open_reg;
+  reg d_host_last_reg;
   reg [MARKERS*(BYTES+1)-1:0] d_mark_upto_reg;
   reg [`TJW_MASK_W-1:0] d_mask_reg;
   reg [2*OPT_W-1:0] d_bigram_reg;
@@ -273,6 +302,8 @@ module tjw_tokenizer #(
   reg d_last_reg;
   reg d_init_reg;
   reg d_close_reg;
+  reg [VHOST_W-1:0] d_vhost_reg;
+  reg d_bound_reg;
 
   reg t_valid_reg;
   reg [`TJW_DATA_W-1:0] t_data_reg;
@@ -280,6 +311,11 @@ module tjw_tokenizer #(
   reg [BYTES-1:0] t_token_reg;
   reg [BYTES-1:0] t_link_reg;
   reg [BYTES:0] t_listed_reg;
+  reg [BYTES:0] t_key_reg;
+  reg [BYTES:0] t_key_open_reg;
+  reg t_host_last_reg;
+  reg t_request_end_reg;
+  reg t_first_masked_reg;
   reg [(BYTES+2)*POS_W-1:0] t_prefix_reg;
   reg [`TJW_MASK_W-1:0] t_mask_reg;
   reg t_boundary_reg;
@@ -293,6 +329,8 @@ module tjw_tokenizer #(
   reg t_last_reg;
   reg t_init_reg;
   reg t_close_reg;
+  reg [VHOST_W-1:0] t_vhost_reg;
+  reg t_bound_reg;
   reg [BYTES*POS_W-1:0] t_span_reg;
   reg [BYTES-1:0] t_span_keep_reg;
   reg [BYTES-1:0] t_first_run_reg;
@@ -373,12 +411,14 @@ module tjw_tokenizer #(
     if (!rst_n) begin
       d_valid_reg  <= 1'b0;
       d_listed_reg <= {(BYTES + 1) {1'b0}};
+      d_slot_reg   <= {(BYTES + 1) {1'b0}};
     end else begin
       if (d_free) begin
         d_valid_reg <= d_load;
       end
       if (d_load) begin
         d_listed_reg <= listed_inner;
+        d_slot_reg   <= slot_inner;
       end
     end
   end
@@ -391,6 +431,9 @@ module tjw_tokenizer #(
       d_link_reg          <= link;
       d_boundary_reg      <= boundary;
       d_end_reg           <= end_inner;
+      d_key_reg           <= key_inner;
+      d_key_open_reg      <= key_open;
+      d_host_last_reg     <= host_seen[BYTES];
       d_mark_upto_reg     <= mark_upto;
       d_mask_reg          <= cfg_section_mask;
       d_bigram_reg        <= cfg_bigram;
@@ -409,6 +452,8 @@ module tjw_tokenizer #(
       d_last_reg          <= in_last;
       d_init_reg          <= in_init;
       d_close_reg         <= in_close;
+      d_vhost_reg         <= in_vhost;
+      d_bound_reg         <= in_bound;
     end
   end
 
@@ -498,6 +543,7 @@ module tjw_tokenizer #(
   reg                             first_keep;
   reg                             first_able;
   reg                             first_bigram;
+  reg                             first_masked;
   reg [                BYTES-1:0] too_short;
   reg [`TJW_BIGRAM_MIN_LEN_W-1:0] floor;
   reg [`TJW_BIGRAM_MIN_LEN_W-1:0] floor_need;
@@ -516,8 +562,8 @@ module tjw_tokenizer #(
     first_able = 1'b0;
     for (p = 1; p <= BYTES; p = p + 1) begin
       option = d_image_reg[p-1] ? d_bigram_reg[OPT_W+:OPT_W] : d_bigram_reg[0+:OPT_W];
-      mask_in = bigram_in(d_section_reg[(p-1)*SEC_W+:SEC_W], option[`TJW_BIGRAM_MASK]) &&
-          !d_no_dict_reg[p-1];
+      mask_in = section_bit(d_section_reg[(p-1)*SEC_W+:SEC_W],
+                            host_as_header(option[`TJW_BIGRAM_MASK])) && !d_no_dict_reg[p-1];
       too_short = d_image_reg[p-1] ? d_window_reg[BYTES+:BYTES] : d_window_reg[0+:BYTES];
       long_enough = !too_short[p-1];
       for (d = 1; d < p; d = d + 1) begin
@@ -552,13 +598,14 @@ module tjw_tokenizer #(
 
     // First run against the carried length, as thresholds on that length
     option = d_image_reg[0] ? d_bigram_reg[OPT_W+:OPT_W] : d_bigram_reg[0+:OPT_W];
-    first_bigram = bigram_in(d_section_reg[0+:SEC_W], option[`TJW_BIGRAM_MASK]) &&
+    first_bigram = section_bit(d_section_reg[0+:SEC_W], host_as_header(option[`TJW_BIGRAM_MASK])) &&
         !d_no_dict_reg[0];
     floor = (option[`TJW_BIGRAM_MIN_LEN] > `TJW_BIGRAM_MIN_FLOOR) ?
         option[`TJW_BIGRAM_MIN_LEN] : `TJW_BIGRAM_MIN_FLOOR;
     floor_need = (floor > {2'b00, run}) ? floor - {2'b00, run} : {`TJW_BIGRAM_MIN_LEN_W{1'b0}};
     run_wide = {{(`TJW_TOKEN_LEN_W - POS_W) {1'b0}}, run};
     keep_need = (d_min_len_reg > run_wide) ? d_min_len_reg - run_wide : {`TJW_TOKEN_LEN_W{1'b0}};
+    first_masked = section_bit(d_section_reg[0+:SEC_W], host_as_header(d_mask_reg));
 
     // Byte 0 against the flow's last byte, and the beat's last byte
     byte_zero = d_keep_reg[0] && !d_mark_at_reg[0] && (d_section_reg[0+:SEC_W] != `TJW_SEC_SEP);
@@ -578,7 +625,7 @@ module tjw_tokenizer #(
     prefix_inner = {((BYTES + 2) * POS_W) {1'b0}};
     for (p = 1; p <= BYTES + 1; p = p + 1) begin
       prefix_inner[p*POS_W+:POS_W] = {
-        {(POS_W - 2) {1'b0}}, reserve[p-1], d_listed_reg[p-1] && !reserve[p-1]
+        {(POS_W - 2) {1'b0}}, reserve[p-1], d_slot_reg[p-1] && !reserve[p-1]
       };
     end
     for (d = 1; d <= BYTES + 1; d = d * 2) begin
@@ -602,13 +649,13 @@ module tjw_tokenizer #(
         mark_count[m*POS_W+:POS_W] = mark_count[m*POS_W+:POS_W] + {
           {(POS_W - 2) {1'b0}},
           reserve[p] && d_mark_upto_reg[m*(BYTES+1)+p],
-          d_listed_reg[p] && !reserve[p] && d_mark_upto_reg[m*(BYTES+1)+p]
+          d_slot_reg[p] && !reserve[p] && d_mark_upto_reg[m*(BYTES+1)+p]
         };
       end
       mark_place = d_mark_reg[m*MK_W+:POS_W];
       mark_on_end[m] = 1'b0;
       if (mark_place <= BYTES[POS_W-1:0]) begin
-        mark_on_end[m] = d_listed_reg[mark_place];
+        mark_on_end[m] = d_slot_reg[mark_place];
       end
 
     end
@@ -634,10 +681,15 @@ module tjw_tokenizer #(
       t_token_reg          <= d_token_reg;
       t_link_reg           <= d_link_reg;
       t_boundary_reg       <= d_boundary_reg;
-      t_listed_reg         <= d_listed_reg;
+      t_listed_reg         <= d_slot_reg;
+      t_key_reg            <= d_key_reg;
+      t_key_open_reg       <= d_key_open_reg;
+      t_host_last_reg      <= d_host_last_reg;
+      t_request_end_reg    <= |d_mark_at_reg;
+      t_first_masked_reg   <= first_masked;
       t_prefix_reg         <= prefix_inner;
       t_span_reg           <= span;
-      t_span_keep_reg      <= span_keep;
+      t_span_keep_reg      <= span_keep & d_listed_reg[BYTES:1];
       t_first_run_reg      <= first_run;
       t_run_reg            <= run;
       t_mark_on_end_reg    <= mark_on_end;
@@ -674,6 +726,8 @@ module tjw_tokenizer #(
       t_last_reg           <= d_last_reg;
       t_init_reg           <= d_init_reg;
       t_close_reg          <= d_close_reg;
+      t_vhost_reg          <= d_vhost_reg;
+      t_bound_reg          <= d_bound_reg;
     end
   end
 
@@ -706,6 +760,11 @@ module tjw_tokenizer #(
       .carry_in        (carry_in),
       .cfg_section_mask(t_mask_reg),
       .in_listed       (t_listed_reg),
+      .in_key          (t_key_reg),
+      .in_key_open     (t_key_open_reg),
+      .in_host_last    (t_host_last_reg),
+      .in_request_end  (t_request_end_reg),
+      .in_first_masked (t_first_masked_reg),
       .in_prefix       (t_prefix_reg),
       .in_span         (t_span_reg),
       .in_span_keep    (t_span_keep_reg),
@@ -825,6 +884,8 @@ module tjw_tokenizer #(
       m_tok_last       <= t_last_reg && !more;
       m_tok_init       <= t_init_reg && piece_reg[0];
       m_tok_close      <= t_close_reg && t_last_reg && !more;
+      m_tok_vhost      <= piece_reg[0] ? t_vhost_reg : {VHOST_W{1'b0}};
+      m_tok_bound      <= t_bound_reg && piece_reg[0];
     end
   end
 

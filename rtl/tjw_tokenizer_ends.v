@@ -6,11 +6,13 @@
 // with more ends is cut after its 16th end and finished in further cycles.
 // A bigram slot follows its token's slot, so the end at position 0 shifts the
 // slots by zero, one or two, and the pair flags only take the chain state in.
+// A key candidate before the beat's first request end gets KEY only when the
+// carried state says the request has no key yet.
 
 `include "tjw_defs.vh"
 
 module tjw_tokenizer_ends #(
-    parameter CARRY_W = 26
+    parameter CARRY_W = 27
 ) (
     input  wire [                   `TJW_DATA_W-1:0] in_data,
     input  wire [                    `TJW_POS_W-1:0] in_count,
@@ -25,6 +27,11 @@ module tjw_tokenizer_ends #(
     input  wire [                       CARRY_W-1:0] carry_in,
     input  wire [                   `TJW_MASK_W-1:0] cfg_section_mask,
     input  wire [                 `TJW_BEAT_BYTES:0] in_listed,
+    input  wire [                 `TJW_BEAT_BYTES:0] in_key,
+    input  wire [                 `TJW_BEAT_BYTES:0] in_key_open,
+    input  wire                                      in_host_last,
+    input  wire                                      in_request_end,
+    input  wire                                      in_first_masked,
     input  wire [(`TJW_BEAT_BYTES+2)*`TJW_POS_W-1:0] in_prefix,
     input  wire [    `TJW_BEAT_BYTES*`TJW_POS_W-1:0] in_span,
     input  wire [               `TJW_BEAT_BYTES-1:0] in_span_keep,
@@ -92,34 +99,17 @@ module tjw_tokenizer_ends #(
   localparam C_LENGTH = 6;
   localparam C_CHAIN = 22;
   localparam C_LAST = 23;
+  localparam C_KEY = 26;
 
-  function masked_in;
+  `include "tjw_tokenizer.vh"
+
+  // A byte is hashed when its token is in a kept section or is a HOST token,
+  // which may be the key
+  function hashed;
     input [SEC_W-1:0] section;
     input [`TJW_MASK_W-1:0] mask;
     begin
-      case (section)
-        `TJW_SEC_LINE:  masked_in = mask[`TJW_MASK_LINE];
-        `TJW_SEC_URI:   masked_in = mask[`TJW_MASK_URI];
-        `TJW_SEC_QUERY: masked_in = mask[`TJW_MASK_QUERY];
-        `TJW_SEC_HDR:   masked_in = mask[`TJW_MASK_HDR];
-        `TJW_SEC_BODY:  masked_in = mask[`TJW_MASK_BODY];
-        default:        masked_in = 1'b0;
-      endcase
-    end
-  endfunction
-
-  function bigram_in;
-    input [SEC_W-1:0] section;
-    input [`TJW_MASK_W-1:0] option;
-    begin
-      case (section)
-        `TJW_SEC_LINE:  bigram_in = option[`TJW_MASK_LINE];
-        `TJW_SEC_URI:   bigram_in = option[`TJW_MASK_URI];
-        `TJW_SEC_QUERY: bigram_in = option[`TJW_MASK_QUERY];
-        `TJW_SEC_HDR:   bigram_in = option[`TJW_MASK_HDR];
-        `TJW_SEC_BODY:  bigram_in = option[`TJW_MASK_BODY];
-        default:        bigram_in = 1'b0;
-      endcase
+      hashed = section_bit(section, host_as_header(mask)) || (section == `TJW_SEC_HOST);
     end
   endfunction
 
@@ -130,6 +120,8 @@ module tjw_tokenizer_ends #(
   wire [LEN_W-1:0] carry_length = carry_in[C_LENGTH+:LEN_W];
   wire carry_chain = carry_in[C_CHAIN];
   wire [SEC_W-1:0] carry_last = carry_in[C_LAST+:SEC_W];
+  wire carry_key = carry_in[C_KEY];
+  wire carry_host = carry_section == `TJW_SEC_HOST;
   // Bits 7:5 of an option word are not used
   /* verilator lint_off UNUSEDSIGNAL */
   wire [OPT_W-1:0] carry_option = carry_image ? cfg_bigram[OPT_W+:OPT_W] : cfg_bigram[0+:OPT_W];
@@ -138,6 +130,9 @@ module tjw_tokenizer_ends #(
   reg continues;
   reg [BYTES-1:0] starts;
   reg end_zero;
+  reg masked_zero;
+  reg key_zero;
+  reg key_taken;
   reg listed_zero;
   reg [LEN_W:0] run_sum;
   reg [LEN_W-1:0] run_length;
@@ -164,6 +159,8 @@ module tjw_tokenizer_ends #(
   reg [CANDIDATES-1:0] pick_no_dict;
   reg [CANDIDATES-1:0] pick_first;
   reg [CANDIDATES-1:0] pick_bigram;
+  reg [CANDIDATES-1:0] pick_key;
+  reg [CANDIDATES-1:0] pick_key_open;
   reg [CANDIDATES-1:0] pick_zero;
   reg [CANDIDATES-1:0] pick_able;
   reg [CANDIDATES-1:0] pick_chain_a;
@@ -182,6 +179,7 @@ module tjw_tokenizer_ends #(
   reg [POS_W-1:0] slot_position;
   reg [LEN_W-1:0] slot_length;
   reg slot_keep;
+  reg slot_key;
   integer i;
   integer p;
   integer k;
@@ -194,7 +192,10 @@ module tjw_tokenizer_ends #(
     starts      = in_token & ~in_link;
     starts[0]   = in_token[0] && !continues;
     end_zero    = carry_open && ((in_count == 0) ? in_boundary : !continues);
-    listed_zero = end_zero && masked_in(carry_section, cfg_section_mask);
+    masked_zero = section_bit(carry_section, host_as_header(cfg_section_mask));
+    key_zero    = end_zero && carry_host && !carry_key;
+    key_taken   = carry_key || (end_zero && carry_host);
+    listed_zero = end_zero && (masked_zero || key_zero);
   end
 
   // Length of the carried token where it stops. The keep and pair flags
@@ -203,17 +204,18 @@ module tjw_tokenizer_ends #(
   always @* begin
     run_sum = {1'b0, carry_length} + {{(LEN_W + 1 - POS_W) {1'b0}}, in_run};
     run_length = run_sum[LEN_W] ? {LEN_W{1'b1}} : run_sum[LEN_W-1:0];
-    run_keep = (carry_length >= in_keep_need);
+    run_keep = in_first_masked && (carry_length >= in_keep_need);
     run_able = run_keep && in_first_bigram &&
         (carry_length >= {{(LEN_W - `TJW_BIGRAM_MIN_LEN_W) {1'b0}}, in_floor_need});
   end
 
   // Carried token as the end at position 0, with its bigram slot when it can pair
   always @* begin
-    keep_zero = (carry_length >= cfg_min_len);
+    keep_zero = masked_zero && (carry_length >= cfg_min_len);
     able_zero = keep_zero && (carry_length >= `TJW_BIGRAM_MIN_FLOOR) &&
         (carry_length >= {{(LEN_W - `TJW_BIGRAM_MIN_LEN_W) {1'b0}}, carry_option[`TJW_BIGRAM_MIN_LEN]}) &&
-        bigram_in(carry_section, carry_option[`TJW_BIGRAM_MASK]) && !carry_no_dict;
+        section_bit(carry_section, host_as_header(carry_option[`TJW_BIGRAM_MASK])) &&
+        !carry_no_dict;
     reserve_zero = listed_zero && able_zero;
     shift_two = reserve_zero;
     shift_one = listed_zero && !reserve_zero;
@@ -240,18 +242,20 @@ module tjw_tokenizer_ends #(
   // matched against the piece a cycle ahead, and here only the low four bits
   // against the constant of each candidate.
   always @* begin
-    pick_valid   = {CANDIDATES{1'b0}};
-    pick_pos     = {(CANDIDATES * POS_W) {1'b0}};
-    pick_length  = {(CANDIDATES * LEN_W) {1'b0}};
-    pick_keep    = {CANDIDATES{1'b0}};
-    pick_image   = {CANDIDATES{1'b0}};
-    pick_no_dict = {CANDIDATES{1'b0}};
-    pick_first   = {CANDIDATES{1'b0}};
-    pick_bigram  = {CANDIDATES{1'b0}};
-    pick_zero    = {CANDIDATES{1'b0}};
-    pick_able    = {CANDIDATES{1'b0}};
-    pick_chain_a = {CANDIDATES{1'b0}};
-    pick_chain_b = {CANDIDATES{1'b0}};
+    pick_valid    = {CANDIDATES{1'b0}};
+    pick_pos      = {(CANDIDATES * POS_W) {1'b0}};
+    pick_length   = {(CANDIDATES * LEN_W) {1'b0}};
+    pick_keep     = {CANDIDATES{1'b0}};
+    pick_image    = {CANDIDATES{1'b0}};
+    pick_no_dict  = {CANDIDATES{1'b0}};
+    pick_first    = {CANDIDATES{1'b0}};
+    pick_bigram   = {CANDIDATES{1'b0}};
+    pick_key      = {CANDIDATES{1'b0}};
+    pick_key_open = {CANDIDATES{1'b0}};
+    pick_zero     = {CANDIDATES{1'b0}};
+    pick_able     = {CANDIDATES{1'b0}};
+    pick_chain_a  = {CANDIDATES{1'b0}};
+    pick_chain_b  = {CANDIDATES{1'b0}};
     for (k = 0; k < CANDIDATES; k = k + 1) begin
       for (p = 1; p <= BYTES; p = p + 1) begin
         token_hit = in_listed[p] && (k < 2 ? in_piece_before[p] : in_piece_now[p]) &&
@@ -268,6 +272,8 @@ module tjw_tokenizer_ends #(
         pick_no_dict[k] = pick_no_dict[k] || (hit && in_no_dict[p-1]);
         pick_first[k] = pick_first[k] || (hit && in_first_run[p-1]);
         pick_bigram[k] = pick_bigram[k] || bigram_hit;
+        pick_key[k] = pick_key[k] || (token_hit && in_key[p]);
+        pick_key_open[k] = pick_key_open[k] || (token_hit && in_key_open[p]);
         pick_able[k] = pick_able[k] || (bigram_hit && in_able[p]);
         pick_chain_a[k] = pick_chain_a[k] || (bigram_hit && in_chain_a[p]);
         pick_chain_b[k] = pick_chain_b[k] || (bigram_hit && in_chain_b[p]);
@@ -287,6 +293,8 @@ module tjw_tokenizer_ends #(
         pick_zero[k]                = (k == 1) && reserve_zero;
         pick_length[k*LEN_W+:LEN_W] = pick_bigram[k] ? {LEN_W{1'b0}} : carry_length;
         pick_keep[k]                = !pick_bigram[k] && keep_zero;
+        pick_key[k]                 = !pick_bigram[k] && key_zero;
+        pick_key_open[k]            = 1'b0;
       end
     end
   end
@@ -305,6 +313,7 @@ module tjw_tokenizer_ends #(
     for (j = 0; j < SLOTS; j = j + 1) begin
       k = shift_two ? j : shift_one ? j + 1 : j + 2;
       slot_position = pick_pos[k*POS_W+:POS_W] - skip;
+      slot_key = pick_key[k] && !(pick_key_open[k] && key_taken);
       if (pick_bigram[k]) begin
         slot_length = {LEN_W{1'b0}};
         if (pick_zero[k]) begin
@@ -329,6 +338,7 @@ module tjw_tokenizer_ends #(
         out_end[j*TE_W+`TJW_TE_IMAGE]   = pick_image[k];
         out_end[j*TE_W+`TJW_TE_NO_DICT] = pick_no_dict[k];
         out_end[j*TE_W+`TJW_TE_BIGRAM]  = pick_bigram[k];
+        out_end[j*TE_W+`TJW_TE_KEY]     = slot_key;
       end
     end
     if (more) begin
@@ -358,8 +368,8 @@ module tjw_tokenizer_ends #(
         in_prefix[(i+1)*POS_W+:POS_W] < fit_limit,
         in_prefix[(i+1)*POS_W+:POS_W] <= fit_limit,
         i < in_count,
-        starts[i] && masked_in(in_section[i*SEC_W+:SEC_W], cfg_section_mask),
-        in_token[i] && masked_in(in_section[i*SEC_W+:SEC_W], cfg_section_mask),
+        starts[i] && hashed(in_section[i*SEC_W+:SEC_W], cfg_section_mask),
+        in_token[i] && hashed(in_section[i*SEC_W+:SEC_W], cfg_section_mask),
         in_data[i*8+:8]
       };
     end
@@ -454,6 +464,7 @@ module tjw_tokenizer_ends #(
     end
     carry_out[C_CHAIN] = (in_chain_all[1] || (in_chain_all[0] && chain_z)) && !in_boundary;
     carry_out[C_LAST+:SEC_W] = (in_count == 0) ? carry_last : in_last_section;
+    carry_out[C_KEY] = !in_boundary && (in_host_last || (!in_request_end && key_taken));
   end
 
 endmodule
