@@ -9,25 +9,53 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 from tjw_framing import BODY, HDR, LINE, QUERY, SEP, URI
-from tjw_model import COUNT_MAX, DEFAULT_DELIM_CLASS, MASK_BIT, NO_DICT, Model, RequestScore
+from tjw_model import COUNT_MAX, NO_DICT, Model, RequestScore
 
 BEAT_BYTES = 32
 TOKEN_ENDS = 16
 MARKERS = 4
-MK_W = 34
-# Check bit of a marker word, the marker without its position
+MK_W = 47
+# Check bit of a marker word, the marker without its position, and the vhost
+# fields above the flags, which the tokenizer passes on untouched
 CHECK = 1 << 27
-TE_W = 26
+MARK_HIGH = 28
+MARK_HIGH_W = 13
+TE_W = 27
 BIGRAM = 1 << 25
+KEY = 1 << 26
 SEC_W = 3
-DELIM_W = 5
-TOKEN_SECTIONS = (LINE, URI, QUERY, HDR, BODY)
+DELIM_W = 6
+VHOST_W = 4
+HOST = 7
+TOKEN_SECTIONS = (LINE, URI, QUERY, HDR, BODY, HOST)
+
+# DELIM_CLASS column and SECTION_MASK bit of each section. HOST has a column
+# of its own and is kept and paired under HDR.
+DELIM_BIT = {LINE: 0, URI: 1, QUERY: 2, HDR: 3, BODY: 4, HOST: 5}
+KEEP_BIT = {LINE: 0, URI: 1, QUERY: 2, HDR: 3, BODY: 4, HOST: 3}
+
+
+def reset_delim_class():
+    """DELIM_CLASS at reset: the five request columns delimit at controls, space and the
+    separators, and the HOST column at every byte that cannot be in a host name."""
+    table = [0x20] * 256
+    for value in list(range(0x21)) + [0x7F] + list(b"\"&'()*+,/:;<=>?\\^`{|}"):
+        table[value] = 0x3F
+    for value in b"[]":
+        table[value] = 0x1F
+    for value in list(b"abcdefghijklmnopqrstuvwxyzABCDEFGHIJKLMNOPQRSTUVWXYZ0123456789.-_"):
+        table[value] = 0x00
+    return table
+
+
+RESET_DELIM_CLASS = reset_delim_class()
 
 # Upper-case letters never leave the normalizer and the model folds them, so
-# the stimulus leaves them out.
+# the stimulus leaves them out. Token and delimiter values are such in every
+# section.
 ANY_VALUES = [v for v in range(0x100) if not 0x41 <= v <= 0x5A]
-TOKEN_VALUES = [v for v in ANY_VALUES if not DEFAULT_DELIM_CLASS[v]]
-DELIM_VALUES = [v for v in ANY_VALUES if DEFAULT_DELIM_CLASS[v]]
+TOKEN_VALUES = [v for v in ANY_VALUES if RESET_DELIM_CLASS[v] == 0]
+DELIM_VALUES = [v for v in ANY_VALUES if RESET_DELIM_CLASS[v] == 0x3F]
 
 
 @dataclass(frozen=True)
@@ -37,6 +65,12 @@ class End:
     keep: bool
     image: int
     no_dict: int
+    key: bool = False
+
+    @property
+    def optional(self):
+        """The end of a token that is neither kept nor a key may be left out."""
+        return not self.keep and not self.key
 
 
 @dataclass(frozen=True)
@@ -58,25 +92,21 @@ def option_word(mask, min_len):
 
 
 class TokenModel(Model):
-    """The model's tokenizer on normalized bytes, noting the place of every token end, with
-    the bigram rule of the interface written out here: the last kept token of a flow is held
-    as a pair candidate until a request end, a SEP byte, a change of section between two
-    bytes or the flow's start drops it."""
+    """The tokenizer rules of the interface on normalized bytes, noting the place of every
+    token end. The model supplies the flow state. The last kept token of a flow is held as a
+    pair candidate until a request end, a SEP byte, a change of section between two bytes or
+    the flow's start drops it. The first HOST token end of a request is its key, kept or not."""
 
     def __init__(self):
         super().__init__()
         self.events = []
         self.offset = 0
-        self.kept = False
         self.options = [0, 0]
-
-    def _score(self, request, token):
-        self.kept = True
 
     def pairable(self, request, section, length):
         option = self.options[request.image]
         floor = max(2, option >> 8 & 0xFF)
-        return bool(option >> MASK_BIT[section] & 1) and length >= floor and not request.no_dict
+        return bool(option >> KEEP_BIT[section] & 1) and length >= floor and not request.no_dict
 
     @staticmethod
     def drop_chain(state):
@@ -86,6 +116,21 @@ class TokenModel(Model):
         state.fresh()
         self.drop_chain(state)
         state.last_section = None
+        state.key_taken = False
+
+    def _token_byte(self, state, value, section):
+        if 0x41 <= value <= 0x5A:
+            value |= 0x20
+        if section == SEP:
+            self._token_end(state)
+            return
+        if state.token and state.token_section != section:
+            self._token_end(state)
+        if self.delim_class[value] >> DELIM_BIT[section] & 1:
+            self._token_end(state)
+            return
+        state.token.append(value)
+        state.token_section = section
 
     def _token_end(self, state):
         if not state.token:
@@ -93,10 +138,15 @@ class TokenModel(Model):
         request = state.request
         section = state.token_section
         length = min(len(state.token), COUNT_MAX)
-        self.kept = False
-        super()._token_end(state)
-        self.events.append(End(self.offset, length, self.kept, request.image, int(request.no_dict)))
-        if not self.kept:
+        state.token = bytearray()
+        state.token_section = None
+        kept = self.kept_in(section) and length >= self.min_token_len
+        key = section == HOST and not getattr(state, "key_taken", False)
+        if section == HOST:
+            state.key_taken = True
+        self.events.append(End(self.offset, length, kept, request.image, int(request.no_dict),
+                               key))
+        if not kept:
             return
         candidate = getattr(state, "candidate", None)
         if self.pairable(request, section, length):
@@ -109,6 +159,7 @@ class TokenModel(Model):
     def request_end(self, state):
         self._token_end(state)
         self.drop_chain(state)
+        state.key_taken = False
 
     def byte(self, state, value, section):
         """Feeds one byte and returns whether it became a token byte and a token start."""
@@ -119,8 +170,12 @@ class TokenModel(Model):
         taken = bool(state.token)
         return taken, taken and len(state.token) == 1
 
-    def masked_in(self, section):
-        return bool(self.section_mask >> MASK_BIT[section] & 1)
+    def kept_in(self, section):
+        return bool(self.section_mask >> KEEP_BIT[section] & 1)
+
+    def hashed(self, section):
+        """Bytes of kept sections' tokens and of HOST tokens, which may be keys, are hashed."""
+        return self.kept_in(section) or section == HOST
 
 
 # Stimulus
@@ -140,7 +195,7 @@ class Source:
     def end_request(self):
         request = self.request
         flags = self.rng.getrandbits(8) | (NO_DICT if request.no_dict else 0)
-        word = self.number | request.image << 16 | flags << 17
+        word = self.number | request.image << 16 | flags << 17 | self.high()
         self.number = (self.number + 1) & 0xFFFF
         self.open_request()
         return word
@@ -149,7 +204,10 @@ class Source:
         """Word of a check of the open request, which stays open."""
         request = self.request
         flags = NO_DICT if request.no_dict else 0
-        return CHECK | self.number | request.image << 16 | flags << 17
+        return CHECK | self.number | request.image << 16 | flags << 17 | self.high()
+
+    def high(self):
+        return self.rng.getrandbits(MARK_HIGH_W) << MARK_HIGH
 
 
 def is_check(word):
@@ -271,14 +329,14 @@ def dense_items(rng, count, first_section=None, sections=TOKEN_SECTIONS):
 
 def random_delim_table(rng):
     style = rng.choice(["default", "random", "sparse", "dense"])
-    table = list(DEFAULT_DELIM_CLASS)
+    table = list(RESET_DELIM_CLASS)
     if style == "random":
         table = [rng.getrandbits(DELIM_W) for _ in range(256)]
     elif style == "sparse":
         for _ in range(40):
             table[rng.randrange(256)] ^= 1 << rng.randrange(DELIM_W)
     elif style == "dense":
-        table = [rng.choice([0, 0x1F, rng.getrandbits(DELIM_W)]) for _ in range(256)]
+        table = [rng.choice([0, 0x3F, rng.getrandbits(DELIM_W)]) for _ in range(256)]
     return table
 
 
@@ -313,12 +371,14 @@ class Bench:
         self.spills = 0
         self.pairs = 0
         self.slot_fifteen_token = False
+        self.keys = 0
+        self.key_only = 0
 
     async def start(self):
         self.dut.clk.value = 0
         self.dut.rst_n.value = 0
         self.idle_inputs()
-        self.configure(list(DEFAULT_DELIM_CLASS), 0x1F, 1)
+        self.configure(list(RESET_DELIM_CLASS), 0x1F, 1)
         self.dut.m_tok_ready.value = 0
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -328,7 +388,7 @@ class Bench:
         dut = self.dut
         dut.s_norm_valid.value = 0
         for name in ("data", "keep", "section", "image", "no_dict", "mark_valid", "mark", "flow",
-                     "first", "last", "init", "close"):
+                     "first", "last", "init", "close", "vhost", "bound"):
             getattr(dut, "s_norm_" + name).value = 0
 
     async def reset(self, cycles=4):
@@ -354,8 +414,9 @@ class Bench:
 
     # Expected side
 
-    def add(self, flow, beats, init=False, close=False):
-        """Queues one segment and runs the model on it."""
+    def add(self, flow, beats, init=False, close=False, binding=None):
+        """Queues one segment and runs the model on it. An init segment carries a random
+        binding unless one is given as (vhost, bound)."""
         model = self.model
         state = model._flow(flow)
         if init:
@@ -365,6 +426,10 @@ class Bench:
         model.events = events
         base = self.in_offset.get(flow, 0)
         total = 0
+        if not init:
+            binding = (0, 0)
+        elif binding is None:
+            binding = (self.rng.randrange(1 << VHOST_W), self.rng.randrange(2))
         for number, beat in enumerate(beats):
             lanes = beat["bytes"]
             for lane in range(len(lanes) + 1):
@@ -379,19 +444,20 @@ class Bench:
                     state.request = request
                     model.offset = base + lane
                     taken, start = model.byte(state, value, section)
-                    member = taken and model.masked_in(section)
+                    member = taken and model.hashed(section)
                     expected_bytes.append((value, int(member), int(member and start)))
             base += len(lanes)
             total += len(lanes)
             self.queue.append(self.encode(beat, flow, number == 0, number == len(beats) - 1,
-                                          init and number == 0, close and number == len(beats) - 1))
+                                          init and number == 0, close and number == len(beats) - 1,
+                                          binding if number == 0 else (0, 0)))
         if close:
             model.offset = base
             model.request_end(state)
         self.in_offset[flow] = base
-        self.segments.append((flow, int(init), int(close), total))
+        self.segments.append((flow, int(init), int(close), total, binding))
 
-    def encode(self, beat, flow, first, last, init, close):
+    def encode(self, beat, flow, first, last, init, close, binding):
         rng = self.rng
         lanes = beat["bytes"]
         data = keep = section = image = no_dict = 0
@@ -417,6 +483,7 @@ class Bench:
             "data": data, "keep": keep, "section": section, "image": image, "no_dict": no_dict,
             "mark_valid": (1 << len(beat["marks"])) - 1, "mark": mark, "flow": flow,
             "first": int(first), "last": int(last), "init": int(init), "close": int(close),
+            "vhost": binding[0], "bound": binding[1],
         }
 
     # Seen side
@@ -429,7 +496,7 @@ class Bench:
     def sample(self):
         dut = self.dut
         names = ("data", "keep", "member", "start", "end_valid", "end", "mark_valid", "mark",
-                 "flow", "first", "last", "init", "close")
+                 "flow", "first", "last", "init", "close", "vhost", "bound")
         return {name: int(getattr(dut, "m_tok_" + name).value) for name in names}
 
     def collect(self, beat):
@@ -443,15 +510,20 @@ class Bench:
                 return
             self.out_segment = self.segments.popleft()
             self.out_segment_bytes = 0
-            want_flow, want_init, _, _ = self.out_segment
+            want_flow, want_init, _, _, binding = self.out_segment
             if (flow, beat["init"]) != (want_flow, want_init):
                 self.error(f"segment of flow {flow:#x} init {beat['init']}, expected flow "
                            f"{want_flow:#x} init {want_init}")
+            if (beat["vhost"], beat["bound"]) != binding:
+                self.error(f"flow {flow:#x}: binding {(beat['vhost'], beat['bound'])}, "
+                           f"expected {binding}")
         elif self.out_segment is None:
             self.error(f"flow {flow:#x}: beat outside a segment")
             return
         elif beat["init"] or flow != self.out_segment[0]:
             self.error(f"flow {flow:#x}: init or another flow inside a segment")
+        elif beat["vhost"] or beat["bound"]:
+            self.error(f"flow {flow:#x}: binding on a beat after the first")
 
         count = bin(beat["keep"]).count("1")
         seen_bytes = self.seen_bytes.setdefault(flow, [])
@@ -464,6 +536,8 @@ class Bench:
             if beat["end_valid"] >> slot & 1:
                 word = beat["end"] >> (TE_W * slot) & ((1 << TE_W) - 1)
                 if word & BIGRAM:
+                    if word & KEY:
+                        self.error(f"flow {flow:#x}: bigram slot {slot} with KEY")
                     if word >> 6 & 0xFFFF:
                         self.error(f"flow {flow:#x}: bigram slot {slot} with a length")
                     if not any(self.model.options):
@@ -477,7 +551,10 @@ class Bench:
                     self.spills += slot == 0
                 else:
                     ends.append(End(base + (word & 0x3F), word >> 6 & 0xFFFF,
-                                    bool(word >> 22 & 1), word >> 23 & 1, word >> 24 & 1))
+                                    bool(word >> 22 & 1), word >> 23 & 1, word >> 24 & 1,
+                                    bool(word & KEY)))
+                    self.keys += ends[-1].key
+                    self.key_only += ends[-1].key and not ends[-1].keep
         self.slot_fifteen_token = len(ends) == TOKEN_ENDS and isinstance(ends[-1], End)
         self.slot_counts.add(len(ends))
         marks = []
@@ -495,7 +572,7 @@ class Bench:
         self.out_segment_bytes += count
 
         if beat["last"]:
-            want_flow, _, want_close, want_bytes = self.out_segment
+            _, _, want_close, want_bytes, _ = self.out_segment
             if beat["close"] != want_close:
                 self.error(f"flow {flow:#x}: close {beat['close']}, expected {want_close}")
             if self.out_segment_bytes != want_bytes:
@@ -521,8 +598,9 @@ class Bench:
             self.error(f"{len(self.segments)} segments never came out")
 
     def compare_events(self, flow):
-        """Ends of tokens that are not kept may be left out, and so may bigram slots whose pair
-        did not form, each right after its token; all else must match in order."""
+        """Ends of tokens that are neither kept nor keys may be left out, and so may bigram
+        slots whose pair did not form, each right after its token; all else must match in
+        order."""
         want = self.expected_events.get(flow, [])
         seen = []
         for number, event in enumerate(self.seen_events.get(flow, [])):
@@ -538,7 +616,7 @@ class Bench:
         seen = [e for e in seen if not (isinstance(e, Bigram) and not e.keep)]
         index = 0
         for number, event in enumerate(seen):
-            while index < len(want) and isinstance(want[index], End) and not want[index].keep \
+            while index < len(want) and isinstance(want[index], End) and want[index].optional \
                     and not (isinstance(event, End) and event.offset == want[index].offset):
                 index += 1
             if index == len(want):
@@ -549,7 +627,7 @@ class Bench:
                            f"after {want[max(0, index - 4):index]}")
                 return
             index += 1
-        rest = [e for e in want[index:] if not (isinstance(e, End) and not e.keep)]
+        rest = [e for e in want[index:] if not (isinstance(e, End) and e.optional)]
         if rest:
             self.error(f"flow {flow:#x}: {len(rest)} events missing, first {rest[0]}")
 
@@ -658,7 +736,8 @@ async def test_random_streams(dut):
     for rates in ((0.85, 0.8), (1.0, 1.0), (1.0, 0.3), (0.4, 1.0)):
         queue_streams(bench, flow_ids(bench.rng, 6), 30, check_rate=0.3)
         await bench.run(*rates)
-    dut._log.info(f"{bench.beats_in} beats in, {bench.beats_out} out, {bench.slow} slow cycles")
+    dut._log.info(f"{bench.beats_in} beats in, {bench.beats_out} out, {bench.slow} slow cycles, "
+                  f"{bench.keys} keys")
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
@@ -774,7 +853,7 @@ async def test_dense_sections(dut):
     sources = {flow: Source(rng) for flow in flows}
     for round_number in range(6):
         mask = 0x1F if round_number % 2 == 0 else rng.getrandbits(5) | 1
-        bench.configure(random_delim_table(rng) if round_number > 3 else list(DEFAULT_DELIM_CLASS),
+        bench.configure(random_delim_table(rng) if round_number > 3 else list(RESET_DELIM_CLASS),
                         mask, rng.choice([1, 1, 2]))
         for _ in range(30):
             flow = rng.choice(flows)
@@ -802,7 +881,7 @@ async def test_saturated_lengths(dut):
     flows = [0x2A0, 0x2A2]
     sources = {flow: Source(rng) for flow in flows}
     for length, min_len in ((65534, 65535), (65535, 65535), (65536, 1), (65537, 0xFFFF)):
-        bench.configure(list(DEFAULT_DELIM_CLASS), 0x1F, min_len)
+        bench.configure(list(RESET_DELIM_CLASS), 0x1F, min_len)
         section = rng.choice(TOKEN_SECTIONS)
         items = [(0x2F, URI)] + [(token_value(rng), section)] * length + [(0x20, SEP)]
         beats = cut_beats(rng, sources[0x2A0], items, [len(items)], empty_rate=0.0)
@@ -841,7 +920,7 @@ async def test_check_markers(dut):
     rng = bench.rng
     for rates in ((1.0, 1.0), (0.85, 0.8), (1.0, 0.3), (0.5, 1.0)):
         min_len = rng.choice([1, 1, 2, 4])
-        bench.configure(list(DEFAULT_DELIM_CLASS), rng.choice([0x1F, 0x1F, 0x1B]), min_len)
+        bench.configure(list(RESET_DELIM_CLASS), rng.choice([0x1F, 0x1F, 0x1B]), min_len)
         queue_streams(bench, flow_ids(rng, 4), 20, close_rate=0.3, max_beats=2, check_rate=0.8)
         await bench.run(*rates)
 
@@ -1027,7 +1106,7 @@ async def test_bigram_pairs(dut):
         (0x1F, 3, (option_word(0x1F, 2), option_word(0x1F, 2))),
     ]
     for number, (mask, min_len, options) in enumerate(settings * 2):
-        bench.configure(list(DEFAULT_DELIM_CLASS), mask, min_len, options)
+        bench.configure(list(RESET_DELIM_CLASS), mask, min_len, options)
         queue_phrases(bench, flow_ids(rng, 4), 10, check_rate=0.5)
         await bench.run(*((1.0, 1.0), (0.85, 0.8), (1.0, 0.4), (0.5, 1.0))[number % 4])
     assert bench.pairs > 0, "no pair formed"
@@ -1069,7 +1148,7 @@ async def test_bigram_slot_counts(dut):
     for _ in range(8):
         options = (option_word(0x1F, rng.choice([0, 1, 2])),
                    option_word(rng.choice([0x1F, 0x14]), rng.choice([0, 2, 3])))
-        bench.configure(list(DEFAULT_DELIM_CLASS), 0x1F, 1, options)
+        bench.configure(list(RESET_DELIM_CLASS), 0x1F, 1, options)
         for _ in range(40):
             flow = rng.choice(flows)
             source = sources[flow]
@@ -1100,7 +1179,7 @@ async def test_bigram_random(dut):
     bench = await start(dut, cocotb.RANDOM_SEED + 22)
     rng = bench.rng
     for round_number in range(24):
-        table = random_delim_table(rng) if round_number % 4 == 3 else list(DEFAULT_DELIM_CLASS)
+        table = random_delim_table(rng) if round_number % 4 == 3 else list(RESET_DELIM_CLASS)
         mask = rng.choice([0x1F, 0x1F, 0x15, rng.getrandbits(5)])
         min_len = rng.choice([0, 1, 1, 2, 3, rng.randint(1, 40)])
         bench.configure(table, mask, min_len, random_options(rng))
@@ -1112,7 +1191,8 @@ async def test_bigram_random(dut):
                           sep_rate=rng.choice([0.0, 0.05, 0.2]),
                           change_rate=rng.choice([0.0, 0.1, 0.3]))
         await bench.run(rng.choice([0.6, 0.9, 1.0]), rng.choice([0.4, 0.8, 1.0]))
-    dut._log.info(f"{bench.pairs} pairs, {bench.spills} spilled, {bench.slow} slow cycles")
+    dut._log.info(f"{bench.pairs} pairs, {bench.spills} spilled, {bench.slow} slow cycles, "
+                  f"{bench.keys} keys, {bench.key_only} key-only")
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
@@ -1124,7 +1204,7 @@ async def test_min_len_at_beat_width(dut):
     flows = flow_ids(rng, 3)
     sources = {flow: Source(rng) for flow in flows}
     for number, min_len in enumerate((31, 32, 33, 32)):
-        bench.configure(list(DEFAULT_DELIM_CLASS), 0x1F, min_len, random_options(rng))
+        bench.configure(list(RESET_DELIM_CLASS), 0x1F, min_len, random_options(rng))
         for _ in range(30):
             flow = rng.choice(flows)
             source = sources[flow]
@@ -1150,3 +1230,211 @@ async def test_min_len_at_beat_width(dut):
             if close:
                 sources[flow] = Source(rng)
         await bench.run(*((1.0, 1.0), (0.9, 0.7), (1.0, 0.5), (0.7, 1.0))[number])
+
+
+# Host keys
+
+def text(string, section):
+    return [(value, section) for value in string.encode()]
+
+
+def host_line(value):
+    """A Host field line as the framer tags it: the name and colon HDR, the value HOST, and
+    the line ending SEP. The normalizer has folded the value's case already."""
+    return text("host", HDR) + text(":", HDR) + text(value, HOST) + text("\r\n", SEP)
+
+
+def request_line():
+    return text("get", LINE) + text(" ", SEP) + text("/", URI) + text(" ", SEP) + \
+        text("http/1.1", LINE) + text("\r\n", SEP)
+
+
+def listed(bench, flow):
+    """The flow's slots that must be there, as (length, keep, key), and its request ends."""
+    events = []
+    for event in bench.seen_events.get(flow, []):
+        if isinstance(event, End) and not event.optional:
+            events.append((event.length, event.keep, event.key))
+        elif isinstance(event, Mark) and not is_check(event.word):
+            events.append("end")
+    return events
+
+
+def expect_listed(bench, flow, want):
+    seen = listed(bench, flow)
+    assert seen == want, f"flow {flow:#x}: slots {seen}, expected {want}"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_host_column_reset(dut):
+    """The reset HOST column splits an attack string in a Host value into its words and ends
+    a host name at its port. The first HOST token of each request is its key."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 30)
+    rng = bench.rng
+    source = Source(rng)
+    first = request_line() + host_line(" x<script>alert(1)") + text("\r\n", SEP)
+    second = request_line() + host_line(" shop.example.com:8080") + text("\r\n", SEP)
+    items = first + second
+    beats = cut_beats(rng, source, items, [len(first), len(items)], empty_rate=0.0)
+    bench.add(0x31, beats, init=True)
+    await bench.run(1.0, 1.0)
+    line = [(3, True, False), (4, True, False), (3, True, False)]
+    expect_listed(bench, 0x31, line + [
+        (4, True, False), (1, True, True), (6, True, False), (5, True, False), (1, True, False),
+        "end"] + line + [(4, True, False), (16, True, True), (4, True, False), "end"])
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_key_only(dut):
+    """With HDR masked the key token still takes a slot, key-only. With MIN_TOKEN_LEN above
+    its length the key slot has KEY without KEEP. A second Host line gives no key."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 31)
+    rng = bench.rng
+    source = Source(rng)
+    items = request_line() + host_line(" shop.example.com:8080") + host_line(" other.example") + \
+        text("\r\n", SEP)
+    bench.configure(list(RESET_DELIM_CLASS), 0x17, 1)
+    bench.add(0x40, cut_beats(rng, source, items, [len(items)], empty_rate=0.0), init=True)
+    await bench.run(1.0, 1.0)
+    line = [(3, True, False), (4, True, False), (3, True, False)]
+    expect_listed(bench, 0x40, line + [(16, False, True), "end"])
+
+    bench.clear()
+    source = Source(rng)
+    bench.configure(list(RESET_DELIM_CLASS), 0x1F, 17)
+    ends = [len(items)]
+    items += host_line(" a-much-longer-host-name.example") + text("\r\n", SEP)
+    ends.append(len(items))
+    bench.add(0x41, cut_beats(rng, source, items, ends, empty_rate=0.0), init=True)
+    await bench.run(1.0, 0.7)
+    expect_listed(bench, 0x41, [(16, False, True), "end", (31, True, True), "end"])
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_key_between_requests(dut):
+    """Two pipelined requests in one beat: the first's key-only slot, its end marker and the
+    second's first token, then the second's own key in the same beat."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 32)
+    rng = bench.rng
+    for mask in (0x17, 0x1F):
+        bench.clear()
+        bench.configure(list(RESET_DELIM_CLASS), mask, 1)
+        source = Source(rng)
+        lead = text("host", HDR) + text(":", HDR) + text(" shop.", HOST)
+        bench.add(0x52, [make_beat(source, lead, [])], init=True)
+        # "io\r\n\r\n" ends request 1 at 6, then "get /" and a Host line of request 2
+        items = text("io", HOST) + text("\r\n\r\n", SEP) + text("get", LINE) + text(" ", SEP) + \
+            text("/", URI) + text("\r\n", SEP) + host_line(" a.b")[:-2] + text("\r\n", SEP)
+        items = items[:BEAT_BYTES]
+        bench.add(0x52, [make_beat(source, items, [6])])
+        await bench.run(1.0, 1.0)
+        host = (4, True, False) if mask == 0x1F else None
+        want = [host, (7, mask == 0x1F, True), "end", (3, True, False), host,
+                (3, mask == 0x1F, True)]
+        expect_listed(bench, 0x52, [event for event in want if event is not None])
+
+
+def dense_with_key(rng, source, ends, key_at):
+    """A beat of one-byte LINE and URI tokens with a two-byte HOST token among them, and a
+    request end after the last byte."""
+    items = dense_items(rng, ends, sections=(LINE, URI))
+    items[key_at:key_at] = [(token_value(rng), HOST)] * 2
+    items += [(0x20, SEP)] * (BEAT_BYTES - len(items))
+    return make_beat(source, items, [BEAT_BYTES])
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_key_slot_counts(dut):
+    """With HDR masked, a beat of 16 slots one of which is key-only leaves whole, and one of 17
+    takes the extra cycle, with the key ahead of its request end in both."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 33)
+    rng = bench.rng
+    bench.configure(list(RESET_DELIM_CLASS), 0x17, 1)
+    for inner, split in ((15, False), (16, True)):
+        for key_at in (0, 7, inner):
+            bench.clear()
+            source = Source(rng)
+            bench.add(0x60, [make_beat(source, [(0x20, SEP)], []),
+                             dense_with_key(rng, source, inner, key_at)], init=True)
+            slow = bench.slow
+            await bench.run(1.0, 1.0)
+            assert (bench.slow > slow) == split, f"{inner + 1} slots, split {bench.slow > slow}"
+            assert bench.key_only == 1, f"{bench.key_only} key-only slots"
+            want = [(1, True, False)] * inner
+            want.insert(key_at, (2, False, True))
+            expect_listed(bench, 0x60, want + ["end"])
+    assert TOKEN_ENDS in bench.slot_counts
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_host_bigram_breaks(dut):
+    """HOST tokens pair under the HDR bit of the bigram mask, and a change between HDR and
+    HOST breaks the chain."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 34)
+    rng = bench.rng
+    bench.configure(list(RESET_DELIM_CLASS), 0x1F, 1, (option_word(0x08, 2), option_word(0x08, 2)))
+    source = Source(rng)
+    # ab cd pair, ef runs into HOST gh, gh/ij pair, ij runs into HDR kl
+    items = text("ab cd ef", HDR) + text("gh/ij", HOST) + text("kl", HDR) + text("\r\n", SEP)
+    bench.add(0x70, [make_beat(source, items, [len(items)])], init=True)
+    await bench.run(1.0, 1.0)
+    pairs = [(event.offset, event.keep) for event in bench.seen_events[0x70]
+             if isinstance(event, Bigram) and event.keep]
+    assert pairs == [(5, True), (8, True), (13, True)], f"pairs {pairs}"
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_host_split(dut):
+    """A HOST key token split across beats and segments with another flow between, ending
+    inside a later beat, at its position 0 by a delimiter or by a request end, with HDR
+    kept and masked."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 35)
+    rng = bench.rng
+    for mask in (0x1F, 0x17):
+        for ending in ("inside", "delimiter", "request_end"):
+            bench.clear()
+            bench.configure(list(RESET_DELIM_CLASS), mask, 1)
+            source = Source(rng)
+            other = Source(rng)
+            bench.add(0x80, [make_beat(source, text("host:", HDR) + text(" shop.ex", HOST), [])],
+                      init=True)
+            bench.add(0x82, [make_beat(other, text("get /", LINE), [])], init=True)
+            if ending == "inside":
+                bench.add(0x80, [make_beat(source, text("ample", HOST), [])])
+                items = text(".com:80", HOST)
+                marks = [len(items)]
+            else:
+                bench.add(0x80, [make_beat(source, text("ample.com", HOST), [])])
+                if ending == "delimiter":
+                    items = text(":80", HOST) + text("\r\n", SEP)
+                    marks = [len(items)]
+                else:
+                    items = text("get", LINE)
+                    marks = [0, len(items)]
+            bench.add(0x80, [make_beat(source, items, marks)])
+            await bench.run(1.0, 1.0)
+            want = [(4, True, False)] if mask == 0x1F else []
+            want.append((16, mask == 0x1F, True))
+            if ending == "request_end":
+                want += ["end", (3, True, False)]
+            elif mask == 0x1F:
+                want.append((2, True, False))
+            expect_listed(bench, 0x80, want + ["end"])
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_host_random(dut):
+    """Random streams rich in HDR and HOST bytes, with HDR masked in some rounds and minimum
+    lengths around the key lengths, over interleaved flows with checks, closes and stalls."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 36)
+    rng = bench.rng
+    for round_number in range(16):
+        mask = rng.choice([0x1F, 0x17, 0x17, rng.getrandbits(5)])
+        min_len = rng.choice([1, 1, 2, 3, 6])
+        table = random_delim_table(rng) if round_number % 4 == 3 else list(RESET_DELIM_CLASS)
+        bench.configure(table, mask, min_len, random_options(rng))
+        queue_phrases(bench, flow_ids(rng, 4), 10, sections=(HDR, HOST, HOST, LINE),
+                      short_rate=0.2, sep_rate=0.1, change_rate=0.3)
+        await bench.run(rng.choice([0.7, 1.0]), rng.choice([0.5, 1.0]))
+    assert bench.key_only > 0, "no key-only slot"
+    dut._log.info(f"{bench.keys} keys, {bench.key_only} key-only, {bench.slow} slow cycles")
