@@ -38,7 +38,14 @@ module tjw_tokenizer_checker #(
     input logic [           `TJW_BEAT_BYTES-1:0] token,
     input logic [           `TJW_BEAT_BYTES-1:0] link,
     input logic [             `TJW_BEAT_BYTES:0] end_inner,
-    input logic                                  boundary
+    input logic                                  boundary,
+    input logic                                  t_fire,
+    input logic                                  more,
+    input logic [`TJW_BEAT_BYTES*`TJW_SEC_W-1:0] t_section,
+    input logic [                `TJW_POS_W-1:0] skip,
+    input logic [                `TJW_SEC_W-1:0] carry_section,
+    input logic [           `TJW_TOKEN_ENDS-1:0] ends_valid,
+    input logic [ `TJW_TOKEN_ENDS*`TJW_TE_W-1:0] ends_slot
 );
 
   localparam MARKERS = `TJW_MARKERS;
@@ -287,6 +294,74 @@ module tjw_tokenizer_checker #(
       m_tok_end_valid
   ) <= SLOTS));
 
+  // Host keys. A KEY slot is a token slot whose token is a HOST token: the
+  // carried one at position 0, else the one ending on the byte before its
+  // position in the beat. Each request has one key at most, which we follow
+  // per flow as for the kept tokens above.
+  logic [TE_W-1:0] key_word;
+  logic [POS_W-1:0] key_place;
+  logic key_on_host;
+  logic [FLOWS-1:0] key_since_end_reg;
+  logic key_since_end;
+  logic second_key;
+
+  always_comb begin
+    key_on_host = 1'b1;
+    for (int j = 0; j < SLOTS; j++) begin
+      key_word  = ends_slot[j*TE_W+:TE_W];
+      key_place = key_word[`TJW_TE_POS] + skip;
+      if (ends_valid[j] && key_word[`TJW_TE_KEY]) begin
+        if (key_word[`TJW_TE_BIGRAM]) begin
+          key_on_host = 1'b0;
+        end else if (key_place == 0) begin
+          if (carry_section != `TJW_SEC_HOST) key_on_host = 1'b0;
+        end else if (t_section[(key_place-1)*SEC_W+:SEC_W] != `TJW_SEC_HOST) begin
+          key_on_host = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    key_since_end = m_tok_init && m_tok_first ? 1'b0 : key_since_end_reg[m_tok_flow];
+    second_key    = 1'b0;
+    for (int s = 0; s <= SLOTS; s++) begin
+      for (int m = 0; m < MARKERS; m++) begin
+        if (m_tok_mark_valid[m] && !m_tok_mark[m*MK_W+`TJW_MK_CHECK] &&
+            (m_tok_mark[m*MK_W+:POS_W] == s)) begin
+          key_since_end = 1'b0;
+        end
+      end
+      if ((s < SLOTS) && m_tok_end_valid[s] && m_tok_end[s*TE_W+`TJW_TE_KEY]) begin
+        if (key_since_end) second_key = 1'b1;
+        key_since_end = 1'b1;
+      end
+    end
+    if (m_tok_close) key_since_end = 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      key_since_end_reg <= '0;
+    end else if (out_fire) begin
+      key_since_end_reg[m_tok_flow] <= key_since_end;
+    end
+  end
+
+  a_key_on_host_token :
+  assert property (@(posedge clk) disable iff (!rst_n) t_fire |-> key_on_host)
+  else $error("KEY slot on a bigram or on a token that is not a HOST token");
+
+  a_one_key_per_request :
+  assert property (@(posedge clk) disable iff (!rst_n) m_tok_valid |-> !second_key)
+  else $error("second KEY slot in one request");
+
+  // A beat leaves in pieces only when its slots, key-only slots included,
+  // overflow 16, so every piece but the last is full
+  a_split_only_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) t_fire && more |-> &ends_valid)
+  else $error("beat split with fewer than 16 slots in a piece");
+
   // Slow path seen
   c_split_beat :
   cover property (@(posedge clk) disable iff (!rst_n) out_fire && !m_tok_last ##1 out_fire && !m_tok_first
@@ -332,5 +407,12 @@ bind tjw_tokenizer tjw_tokenizer_checker #(
     .token            (token),
     .link             (link),
     .end_inner        (end_inner),
-    .boundary         (boundary)
+    .boundary         (boundary),
+    .t_fire           (t_fire),
+    .more             (more),
+    .t_section        (t_section_reg),
+    .skip             (skip_reg),
+    .carry_section    (carry_in[3:1]),
+    .ends_valid       (ends_valid),
+    .ends_slot        (ends_slot)
 );
