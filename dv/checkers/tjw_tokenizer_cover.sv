@@ -39,7 +39,11 @@ module tjw_tokenizer_cover #(
     input logic                                 chain_z,
     input logic [            `TJW_BEAT_BYTES:0] able,
     input logic [            `TJW_BEAT_BYTES:0] chain_a,
-    input logic [            `TJW_BEAT_BYTES:0] chain_b
+    input logic [            `TJW_BEAT_BYTES:0] chain_b,
+    input logic                                 key_zero,
+    input logic                                 key_taken,
+    input logic                                 key_open,
+    input logic                                 carry_key_in
 );
 
   localparam SLOTS = `TJW_TOKEN_ENDS;
@@ -228,6 +232,34 @@ module tjw_tokenizer_cover #(
   c_bigram_in_slot_zero :
   cover property (@(posedge clk) disable iff (!rst_n) spill_reg);
 
+  // Host keys
+  logic key_only_slot;
+
+  always_comb begin
+    key_only_slot = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (m_tok_end_valid[slot] && m_tok_end[slot*TE_W+`TJW_TE_KEY] &&
+          !m_tok_end[slot*TE_W+`TJW_TE_KEEP]) begin
+        key_only_slot = 1'b1;
+      end
+    end
+  end
+
+  c_key_only_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) out_fire && key_only_slot);
+
+  c_key_only_in_full_piece :
+  cover property (@(posedge clk) disable iff (!rst_n) out_fire && key_only_slot && (&m_tok_end_valid));
+
+  c_key_at_position_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_start && key_zero);
+
+  c_key_candidate_already_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_start && key_open && key_taken);
+
+  c_key_taken_across_segment :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_start && t_first_reg && carry_key_in);
+
 endmodule
 
 bind tjw_tokenizer tjw_tokenizer_cover #(
@@ -267,5 +299,9 @@ bind tjw_tokenizer tjw_tokenizer_cover #(
     .chain_z          (u_ends.chain_z),
     .able             (t_able_reg),
     .chain_a          (t_chain_a_reg),
-    .chain_b          (t_chain_b_reg)
+    .chain_b          (t_chain_b_reg),
+    .key_zero         (u_ends.key_zero),
+    .key_taken        (u_ends.key_taken),
+    .key_open         (|t_key_open_reg),
+    .carry_key_in     (carry_in[26])
 );
