@@ -31,8 +31,8 @@ Units
                        sampling
 3  ``tjw_normalizer``  DROP removal, plus-to-space, percent-decoding, references,   156 bits 9
                        repacking into dense beats
-4  ``tjw_tokenizer``   Delimiters, token starts and ends, lengths, minimum length,  26 bits  4
-                       section mask, bigram slots
+4  ``tjw_tokenizer``   Delimiters, token starts and ends, lengths, minimum length,  27 bits  4
+                       section mask, bigram slots, Host key slots
 5  ``tjw_hash``        CRC-32 and CRC-32C per token, three indices per token and    103 bits 6
                        bigram, Host key compare, vhost of every request
 6  ``tjw_lane_sched``  Token queue, lane groups, credits                            none     3
@@ -219,8 +219,10 @@ Token beat (tokenizer to hash engine)
     token's first byte. Up to 16 lookup slots, valid bits dense from slot 0.
     A token slot has ``TJW_TE_POS`` p ("after the first p bytes", 0 when the
     token lies wholly in earlier beats), the saturated length, ``KEEP``
-    (masked-in and long enough), image and no-dictionary. Ends of tokens
-    that are not kept may be listed with ``KEEP`` clear or left out. A slot
+    (masked-in and long enough), image, no-dictionary and ``KEY`` (the
+    request's first HOST token). Ends of tokens that are not kept may be
+    listed with ``KEEP`` clear or left out, but a ``KEY`` slot is always
+    listed. ``member`` and ``start`` also cover every HOST token. A slot
     with ``TJW_TE_BIGRAM`` is the bigram of the token in the slot before it,
     or of the token in slot 15 of the previous piece when it is slot 0. It
     has its token's position, image and no-dictionary, and ``KEEP`` when the
@@ -603,6 +605,27 @@ section change. The binding rides with ``init`` through the front half's
 stages and the back half's stages K and M. The repacker keeps it with the
 pool's first flag and puts it on the segment's first output beat only
 (``norm_vhost``, ``norm_bound``), which holds ``init``.
+
+Tokenizer. The HOST column is bit 5 of each ``DELIM_CLASS`` entry. One
+function picks a byte's bit by its section for the delimiters,
+``SECTION_MASK`` and the bigram masks, and HOST takes the HDR bit of the two
+masks. As the beat enters stage D, the tokenizer lists its key candidates,
+which are the first HOST end after each request end of the beat and the
+first HOST end before the beat's first request end, with segmented prefix
+scans over the ends. A candidate takes a slot whether it is kept or not, so
+the prefix count, the piece cut and the marker positions count it, and a
+key's slot is always ahead of its request's end marker. The last stage sets
+``KEY`` on a candidate unless it lies before the beat's first request end
+and the flow's key bit says that the request has its key already. The
+carried token that ends at position 0 is a candidate when it is a HOST
+token. A candidate that is neither kept nor the key leaves with ``KEEP``
+and ``KEY`` clear, and the hash engine drops it.
+
+The key bit is the 27th bit of the tokenizer's slice. It is set once the
+open request has had a HOST end and cleared at every request end and on
+``init``. HOST bytes get ``member`` and ``start`` whatever ``SECTION_MASK``
+says, so the hash engine runs its chains over every HOST token and can form
+a key that is not kept. The binding leaves on the beat's first piece.
 
 Hash engine. A flow's vhost state is kept in the second context slice, next
 to the bigram share, because both are complete only in stage 6. It grows
