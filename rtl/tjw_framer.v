@@ -26,6 +26,8 @@ module tjw_framer #(
     input  wire                       s_seg_close,
     input  wire                       s_seg_abort,
     input  wire                       s_seg_expire,
+    input  wire [   `TJW_VHOST_W-1:0] s_seg_vhost,
+    input  wire                       s_seg_bound,
 
     // Byte beats
     output wire                                  m_byte_valid,
@@ -43,9 +45,12 @@ module tjw_framer #(
     output wire                                  m_byte_last,
     output wire                                  m_byte_init,
     output wire                                  m_byte_close,
+    output wire [              `TJW_VHOST_W-1:0] m_byte_vhost,
+    output wire                                  m_byte_bound,
 
-    // Early verdict enables
+    // Early verdict enables, virtual hosts
     input wire [`TJW_EARLY_W-1:0] cfg_early,
+    input wire                    cfg_vhost_enable,
 
     // Dictionary images
     input  wire       dict_active_valid,
@@ -61,10 +66,10 @@ module tjw_framer #(
 
   localparam STATE_W = `TJW_FR_STATE_W;
   localparam TAB_W = `TJW_FR_TAB_W;
-  localparam IN_W = `TJW_DATA_W + `TJW_BEAT_BYTES + FLOW_ID_WIDTH + 6;
+  localparam IN_W = `TJW_VHOST_W + 1 + `TJW_DATA_W + `TJW_BEAT_BYTES + FLOW_ID_WIDTH + 6;
   localparam BYTES = `TJW_BEAT_BYTES;
   localparam OUT_W = `TJW_DATA_W + BYTES * (`TJW_SEC_W + 4) + `TJW_MARKERS * (`TJW_MK_W + 1) +
-      FLOW_ID_WIDTH + 4;
+      FLOW_ID_WIDTH + 4 + `TJW_VHOST_W + 1;
 
 
   // Input register and spare entry
@@ -75,6 +80,8 @@ module tjw_framer #(
   wire in_take;
 
   wire [IN_W-1:0] s_beat = {
+    s_seg_vhost,
+    s_seg_bound,
     s_seg_data,
     s_seg_keep,
     s_seg_flow,
@@ -111,7 +118,9 @@ module tjw_framer #(
   end
 
   // Beat fields by stage
-  `define TJW_FR_B_DATA(beat) beat[IN_W-1-:`TJW_DATA_W]
+  `define TJW_FR_B_VHOST(beat) beat[IN_W-1-:`TJW_VHOST_W]
+  `define TJW_FR_B_BOUND(beat) beat[IN_W-1-`TJW_VHOST_W]
+  `define TJW_FR_B_DATA(beat) beat[IN_W-2-`TJW_VHOST_W-:`TJW_DATA_W]
   `define TJW_FR_B_KEEP(beat) beat[FLOW_ID_WIDTH+6+:BYTES]
   `define TJW_FR_B_FLOW(beat) beat[FLOW_ID_WIDTH+5:6]
   `define TJW_FR_B_FIRST(beat) beat[5]
@@ -324,9 +333,11 @@ module tjw_framer #(
   end
 
   // Walk, a quarter of the ranks per stage
-  localparam RANK_W = BYTES * (`TJW_SEC_W + 9) + BYTES * `TJW_FRAMER_FLAG_W;
-  localparam SIDE_W = `TJW_FR_RANKS_W + `TJW_FR_HEAD_W + 6 + 16;
-  localparam SIDE_CHECK = SIDE_W - 1;
+  localparam RANK_W = BYTES * (`TJW_SEC_W + 10) + BYTES * `TJW_FRAMER_FLAG_W;
+  localparam SIDE_W = `TJW_FR_RANKS_W + `TJW_FR_HEAD_W + 8 + 16;
+  localparam SIDE_ENABLE = SIDE_W - 1;
+  localparam SIDE_EXPIRE_DUPLICATE = SIDE_W - 2;
+  localparam SIDE_CHECK = SIDE_W - 3;
 
   wire [IN_W-1:0] walk_beat[0:4];
   wire [`TJW_FR_WALK_W-1:0] walk_state[0:4];
@@ -336,7 +347,10 @@ module tjw_framer #(
   assign walk_beat[0] = work_beat_reg;
   assign walk_state[0] = walk_start;
   assign walk_ranks[0] = {RANK_W{1'b0}};
+  // The Host section and the duplicate flag follow ENABLE as sampled here, once per beat
   assign walk_side[0] = {
+    cfg_vhost_enable,
+    state_reg[`TJW_FR_S_HOST_DUPLICATE],
     check_mark,
     work_ranks,
     walk_head,
@@ -383,6 +397,7 @@ module tjw_framer #(
       wire [                   BYTES-1:0] end_before;
       wire [                   BYTES-1:0] end_count;
       wire [BYTES*`TJW_FRAMER_FLAG_W-1:0] end_flags;
+      wire [                   BYTES-1:0] end_duplicate;
       wire [                   BYTES-1:0] start;
       wire [                   BYTES-1:0] discarded;
 
@@ -390,29 +405,41 @@ module tjw_framer #(
           .FIRST_RANK(stage * 8),
           .LAST_RANK (stage * 8 + 7)
       ) u_walk (
-          .state_in    (walk_state_reg),
-          .state_out   (walk_state[stage+1]),
-          .ranks       (side_reg[SIDE_CHECK-1-:`TJW_FR_RANKS_W]),
-          .head        (side_reg[21+:`TJW_FR_HEAD_W]),
-          .active_valid(side_reg[19]),
-          .active_image(side_reg[18]),
-          .kept        (kept),
-          .section     (section),
-          .plus        (plus),
-          .image       (image),
-          .no_dict     (no_dict),
-          .end_here    (end_here),
-          .end_before  (end_before),
-          .end_count   (end_count),
-          .end_flags   (end_flags),
-          .start       (start),
-          .discarded   (discarded)
+          .state_in     (walk_state_reg),
+          .state_out    (walk_state[stage+1]),
+          .ranks        (side_reg[SIDE_CHECK-1-:`TJW_FR_RANKS_W]),
+          .head         (side_reg[21+:`TJW_FR_HEAD_W]),
+          .active_valid (side_reg[19]),
+          .active_image (side_reg[18]),
+          .vhost_enable (side_reg[SIDE_ENABLE]),
+          .kept         (kept),
+          .section      (section),
+          .plus         (plus),
+          .image        (image),
+          .no_dict      (no_dict),
+          .end_here     (end_here),
+          .end_before   (end_before),
+          .end_count    (end_count),
+          .end_flags    (end_flags),
+          .end_duplicate(end_duplicate),
+          .start        (start),
+          .discarded    (discarded)
       );
 
       assign walk_beat[stage+1] = beat_reg;
       assign walk_ranks[stage+1] = ranks_reg | {
-        kept, section, plus, image, no_dict, end_here, end_before, end_count, start, discarded,
-        end_flags
+        kept,
+        section,
+        plus,
+        image,
+        no_dict,
+        end_here,
+        end_before,
+        end_count,
+        start,
+        discarded,
+        end_flags,
+        end_duplicate
       };
       assign walk_side[stage+1] = side_reg;
       assign walk_valid[stage+1] = valid_reg;
@@ -441,10 +468,18 @@ module tjw_framer #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [BYTES-1:0] rank_discarded;
   wire [BYTES*`TJW_FRAMER_FLAG_W-1:0] rank_end_flags;
+  wire [BYTES-1:0] rank_end_duplicate;
 
   assign {rank_kept, rank_section, rank_plus, rank_image, rank_no_dict, rank_end_here,
-          rank_end_before, rank_end_count, rank_start, rank_discarded,
-          rank_end_flags} = walk_ranks[4];
+          rank_end_before, rank_end_count, rank_start, rank_discarded, rank_end_flags,
+          rank_end_duplicate} = walk_ranks[4];
+
+  // HOST_DUPLICATE of the ends, of the expire marker at the beat's start and
+  // of the close or check marker behind its last byte
+  wire final_enable = final_side[SIDE_ENABLE];
+  wire [BYTES-1:0] final_end_duplicate = rank_end_duplicate & {BYTES{final_enable}};
+  wire final_expire_duplicate = final_side[SIDE_EXPIRE_DUPLICATE] && final_enable;
+  wire final_close_duplicate = final_state[`TJW_FR_WALK_W-1] && final_enable;
 
   // Close or abort after the last byte
   wire final_close =
@@ -501,56 +536,65 @@ module tjw_framer #(
   wire                              pack_init;
   wire                              pack_close;
   wire                              pack_slow;
+  wire [          `TJW_VHOST_W-1:0] pack_vhost;
+  wire                              pack_bound;
 
   tjw_framer_pack #(
       .FLOW_ID_WIDTH(FLOW_ID_WIDTH)
   ) u_pack (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_valid       (walk_valid[4]),
-      .s_ready       (pack_ready),
-      .s_data        (`TJW_FR_B_DATA(final_beat)),
-      .s_lanes       (`TJW_FR_B_KEEP(final_beat)),
-      .s_kept        (rank_kept),
-      .s_section     (rank_section),
-      .s_plus        (rank_plus),
-      .s_image       (rank_image),
-      .s_no_dict     (rank_no_dict),
-      .s_end_here    (rank_end_here),
-      .s_end_before  (rank_end_before),
-      .s_end_count   (rank_end_count),
-      .s_end_flags   (rank_end_flags),
-      .s_discarded   (rank_discarded),
-      .s_marks       (final_marks),
-      .s_expire_mark (final_side[17]),
-      .s_expire_image(final_side[16]),
-      .s_close_mark  (final_close_mark),
-      .s_close_flags (final_close_flags),
-      .s_close_image (final_state[2]),
-      .s_check_mark  (final_check_mark),
-      .s_reqnum      (final_side[15:0]),
-      .s_flow        (`TJW_FR_B_FLOW(final_beat)),
-      .s_first       (`TJW_FR_B_FIRST(final_beat)),
-      .s_last        (`TJW_FR_B_LAST(final_beat)),
-      .s_init        (`TJW_FR_B_INIT(final_beat)),
-      .s_close       (final_close),
-      .m_valid       (pack_valid),
-      .m_ready       (pack_out_ready),
-      .m_data        (pack_data),
-      .m_keep        (pack_keep),
-      .m_section     (pack_section),
-      .m_plus        (pack_plus),
-      .m_image       (pack_image),
-      .m_no_dict     (pack_no_dict),
-      .m_mark_valid  (pack_mark_valid),
-      .m_mark        (pack_mark),
-      .m_flow        (pack_flow),
-      .m_first       (pack_first),
-      .m_last        (pack_last),
-      .m_init        (pack_init),
-      .m_close       (pack_close),
-      .discard_count (ev_discard_bytes),
-      .slow          (pack_slow)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_valid           (walk_valid[4]),
+      .s_ready           (pack_ready),
+      .s_data            (`TJW_FR_B_DATA(final_beat)),
+      .s_lanes           (`TJW_FR_B_KEEP(final_beat)),
+      .s_kept            (rank_kept),
+      .s_section         (rank_section),
+      .s_plus            (rank_plus),
+      .s_image           (rank_image),
+      .s_no_dict         (rank_no_dict),
+      .s_end_here        (rank_end_here),
+      .s_end_before      (rank_end_before),
+      .s_end_count       (rank_end_count),
+      .s_end_flags       (rank_end_flags),
+      .s_end_duplicate   (final_end_duplicate),
+      .s_discarded       (rank_discarded),
+      .s_marks           (final_marks),
+      .s_expire_mark     (final_side[17]),
+      .s_expire_image    (final_side[16]),
+      .s_expire_duplicate(final_expire_duplicate),
+      .s_close_mark      (final_close_mark),
+      .s_close_flags     (final_close_flags),
+      .s_close_image     (final_state[2]),
+      .s_close_duplicate (final_close_duplicate),
+      .s_check_mark      (final_check_mark),
+      .s_reqnum          (final_side[15:0]),
+      .s_flow            (`TJW_FR_B_FLOW(final_beat)),
+      .s_first           (`TJW_FR_B_FIRST(final_beat)),
+      .s_last            (`TJW_FR_B_LAST(final_beat)),
+      .s_init            (`TJW_FR_B_INIT(final_beat)),
+      .s_close           (final_close),
+      .s_vhost           (`TJW_FR_B_VHOST(final_beat)),
+      .s_bound           (`TJW_FR_B_BOUND(final_beat)),
+      .m_valid           (pack_valid),
+      .m_ready           (pack_out_ready),
+      .m_data            (pack_data),
+      .m_keep            (pack_keep),
+      .m_section         (pack_section),
+      .m_plus            (pack_plus),
+      .m_image           (pack_image),
+      .m_no_dict         (pack_no_dict),
+      .m_mark_valid      (pack_mark_valid),
+      .m_mark            (pack_mark),
+      .m_flow            (pack_flow),
+      .m_first           (pack_first),
+      .m_last            (pack_last),
+      .m_init            (pack_init),
+      .m_close           (pack_close),
+      .m_vhost           (pack_vhost),
+      .m_bound           (pack_bound),
+      .discard_count     (ev_discard_bytes),
+      .slow              (pack_slow)
   );
 
   // Events
@@ -581,7 +625,9 @@ module tjw_framer #(
     pack_first,
     pack_last,
     pack_init,
-    pack_close
+    pack_close,
+    pack_vhost,
+    pack_bound
   };
   wire [OUT_W-1:0] m_beat;
 
@@ -603,8 +649,10 @@ module tjw_framer #(
 
   assign {m_byte_data, m_byte_keep, m_byte_section, m_byte_plus, m_byte_image, m_byte_no_dict,
           m_byte_mark_valid, m_byte_mark, m_byte_flow, m_byte_first, m_byte_last, m_byte_init,
-          m_byte_close} = m_beat;
+          m_byte_close, m_byte_vhost, m_byte_bound} = m_beat;
 
+  `undef TJW_FR_B_VHOST
+  `undef TJW_FR_B_BOUND
   `undef TJW_FR_B_DATA
   `undef TJW_FR_B_KEEP
   `undef TJW_FR_B_FLOW

@@ -20,6 +20,7 @@ module tjw_framer_ends #(
     input wire [ 31:0] question,
     input wire [ 31:0] x_line,
     input wire [ 31:0] type_line,
+    input wire [ 31:0] host_colon,
     input wire [ 31:0] size_bad,
     input wire [ 31:0] size_zero,
     input wire [ 31:0] size_beyond,
@@ -121,6 +122,18 @@ module tjw_framer_ends #(
     end
   endfunction
 
+  // A Host line of the request still open at the end of the beat
+  function [W-1:0] hosted;
+    input [W-1:0] record;
+    input is_host;
+    begin
+      hosted = record;
+      if (is_host && record[`TJW_FR_R_ENDS] == 6'd0) begin
+        hosted[`TJW_FR_R_HOST] = {|record[`TJW_FR_R_HOST], 1'b1};
+      end
+    end
+  endfunction
+
   reg [W-1:0] next[0:13];
   reg [W-1:0] here[0:13];
   reg [W-1:0] idle[0:32];
@@ -176,10 +189,12 @@ module tjw_framer_ends #(
         here[T_VERSION] = lf[rank] ? next[T_HEAD_BLANK] : next[T_VERSION];
         here[T_HEAD_BLANK] = lf[rank] ? ended(next[T_IDLE]) :
             cr[rank] ? next[T_HEAD_BLANK] : next[T_HEAD_TEXT];
-        here[T_HEAD_TEXT] = lf[rank] ? typed(x_line[rank] ? next[T_X_BLANK] : next[T_HEAD_BLANK],
-                                             type_line[rank]) : next[T_HEAD_TEXT];
+        here[T_HEAD_TEXT] = lf[rank] ?
+            typed(x_line[rank] ? next[T_X_BLANK] : next[T_HEAD_BLANK], type_line[rank]) :
+            hosted(next[T_HEAD_TEXT], host_colon[rank]);
         here[T_X_BLANK] = lf[rank] ? x_record : cr[rank] ? next[T_X_BLANK] : next[T_X_TEXT];
-        here[T_X_TEXT] = lf[rank] ? typed(next[T_X_BLANK], type_line[rank]) : next[T_X_TEXT];
+        here[T_X_TEXT] = lf[rank] ? typed(next[T_X_BLANK], type_line[rank]) :
+            hosted(next[T_X_TEXT], host_colon[rank]);
         here[T_TRAIL_BLANK] = lf[rank] ? ended(next[T_IDLE]) :
             cr[rank] ? next[T_TRAIL_BLANK] : next[T_TRAIL_TEXT];
         here[T_TRAIL_TEXT] = lf[rank] ? next[T_TRAIL_BLANK] : next[T_TRAIL_TEXT];

@@ -47,6 +47,7 @@ module tjw_framer_fold (
   wire [14:0] name_length;
   wire [17:0] name_encoding;
   wire [12:0] name_type;
+  wire [ 4:0] name_host;
   wire        all_cr;
   wire        any_cr;
   wire        lead_all;
@@ -87,7 +88,7 @@ module tjw_framer_fold (
   wire        only_cr = partial_in[`TJW_FR_P_ONLY_CR];
   wire        in_name = partial_in[`TJW_FR_P_IN_NAME];
   wire [ 4:0] name_index = partial_in[`TJW_FR_P_NAME_INDEX];
-  wire [ 2:0] name_hit = partial_in[`TJW_FR_P_NAME_HIT];
+  wire [ 3:0] name_hit = partial_in[`TJW_FR_P_NAME_HIT];
   wire [ 1:0] kind_in = partial_in[`TJW_FR_P_KIND];
   wire [ 1:0] number = partial_in[`TJW_FR_P_NUMBER];
   wire [39:0] value = partial_in[`TJW_FR_P_VALUE];
@@ -236,7 +237,7 @@ module tjw_framer_fold (
           fresh_ct_started, fresh_ct_done} = fresh_values;
 
   // Header line
-  reg [2:0] hit;
+  reg [3:0] hit;
   reg [5:0] index_sum;
   reg [4:0] index_out;
 
@@ -246,6 +247,7 @@ module tjw_framer_fold (
     hit[0] = name_hit[0] && !name_cr && (name_index <= 5'd14 ? name_length[name_index[3:0]] : name_empty);
     hit[1] = name_hit[1] && !name_cr && (name_index <= 5'd17 ? name_encoding[name_index] : name_empty);
     hit[2] = name_hit[2] && !name_cr && (name_index <= 5'd12 ? name_type[name_index[3:0]] : name_empty);
+    hit[3] = name_hit[3] && !name_cr && (name_index <= 5'd4 ? name_host[name_index[2:0]] : name_empty);
     index_sum = {1'b0, name_index} + name_count;
     index_out = index_sum > 6'd31 ? 5'd31 : index_sum[4:0];
     if (in_name) begin

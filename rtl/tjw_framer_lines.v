@@ -32,6 +32,10 @@ module tjw_framer_lines (
     output reg [ 5:0] x_value,
     output reg        x_encoding,
 
+    // Host lines that start after a line feed: their colon and value bytes
+    output reg [31:0] host_colon,
+    output reg [31:0] host_value,
+
     // Chunk-size lines ending at each line feed
     output reg [  31:0] size_bad,
     output reg [  31:0] size_zero,
@@ -41,6 +45,7 @@ module tjw_framer_lines (
   localparam [8*14-1:0] NAME_LENGTH = "content-length";
   localparam [8*17-1:0] NAME_ENCODING = "transfer-encoding";
   localparam [8*12-1:0] NAME_TYPE = "content-type";
+  localparam [8*4-1:0] NAME_HOST = "host";
 
   reg [7:0] lower[0:32];
   reg [31:0] valid, hex, nonzero, term;
@@ -137,6 +142,9 @@ module tjw_framer_lines (
   reg       same_encoding;
   reg       same_type;
   reg [1:0] kind_line;
+  reg       host_at       [0:32];
+  reg       host_after    [0:31];
+  reg [5:0] line_lf;
 
   always @* begin
     for (i = 0; i <= 32; i = i + 1) begin
@@ -156,11 +164,30 @@ module tjw_framer_lines (
       end
       kind_at[i] = same_length ? `TJW_FR_KIND_LENGTH : same_encoding ? `TJW_FR_KIND_ENCODING :
           same_type ? `TJW_FR_KIND_TYPE : `TJW_FR_KIND_NONE;
+      host_at[i] = i + 4 < count && bytes[8*((i+4)%32)+:8] == 8'h3a;
+      for (j = 0; j < 4; j = j + 1) begin
+        if (i + j > 31 || lower[(i+j)%33] != NAME_HOST[8*(3-j)+:8]) begin
+          host_at[i] = 1'b0;
+        end
+      end
     end
 
     // Lines that start after a line feed of this beat
     for (i = 0; i < 32; i = i + 1) begin
       kind_after[i] = kind_at[i+1];
+      host_after[i] = host_at[i+1];
+    end
+
+    // Host colons and the value bytes behind them, CR and LF excepted
+    host_colon = 32'd0;
+    host_value = 32'd0;
+    for (i = 0; i < 32; i = i + 1) begin
+      if (i >= 5) begin
+        host_colon[i] = lf[i-5] && host_at[i-4];
+      end
+      line_lf = prev_lf[i];
+      host_value[i] = valid[i] && !lf[i] && !cr[i] && prev_valid[i] && host_after[line_lf[4:0]] &&
+          i[5:0] > line_lf + 6'd5;
     end
     blank_line = 32'd0;
     type_line = 32'd0;

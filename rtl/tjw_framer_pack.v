@@ -27,13 +27,16 @@ module tjw_framer_pack #(
     input  wire [                   `TJW_BEAT_BYTES-1:0] s_end_before,
     input  wire [                   `TJW_BEAT_BYTES-1:0] s_end_count,
     input  wire [`TJW_BEAT_BYTES*`TJW_FRAMER_FLAG_W-1:0] s_end_flags,
+    input  wire [                   `TJW_BEAT_BYTES-1:0] s_end_duplicate,
     input  wire [                   `TJW_BEAT_BYTES-1:0] s_discarded,
     input  wire [                                   5:0] s_marks,
     input  wire                                          s_expire_mark,
     input  wire                                          s_expire_image,
+    input  wire                                          s_expire_duplicate,
     input  wire                                          s_close_mark,
     input  wire [                `TJW_FRAMER_FLAG_W-1:0] s_close_flags,
     input  wire                                          s_close_image,
+    input  wire                                          s_close_duplicate,
     input  wire                                          s_check_mark,
     input  wire [                                  15:0] s_reqnum,
     input  wire [                     FLOW_ID_WIDTH-1:0] s_flow,
@@ -41,6 +44,8 @@ module tjw_framer_pack #(
     input  wire                                          s_last,
     input  wire                                          s_init,
     input  wire                                          s_close,
+    input  wire [                      `TJW_VHOST_W-1:0] s_vhost,
+    input  wire                                          s_bound,
 
     // Byte beats, to the output buffer
     output wire                                  m_valid,
@@ -58,6 +63,8 @@ module tjw_framer_pack #(
     output wire                                  m_last,
     output wire                                  m_init,
     output wire                                  m_close,
+    output wire [              `TJW_VHOST_W-1:0] m_vhost,
+    output wire                                  m_bound,
 
     // Events
     output wire [`TJW_BYTE_COUNT_W-1:0] discard_count,
@@ -80,6 +87,11 @@ module tjw_framer_pack #(
   reg  [                   BYTES-1:0] end_before_reg;
   reg  [                   BYTES-1:0] end_count_reg;
   reg  [BYTES*`TJW_FRAMER_FLAG_W-1:0] end_flags_reg;
+  reg  [                   BYTES-1:0] end_duplicate_reg;
+  reg                                 expire_duplicate_reg;
+  reg                                 close_duplicate_reg;
+  reg  [            `TJW_VHOST_W-1:0] vhost_reg;
+  reg                                 bound_reg;
   reg                                 expire_mark_reg;
   reg                                 expire_image_reg;
   reg                                 close_mark_reg;
@@ -119,30 +131,35 @@ module tjw_framer_pack #(
 
   always @(posedge clk) begin
     if (s_valid && s_ready) begin
-      data_reg         <= s_data;
-      lanes_reg        <= s_lanes;
-      kept_reg         <= s_kept;
-      section_reg      <= s_section;
-      plus_reg         <= s_plus;
-      image_reg        <= s_image;
-      no_dict_reg      <= s_no_dict;
-      end_here_reg     <= s_end_here;
-      end_before_reg   <= s_end_before;
-      end_count_reg    <= s_end_count;
-      end_flags_reg    <= s_end_flags;
-      discarded_reg    <= s_discarded;
-      expire_mark_reg  <= s_expire_mark;
-      expire_image_reg <= s_expire_image;
-      close_mark_reg   <= s_close_mark;
-      close_flags_reg  <= s_close_flags;
-      close_image_reg  <= s_close_image;
-      check_mark_reg   <= s_check_mark;
-      reqnum_reg       <= s_reqnum;
-      flow_reg         <= s_flow;
-      first_reg        <= s_first;
-      last_reg         <= s_last;
-      init_reg         <= s_init;
-      close_reg        <= s_close;
+      data_reg             <= s_data;
+      lanes_reg            <= s_lanes;
+      kept_reg             <= s_kept;
+      section_reg          <= s_section;
+      plus_reg             <= s_plus;
+      image_reg            <= s_image;
+      no_dict_reg          <= s_no_dict;
+      end_here_reg         <= s_end_here;
+      end_before_reg       <= s_end_before;
+      end_count_reg        <= s_end_count;
+      end_flags_reg        <= s_end_flags;
+      end_duplicate_reg    <= s_end_duplicate;
+      expire_duplicate_reg <= s_expire_duplicate;
+      close_duplicate_reg  <= s_close_duplicate;
+      vhost_reg            <= s_vhost;
+      bound_reg            <= s_bound;
+      discarded_reg        <= s_discarded;
+      expire_mark_reg      <= s_expire_mark;
+      expire_image_reg     <= s_expire_image;
+      close_mark_reg       <= s_close_mark;
+      close_flags_reg      <= s_close_flags;
+      close_image_reg      <= s_close_image;
+      check_mark_reg       <= s_check_mark;
+      reqnum_reg           <= s_reqnum;
+      flow_reg             <= s_flow;
+      first_reg            <= s_first;
+      last_reg             <= s_last;
+      init_reg             <= s_init;
+      close_reg            <= s_close;
     end
   end
 
@@ -180,12 +197,13 @@ module tjw_framer_pack #(
   // word holds the image and the framer's flags, which sit next to each
   // other in a marker. A check behind the ends needs no slot of its own,
   // because a beat with a close never has one.
-  reg [            WORD_W-1:0] slot_word    [0:SLOTS-1];
+  reg [            WORD_W-1:0] slot_word      [0:SLOTS-1];
   reg [`TJW_FRAMER_FLAG_W-1:0] expire_flags;
   reg [`TJW_FRAMER_FLAG_W-1:0] check_flags;
-  reg [                   5:0] slot_ends    [0:SLOTS-1];
-  reg [        `TJW_POS_W-1:0] slot_position[0:SLOTS-1];
-  reg [                   5:0] slot_rank    [0:SLOTS-1];
+  reg [                   5:0] slot_ends      [0:SLOTS-1];
+  reg [        `TJW_POS_W-1:0] slot_position  [0:SLOTS-1];
+  reg [                   5:0] slot_rank      [0:SLOTS-1];
+  reg [             SLOTS-1:0] slot_duplicate;
 
   always @* begin
     expire_flags = {`TJW_FRAMER_FLAG_W{1'b0}};
@@ -197,16 +215,19 @@ module tjw_framer_pack #(
     slot_ends[0] = 6'd0;
     slot_position[0] = 6'd0;
     slot_rank[0] = 6'd0;
+    slot_duplicate[0] = expire_duplicate_reg;
     for (k = 0; k < BYTES; k = k + 1) begin
       slot_word[k+1] = {end_flags_reg[`TJW_FRAMER_FLAG_W*k+:`TJW_FRAMER_FLAG_W], image_reg[k]};
       slot_ends[k+1] = ends_below[6*k+:6];
       slot_position[k+1] = end_before_reg[k] ? lane_of[k] : lane_of[k] + 6'd1;
       slot_rank[k+1] = k[5:0];
+      slot_duplicate[k+1] = end_duplicate_reg[k];
     end
     slot_word[SLOTS-1] = {check_mark_reg ? check_flags : close_flags_reg, close_image_reg};
     slot_ends[SLOTS-1] = ends_below[6*BYTES+:6];
     slot_position[SLOTS-1] = 6'd32;
     slot_rank[SLOTS-1] = 6'd32;
+    slot_duplicate[SLOTS-1] = close_duplicate_reg;
   end
 
   // First five markers from the current slot on, found by counting the open
@@ -255,6 +276,8 @@ module tjw_framer_pack #(
           m_mark[`TJW_MK_W*lane+:`TJW_POS_W] = m_mark[`TJW_MK_W*lane+:`TJW_POS_W] |
               slot_position[k];
           mark_ends = mark_ends | slot_ends[k];
+          m_mark[`TJW_MK_W*lane+`TJW_MK_HOST_DUPLICATE] =
+              m_mark[`TJW_MK_W*lane+`TJW_MK_HOST_DUPLICATE] | slot_duplicate[k];
         end
       end
       m_mark[`TJW_MK_W*lane+`TJW_POS_W+:`TJW_REQNUM_W] = reqnum_reg + {10'd0, mark_ends};
@@ -307,6 +330,8 @@ module tjw_framer_pack #(
   assign m_last  = last_reg && !more;
   assign m_init  = init_reg && piece_first_reg;
   assign m_close = close_reg && !more;
+  assign m_vhost = init_reg && piece_first_reg ? vhost_reg : {`TJW_VHOST_W{1'b0}};
+  assign m_bound = init_reg && piece_first_reg && bound_reg;
 
   // Events: bytes discarded in the beat
   // Only the total of the discard counts is read

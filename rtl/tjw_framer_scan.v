@@ -23,6 +23,7 @@ module tjw_framer_scan #(
   reg [14:0] name_length;
   reg [17:0] name_encoding;
   reg [12:0] name_type;
+  reg [ 4:0] name_host;
   reg        all_cr;
   reg        any_cr;
 
@@ -71,6 +72,7 @@ module tjw_framer_scan #(
   localparam [8*14-1:0] NAME_LENGTH = "content-length";
   localparam [8*17-1:0] NAME_ENCODING = "transfer-encoding";
   localparam [8*12-1:0] NAME_TYPE = "content-type";
+  localparam [8*4-1:0] NAME_HOST = "host";
   localparam [8*7-1:0] VALUE_CHUNKED = "chunked";
   localparam [8*8-1:0] CHUNKED_PADDED = {VALUE_CHUNKED, 8'h00};
   localparam [8*33-1:0] VALUE_FORM = "application/x-www-form-urlencoded";
@@ -171,6 +173,7 @@ module tjw_framer_scan #(
     name_length = 15'd0;
     name_encoding = 18'd0;
     name_type = 13'd0;
+    name_host = 5'd0;
     for (m = 0; m <= 17; m = m + 1) begin
       if (OFFSETS != 0 || m == 0) begin
         if (m <= 14) begin
@@ -197,6 +200,15 @@ module tjw_framer_scan #(
             end
           end
           name_type[m] = same_name || name_end == 6'd0;
+        end
+        if (m <= 4) begin
+          same_name = m + {26'd0, name_end} <= 4;
+          for (i = 0; i < 4; i = i + 1) begin
+            if (i < name_end && i + m < 4 && lower[i] != NAME_HOST[8*(3-i-m)+:8]) begin
+              same_name = 1'b0;
+            end
+          end
+          name_host[m] = same_name || name_end == 6'd0;
         end
       end
     end

@@ -50,6 +50,7 @@ module tjw_framer_step (
   wire [                 5:0] blank2;
   wire                        x_in_block;
   wire                        type_in_block;
+  wire [  `TJW_FR_HOST_W-1:0] host_block;
   wire [                31:0] x_rem;
   wire [              1023:0] size_rem;
   wire [            33*W-1:0] idle;
@@ -65,6 +66,7 @@ module tjw_framer_step (
   wire          image = state_in[`TJW_FR_S_IMAGE];
   wire          no_dict = state_in[`TJW_FR_S_NO_DICT];
   wire [  15:0] reqnum = state_in[`TJW_FR_S_REQNUM];
+  wire [   1:0] host_in = state_in[`TJW_FR_S_HOST];
   wire [  13:0] line = state_in[`TJW_FR_S_LINE];
   wire          length_seen = state_in[`TJW_FR_S_LEN_SEEN];
   wire          length_bad = state_in[`TJW_FR_S_LEN_BAD];
@@ -346,11 +348,43 @@ module tjw_framer_step (
     endcase
   end
 
+  // Host lines. The line carried in is a Host line in its value, or its
+  // name becomes Host at a colon in this beat; the lines after the first line
+  // feed come from the tables and the end record.
+  function [`TJW_FR_HOST_W-1:0] host_sum;
+    input [`TJW_FR_HOST_W-1:0] left;
+    input [`TJW_FR_HOST_W-1:0] right;
+    begin
+      host_sum = {left[1] || right[1] || (left[0] && right[0]), left[0] || right[0]};
+    end
+  endfunction
+
+  wire in_header = phase == `TJW_FR_HEADER;
+  wire host_value_in = !partial[`TJW_FR_P_IN_NAME] && partial[`TJW_FR_P_HOST_HIT] &&
+      partial[`TJW_FR_P_NAME_INDEX] == 5'd4;
+  wire host_named = partial[`TJW_FR_P_IN_NAME] && !header_fold[`TJW_FR_P_IN_NAME] &&
+      header_fold[`TJW_FR_P_HOST_HIT] && header_fold[`TJW_FR_P_NAME_INDEX] == 5'd4;
+  wire first_line_blank = has_first && partial[`TJW_FR_P_ONLY_CR] && first_blank;
+  wire [5:0] first_colon = first_tables[`TJW_FR_SCAN_W-2-:6];
+  wire [`TJW_FR_HOST_W-1:0] host_head = in_header && !first_line_blank ? host_sum(
+      {1'b0, host_named}, host_block
+  ) : 2'd0;
+
   // Walk start
   wire [5:0] cut_left = MAX_LINE[5:0] - line[5:0];
 
   assign walk_head = {
-    a_decision, a_beyond, a_target, c_decision, c_beyond, c_target, cut, cut_left
+    a_decision,
+    a_beyond,
+    a_target,
+    c_decision,
+    c_beyond,
+    c_target,
+    cut,
+    cut_left,
+    in_header && host_value_in,
+    in_header && host_named,
+    first_colon
   };
   assign expire_mark = expire_cut;
 
@@ -370,12 +404,13 @@ module tjw_framer_step (
       `TJW_FR_DISCARD: walk_start[15:11] = 5'd19;
       default: walk_start[15:11] = 5'd0;
     endcase
-    walk_start[10]  = muted || expire_cut;
+    walk_start[17:16] = host_in;
+    walk_start[10] = muted || expire_cut;
     walk_start[9:4] = !lazy && remaining <= {26'd0, count} ? remaining[5:0] - 6'd1 : 6'd63;
-    walk_start[3]   = phase == `TJW_FR_HEADER ? carried_form : form;
-    walk_start[2]   = image;
-    walk_start[1]   = no_dict;
-    walk_start[0]   = 1'b1;
+    walk_start[3] = phase == `TJW_FR_HEADER ? carried_form : form;
+    walk_start[2] = image;
+    walk_start[1] = no_dict;
+    walk_start[0] = 1'b1;
   end
 
   // Rest of the beat from the end record
@@ -410,6 +445,8 @@ module tjw_framer_step (
     state_out[`TJW_FR_S_REMAINING] = end_remaining;
     state_out[`TJW_FR_S_LAZY] = end_lazy;
     state_out[`TJW_FR_S_LAZY_SUB] = end_sub;
+    state_out[`TJW_FR_S_HOST] = fresh ? record[`TJW_FR_R_HOST] :
+        host_sum(host_sum(host_in, host_head), sync ? record[`TJW_FR_R_HOST] : 2'd0);
     state_out[`TJW_FR_S_LINE] = end_line;
     state_out[`TJW_FR_S_PARTIAL] = end_partial;
     if (sync) begin
@@ -458,7 +495,7 @@ module tjw_framer_step (
 
     // Trailer lines interpret no names
     if (next_phase == `TJW_FR_TRAILER && (sync ? has_last : 1'b0)) begin
-      state_out[`TJW_FR_P_NAME_HIT] = 3'b000;
+      state_out[`TJW_FR_P_NAME_HIT] = 4'b0000;
       state_out[`TJW_FR_P_KIND] = `TJW_FR_KIND_NONE;
       if (!state_out[`TJW_FR_P_IN_NAME]) begin
         state_out[`TJW_FR_P_NUMBER] = `TJW_FR_NUM_EMPTY;

@@ -75,6 +75,8 @@ module tjw_framer_tables (
   wire [5:0] x_end;
   wire [5:0] x_value_at;
   wire x_encoding;
+  wire [31:0] host_colon;
+  wire [31:0] host_value;
   wire [31:0] size_bad;
   wire [31:0] size_zero;
   wire [1023:0] size_value;
@@ -116,6 +118,8 @@ module tjw_framer_tables (
       .x_end      (x_end),
       .x_value    (x_value_at),
       .x_encoding (x_encoding),
+      .host_colon (host_colon),
+      .host_value (host_value),
       .size_bad   (size_bad),
       .size_zero  (size_zero),
       .size_value (size_value)
@@ -151,6 +155,7 @@ module tjw_framer_tables (
   reg has_first2_reg, first_blank2_reg, has_last2_reg, has_x2_reg, x_encoding2_reg;
   reg [5:0] first2_reg, last2_reg, x_end2_reg, x_value2_reg;
   reg [31:0] blank2_reg, type2_reg, x_line2_reg, size_bad2_reg, size_zero2_reg;
+  reg [31:0] host_colon2_reg, host_value2_reg;
   reg [1023:0] size_value2_reg;
   reg [SW-1:0] first_tables2_reg, last_tables2_reg;
   reg [`TJW_DATA_W-1:0] first_value2_reg;
@@ -174,6 +179,8 @@ module tjw_framer_tables (
       blank2_reg <= blank_line;
       type2_reg <= type_line;
       x_line2_reg <= x_line;
+      host_colon2_reg <= host_colon;
+      host_value2_reg <= host_value;
       has_x2_reg <= has_x;
       x_end2_reg <= x_end;
       x_value2_reg <= x_value_at;
@@ -271,6 +278,28 @@ module tjw_framer_tables (
   reg [1023:0] size_rem;
   reg [5:0] after;
   reg [31:0] size_v;
+  reg [`TJW_FR_HOST_W-1:0] host_block;
+
+  // Host lines counted to two, pairwise
+  function [`TJW_FR_HOST_W-1:0] host_count;
+    input [31:0] lines;
+    reg [63:0] level;
+    integer step, pair;
+    begin
+      for (pair = 0; pair < 32; pair = pair + 1) begin
+        level[2*pair+:2] = {1'b0, lines[pair]};
+      end
+      for (step = 16; step >= 1; step = step / 2) begin
+        for (pair = 0; pair < step; pair = pair + 1) begin
+          level[2*pair+:2] = {
+            level[4*pair+1] || level[4*pair+3] || (level[4*pair] && level[4*pair+2]),
+            level[4*pair] || level[4*pair+2]
+          };
+        end
+      end
+      host_count = level[1:0];
+    end
+  endfunction
 
   always @* begin
     has_blank2 = 1'b0;
@@ -293,6 +322,10 @@ module tjw_framer_tables (
         type_in_block = 1'b1;
       end
     end
+
+    // Host lines of the header block after the first line feed
+    host_block =
+        host_count(host_colon2_reg & (has_blank2 ? (32'd1 << blank2[4:0]) - 32'd1 : 32'hffffffff));
 
     // Decision at the blank line after the interpreted line, fresh header block
     if (x_encoding2_reg) begin
@@ -322,6 +355,8 @@ module tjw_framer_tables (
 
   reg [5:0] count3_reg;
   reg [31:0] lf3_reg, cr3_reg, space3_reg, question3_reg, x_line3_reg, type3_reg;
+  reg [31:0] host_colon3_reg, host_value3_reg;
+  reg [`TJW_FR_HOST_W-1:0] host_block3_reg;
   reg [31:0] size_bad3_reg, size_zero3_reg, size_beyond3_reg;
   reg [ 191:0] size_target3_reg;
   reg [1023:0] size_rem3_reg;
@@ -346,6 +381,9 @@ module tjw_framer_tables (
       space3_reg <= space2_reg;
       question3_reg <= question2_reg;
       x_line3_reg <= x_line2_reg;
+      host_colon3_reg <= host_colon2_reg;
+      host_value3_reg <= host_value2_reg;
+      host_block3_reg <= host_block;
       type3_reg <= type2_reg;
       size_bad3_reg <= size_bad2_reg;
       size_zero3_reg <= size_zero2_reg;
@@ -392,8 +430,8 @@ module tjw_framer_tables (
     terminal(`TJW_FR_SIZE),
     terminal(`TJW_FR_TRAILER),
     terminal(`TJW_FR_TRAILER),
-    terminal(`TJW_FR_HEADER) | 24'd64,
-    terminal(`TJW_FR_HEADER) | 24'd64,
+    terminal(`TJW_FR_HEADER) | 26'd64,
+    terminal(`TJW_FR_HEADER) | 26'd64,
     terminal(`TJW_FR_HEADER),
     terminal(`TJW_FR_HEADER),
     terminal(`TJW_FR_VERSION),
@@ -423,6 +461,7 @@ module tjw_framer_tables (
       .space        (space3_reg),
       .question     (question3_reg),
       .x_line       (x_line3_reg),
+      .host_colon   (host_colon3_reg),
       .type_line    (type3_reg),
       .size_bad     (size_bad3_reg),
       .size_zero    (size_zero3_reg),
@@ -445,6 +484,8 @@ module tjw_framer_tables (
 
   reg [5:0] count4_reg;
   reg [31:0] lf4_reg, cr4_reg, space4_reg, question4_reg, x_line4_reg, type4_reg;
+  reg [31:0] host_colon4_reg, host_value4_reg;
+  reg [`TJW_FR_HOST_W-1:0] host_block4_reg;
   reg [31:0] size_bad4_reg, size_zero4_reg, size_beyond4_reg;
   reg [ 191:0] size_target4_reg;
   reg [1023:0] size_rem4_reg;
@@ -495,8 +536,8 @@ module tjw_framer_tables (
       .size_value  ()
   );
 
-  // A line starts blank, in its name, with all three names still possible
-  wire [PW-1:0] line_start = {1'b1, 1'b1, 5'd0, 3'b111, {PW - 10{1'b0}}};
+  // A line starts blank, in its name, with all four names still possible
+  wire [PW-1:0] line_start = {1'b1, 1'b1, 5'd0, 4'b1111, {PW - 11{1'b0}}};
 
   tjw_framer_fold u_last (
       .tables      (last_tables3_reg),
@@ -541,6 +582,9 @@ module tjw_framer_tables (
       space4_reg <= space3_reg;
       question4_reg <= question3_reg;
       x_line4_reg <= x_line3_reg;
+      host_colon4_reg <= host_colon3_reg;
+      host_value4_reg <= host_value3_reg;
+      host_block4_reg <= host_block3_reg;
       type4_reg <= type3_reg;
       size_bad4_reg <= size_bad3_reg;
       size_zero4_reg <= size_zero3_reg;
@@ -595,6 +639,7 @@ module tjw_framer_tables (
       .space        (space4_reg),
       .question     (question4_reg),
       .x_line       (x_line4_reg),
+      .host_colon   (host_colon4_reg),
       .type_line    (type4_reg),
       .size_bad     (size_bad4_reg),
       .size_zero    (size_zero4_reg),
@@ -634,6 +679,8 @@ module tjw_framer_tables (
         space4_reg,
         question4_reg,
         x_line4_reg,
+        host_value4_reg,
+        host_colon4_reg,
         size_bad4_reg,
         size_zero4_reg,
         size_beyond4_reg,
@@ -662,6 +709,7 @@ module tjw_framer_tables (
         blank24_reg,
         x_in_block4_reg,
         type_in_block4_reg,
+        host_block4_reg,
         x_rem4_reg,
         size_rem4_reg,
         lower_idle,

@@ -17,6 +17,7 @@ module tjw_framer_walk #(
     input  wire [ `TJW_FR_HEAD_W-1:0] head,
     input  wire                       active_valid,
     input  wire                       active_image,
+    input  wire                       vhost_enable,
 
     // By rank
     output reg [                     31:0] kept,
@@ -28,6 +29,7 @@ module tjw_framer_walk #(
     output reg [                     31:0] end_before,
     output reg [                     31:0] end_count,
     output reg [32*`TJW_FRAMER_FLAG_W-1:0] end_flags,
+    output reg [                     31:0] end_duplicate,
     output reg [                     31:0] start,
     output reg [                     31:0] discarded
 );
@@ -39,6 +41,8 @@ module tjw_framer_walk #(
   wire [ 31:0] space;
   wire [ 31:0] question;
   wire [ 31:0] x_line;
+  wire [ 31:0] host_value;
+  wire [ 31:0] host_colon;
   wire [ 31:0] size_bad;
   wire [ 31:0] size_zero;
   wire [ 31:0] size_beyond;
@@ -58,6 +62,9 @@ module tjw_framer_walk #(
   wire [5:0] c_target;
   wire       cut_valid;
   wire [5:0] cut_rank;
+  wire       host_all;
+  wire       host_colon_valid;
+  wire [5:0] host_colon_at;
 
   assign {`TJW_FR_HEAD_FIELDS} = head;
 
@@ -209,6 +216,10 @@ module tjw_framer_walk #(
 
   // Outputs by rank, from the kind in front of it
   reg [                   4:0] kind_now;
+  reg [                   1:0] out_host;
+  reg                          header_kind;
+  reg                          host_byte;
+  reg                          host_tick;
   reg                          out_muted;
   reg                          out_form;
   reg                          out_image;
@@ -227,6 +238,10 @@ module tjw_framer_walk #(
     out_image = state_in[2];
     out_no_dict = state_in[1];
     out_first_line = state_in[0];
+    out_host = state_in[17:16];
+    header_kind = 1'b0;
+    host_byte = 1'b0;
+    host_tick = 1'b0;
     kind_now = state_in[15:11];
     line_kind = 1'b0;
     rank_section = `TJW_SEC_SEP;
@@ -243,6 +258,7 @@ module tjw_framer_walk #(
     end_before = 32'd0;
     end_count = 32'd0;
     end_flags = {32 * `TJW_FRAMER_FLAG_W{1'b0}};
+    end_duplicate = 32'd0;
     start = 32'd0;
     discarded = 32'd0;
 
@@ -261,8 +277,18 @@ module tjw_framer_walk #(
           out_form = 1'b0;
           out_image = active_valid && active_image;
           out_no_dict = !active_valid;
+          out_host = 2'd0;
           start[r] = active_valid;
         end
+
+        // Host lines: the first line from the step, the others from the tables
+        header_kind = kind_now == T_HEAD_BLANK || kind_now == T_HEAD_TEXT ||
+            kind_now == T_X_BLANK || kind_now == T_X_TEXT || kind_now == T_OLD_BLANK ||
+            kind_now == T_OLD_TEXT;
+        host_byte = out_first_line ? host_all || (host_colon_valid && r > {26'd0, host_colon_at}) :
+            host_value[r];
+        host_tick = header_kind &&
+            (out_first_line ? host_colon_valid && r == {26'd0, host_colon_at} : host_colon[r]);
 
         // Long line cut, only in the line the beat started in
         line_kind = kind_now != T_IDLE && kind_now != T_BODY && kind_now != T_DATA &&
@@ -271,6 +297,7 @@ module tjw_framer_walk #(
           if (!out_muted) begin
             end_here[r] = 1'b1;
             end_before[r] = 1'b1;
+            end_duplicate[r] = out_host[1];
             end_flags[`TJW_FRAMER_FLAG_W*r+`TJW_FLAG_MALFORMED_LINE] = 1'b1;
             end_flags[`TJW_FRAMER_FLAG_W*r+`TJW_FLAG_NO_DICT] = out_no_dict;
           end
@@ -300,7 +327,8 @@ module tjw_framer_walk #(
           T_HEAD_BLANK, T_HEAD_TEXT, T_X_BLANK, T_X_TEXT, T_OLD_BLANK, T_OLD_TEXT,
           T_TRAIL_BLANK, T_TRAIL_TEXT: begin
             if (!lf[r] && !cr[r]) begin
-              rank_section = `TJW_SEC_HDR;
+              rank_section = kind_now != T_TRAIL_BLANK && kind_now != T_TRAIL_TEXT &&
+                  vhost_enable && !out_muted && host_byte ? `TJW_SEC_HOST : `TJW_SEC_HDR;
             end
             if (lf[r]) begin
               decision = kind_now == T_X_BLANK ? x_decision : a_decision;
@@ -346,8 +374,12 @@ module tjw_framer_walk #(
             end_before[r] = ends_before;
             end_flags[`TJW_FRAMER_FLAG_W*r+:`TJW_FRAMER_FLAG_W] = flags |
                 ({{`TJW_FRAMER_FLAG_W - 1{1'b0}}, out_no_dict} << `TJW_FLAG_NO_DICT);
+            end_duplicate[r] = out_host[1];
           end
           out_muted = 1'b0;
+        end
+        if (host_tick) begin
+          out_host = {out_host[1] || out_host[0], 1'b1};
         end
 
         if (lf[r]) begin
@@ -358,7 +390,9 @@ module tjw_framer_walk #(
         no_dict[r] = out_no_dict;
       end
     end
-    state_out = {kind, out_muted, last_rank, out_form, out_image, out_no_dict, out_first_line};
+    state_out = {
+      out_host, kind, out_muted, last_rank, out_form, out_image, out_no_dict, out_first_line
+    };
   end
 
 endmodule
