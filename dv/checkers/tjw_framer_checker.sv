@@ -8,7 +8,9 @@ module tjw_framer_checker #(
 ) (
     input wire                                  clk,
     input wire                                  rst_n,
+    input wire                                  s_seg_valid,
     input wire                                  s_seg_ready,
+    input wire                                  cfg_vhost_enable,
     input wire                                  m_byte_valid,
     input wire                                  m_byte_ready,
     input wire [               `TJW_DATA_W-1:0] m_byte_data,
@@ -24,6 +26,8 @@ module tjw_framer_checker #(
     input wire                                  m_byte_last,
     input wire                                  m_byte_init,
     input wire                                  m_byte_close,
+    input wire [              `TJW_VHOST_W-1:0] m_byte_vhost,
+    input wire                                  m_byte_bound,
 
     // State step against the byte walk
     input wire                       step_done,
@@ -35,7 +39,11 @@ module tjw_framer_checker #(
     input wire [`TJW_BEAT_BYTES-1:0] walk_ends,
     input wire [               15:0] walk_reqnum,
     input wire                       walk_close,
-    input wire [`TJW_BEAT_BYTES-1:0] walk_starts
+    input wire [`TJW_BEAT_BYTES-1:0] walk_starts,
+
+    // Host sections and HOST_DUPLICATE of the walked beat
+    input wire [`TJW_BEAT_BYTES*`TJW_SEC_W-1:0] walk_section,
+    input wire [            `TJW_BEAT_BYTES+1:0] walk_duplicate
 );
 
   wire out_fire = m_byte_valid && m_byte_ready;
@@ -79,7 +87,9 @@ module tjw_framer_checker #(
           m_byte_first,
           m_byte_last,
           m_byte_init,
-          m_byte_close
+          m_byte_close,
+          m_byte_vhost,
+          m_byte_bound
         }
     );
   endproperty
@@ -212,19 +222,170 @@ module tjw_framer_checker #(
     end
   endgenerate
 
-  // Kept bytes carry a byte section
-  genvar lane;
+  // A binding leaves only with init, and the vhost fields of a marker are
+  // left to the hash engine
+  a_binding_on_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_byte_valid && !m_byte_init |-> m_byte_vhost == '0 && !m_byte_bound)
+  else $error("framer vhost %0d bound %0d on a beat without init, flow %0h", m_byte_vhost,
+              m_byte_bound, m_byte_flow);
+
+  genvar vh_slot;
   generate
-    for (lane = 0; lane < `TJW_BEAT_BYTES; lane = lane + 1) begin : g_lane
-      property p_section_valid;
-        @(posedge clk) disable iff (!rst_n)
-        m_byte_valid && m_byte_keep[lane] |->
-            m_byte_section[lane*`TJW_SEC_W+:`TJW_SEC_W] <= `TJW_SEC_BODY;
-      endproperty
-      a_section_valid :
-      assert property (p_section_valid);
+    for (vh_slot = 0; vh_slot < `TJW_MARKERS; vh_slot = vh_slot + 1) begin : g_vh
+      wire [`TJW_MK_W-1:0] mark = m_byte_mark[vh_slot*`TJW_MK_W+:`TJW_MK_W];
+
+      a_vh_clear :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_byte_valid && m_byte_mark_valid[vh_slot] |->
+          mark[`TJW_MK_W-1:`TJW_MK_HOST_DUPLICATE+1] == '0)
+      else $error("framer marker %0d sets vhost fields %0h, flow %0h", vh_slot,
+                  mark[`TJW_MK_W-1:`TJW_MK_HOST_DUPLICATE+1], m_byte_flow);
     end
   endgenerate
+
+  // No HOST byte and no HOST_DUPLICATE from a beat that saw ENABLE clear in
+  // every cycle from its acceptance to the end of its walk
+  wire in_fire = s_seg_valid && s_seg_ready;
+  longint unsigned cycle_reg;
+  longint unsigned enable_cycle_reg;
+  longint unsigned accept_queue[$];
+  longint unsigned accepted;
+  reg walk_host;
+
+  always @* begin
+    walk_host = 1'b0;
+    for (int rank = 0; rank < `TJW_BEAT_BYTES; rank++) begin
+      walk_host = walk_host || walk_section[rank*`TJW_SEC_W+:`TJW_SEC_W] == `TJW_SEC_HOST;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      accept_queue.delete();
+      cycle_reg <= 1;
+      enable_cycle_reg <= 0;
+    end else begin
+      cycle_reg <= cycle_reg + 1;
+      if (cfg_vhost_enable) begin
+        enable_cycle_reg <= cycle_reg;
+      end
+      if (walk_done && accept_queue.size() > 0) begin
+        accepted = accept_queue.pop_front();
+        if (!cfg_vhost_enable && enable_cycle_reg < accepted && (walk_host || |walk_duplicate)) begin
+          $error("framer beat accepted at cycle %0d gives HOST bytes %0d or HOST_DUPLICATE %0h with ENABLE clear since",
+                 accepted, walk_host, walk_duplicate);
+        end
+      end
+      if (in_fire) begin
+        accept_queue.push_back(cycle_reg);
+      end
+    end
+  end
+
+  // HOST bytes only after the colon of a Host line in a request's header
+  // block, and HOST_DUPLICATE only after two such colons. The output bytes of
+  // each flow are parsed again: muted and discarded bytes are not kept, and a
+  // request-end marker leaves the next kept byte to start a request.
+  localparam [1:0] PARSE_IDLE = 2'd0;
+  localparam [1:0] PARSE_LINE = 2'd1;
+  localparam [1:0] PARSE_HEADER = 2'd2;
+  localparam [1:0] PARSE_AFTER = 2'd3;
+  localparam [31:0] HOST_NAME = "host";
+
+  reg [1:0] parse_where_reg[FLOWS];
+  reg [2:0] parse_name_reg[FLOWS];
+  reg parse_colon_reg[FLOWS];
+  reg parse_blank_reg[FLOWS];
+  reg parse_host_reg[FLOWS];
+  reg [1:0] parse_hosts_reg[FLOWS];
+
+  reg [1:0] where;
+  reg [2:0] name;
+  reg colon;
+  reg blank;
+  reg host_line;
+  reg [1:0] hosts;
+  reg [7:0] value;
+  reg [7:0] lower;
+  reg [`TJW_SEC_W-1:0] section;
+  reg [`TJW_MK_W-1:0] parse_mark;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (flow_index = 0; flow_index < FLOWS; flow_index = flow_index + 1) begin
+        parse_where_reg[flow_index] <= PARSE_IDLE;
+      end
+    end else if (out_fire) begin
+      where = parse_where_reg[m_byte_flow];
+      name = parse_name_reg[m_byte_flow];
+      colon = parse_colon_reg[m_byte_flow];
+      blank = parse_blank_reg[m_byte_flow];
+      host_line = parse_host_reg[m_byte_flow];
+      hosts = parse_hosts_reg[m_byte_flow];
+      if (m_byte_first && m_byte_init) begin
+        where = PARSE_IDLE;
+      end
+      for (int position = 0; position <= `TJW_BEAT_BYTES; position++) begin
+        for (int slot = 0; slot < `TJW_MARKERS; slot++) begin
+          parse_mark = m_byte_mark[slot*`TJW_MK_W+:`TJW_MK_W];
+          if (m_byte_mark_valid[slot] && parse_mark[`TJW_MK_POS] == position) begin
+            if (parse_mark[`TJW_MK_HOST_DUPLICATE] && (where == PARSE_IDLE || hosts < 2)) begin
+              $error("framer HOST_DUPLICATE on request %0d of flow %0h after %0d Host lines",
+                     parse_mark[`TJW_MK_REQNUM], m_byte_flow, where == PARSE_IDLE ? 0 : hosts);
+            end
+            if (!parse_mark[`TJW_MK_CHECK]) begin
+              where = PARSE_IDLE;
+            end
+          end
+        end
+        if (position < `TJW_BEAT_BYTES && m_byte_keep[position]) begin
+          value = m_byte_data[8*position+:8];
+          lower = value >= "A" && value <= "Z" ? value | 8'h20 : value;
+          section = m_byte_section[position*`TJW_SEC_W+:`TJW_SEC_W];
+          if (section == `TJW_SEC_HOST &&
+              !(where == PARSE_HEADER && colon && host_line && value != 8'h0d && value != 8'h0a)) begin
+            $error("framer HOST byte %0h outside a Host value, flow %0h lane %0d", value, m_byte_flow,
+                   position);
+          end
+          if (where == PARSE_IDLE) begin
+            where = PARSE_LINE;
+            hosts = 2'd0;
+          end
+          if (value == 8'h0a) begin
+            if (where == PARSE_LINE || where == PARSE_HEADER && !blank) begin
+              where = PARSE_HEADER;
+            end else if (where == PARSE_HEADER) begin
+              where = PARSE_AFTER;
+            end
+            name = 3'd0;
+            colon = 1'b0;
+            blank = 1'b1;
+            host_line = 1'b0;
+          end else if (where == PARSE_HEADER) begin
+            if (value != 8'h0d) begin
+              blank = 1'b0;
+            end
+            if (!colon && value == ":") begin
+              colon = 1'b1;
+              host_line = name == 3'd4;
+              if (host_line && hosts < 2) begin
+                hosts = hosts + 2'd1;
+              end
+            end else if (!colon) begin
+              name = name < 3'd4 && lower == HOST_NAME[8*(3-name)+:8] ? name + 3'd1 : 3'd5;
+            end
+          end
+        end
+      end
+      parse_where_reg[m_byte_flow] <= where;
+      parse_name_reg[m_byte_flow] <= name;
+      parse_colon_reg[m_byte_flow] <= colon;
+      parse_blank_reg[m_byte_flow] <= blank;
+      parse_host_reg[m_byte_flow] <= host_line;
+      parse_hosts_reg[m_byte_flow] <= hosts;
+    end
+  end
 
   // The state step and the byte walk must leave each beat in the same phase,
   // with the same request number, muting and image.
@@ -262,6 +423,7 @@ module tjw_framer_checker #(
         if (step_next[`TJW_FR_S_PHASE] != phase_seen ||
             step_next[`TJW_FR_S_REQNUM] != reqnum_seen ||
             open_seen && (step_next[`TJW_FR_S_MUTED] != walk_state[10] ||
+                          step_next[`TJW_FR_S_HOST] != walk_state[17:16] ||
                           step_next[`TJW_FR_S_IMAGE] != walk_state[2] ||
                           step_next[`TJW_FR_S_NO_DICT] != walk_state[1])) begin
           $error(
@@ -321,7 +483,9 @@ bind tjw_framer tjw_framer_checker #(
 ) u_framer_checker (
     .clk              (clk),
     .rst_n            (rst_n),
+    .s_seg_valid      (s_seg_valid),
     .s_seg_ready      (s_seg_ready),
+    .cfg_vhost_enable (cfg_vhost_enable),
     .m_byte_valid     (m_byte_valid),
     .m_byte_ready     (m_byte_ready),
     .m_byte_data      (m_byte_data),
@@ -337,6 +501,8 @@ bind tjw_framer tjw_framer_checker #(
     .m_byte_last      (m_byte_last),
     .m_byte_init      (m_byte_init),
     .m_byte_close     (m_byte_close),
+    .m_byte_vhost     (m_byte_vhost),
+    .m_byte_bound     (m_byte_bound),
     .step_done        (work_done),
     .step_state       (state_next),
     .step_starts      (request_starts),
@@ -346,5 +512,7 @@ bind tjw_framer tjw_framer_checker #(
     .walk_ends        (rank_end_count),
     .walk_reqnum      (final_side[15:0]),
     .walk_close       (final_close),
-    .walk_starts      (rank_start)
+    .walk_starts      (rank_start),
+    .walk_section     (rank_section),
+    .walk_duplicate   ({final_end_duplicate, final_expire_duplicate, final_close_duplicate})
 );
