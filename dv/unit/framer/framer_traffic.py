@@ -135,3 +135,46 @@ def beats(segment, rng, holes=0.3):
         result.append((bytes(tdata), tkeep, chunk))
         if position >= len(segment):
             return result
+
+
+def host_request(rng):
+    """A request with Host lines in odd places and spellings, or near-misses of the name."""
+    value = rng.choice([b"shop.example.com", b"Api.Example.COM:8080", b"[2001:db8::1]:443",
+                        b"x<script>alert(1)", b"", b" \t", b"a\rb", b"h:o:s:t", b"host: x"])
+    name = rng.choice([b"Host", b"host", b"HOST", b"hOsT", b"Host", b"Host"])
+    near = rng.choice([b"Host ", b"Hos", b"Hosts", b"X-Host", b" Host", b"Ho\rst", b"\rHost"])
+    host = name + b":" + rng.choice([b"", b" ", b"\t"]) + value
+    others = [b"Accept: */*", b"A: host: b", near + b": no", b"User-Agent: " + rng.choice(http.AGENTS)]
+    lines = rng.sample(others, rng.randint(0, len(others)))
+    for _ in range(rng.choice([0, 1, 1, 1, 2, 3])):
+        lines.insert(rng.randint(0, len(lines)), host)
+    ending = rng.choice([CRLF, b"\n"])
+    head = b"GET /h?q=1 HTTP/1.1" + ending + ending.join(lines + [b""]) + ending
+    roll = rng.random()
+    if roll < 0.2:
+        trailer = rng.choice([b"Host: trailer.example", b"host:t", b"X: 1"])
+        head = (head[:-len(ending)] + b"Transfer-Encoding: chunked" + ending + ending +
+                b"3" + ending + b"abc" + ending + b"0" + ending + trailer + ending + ending)
+    elif roll < 0.35:
+        body = b"Host: body" + CRLF + b"x"
+        head = (head[:-len(ending)] + b"Content-Length: " + str(len(body)).encode() + ending +
+                ending + body)
+    return head
+
+
+def host_stream(rng, count, errors=0.0, noise=0.0):
+    """Pipelined requests, most of them with Host lines, some broken or damaged."""
+    data = b""
+    for _ in range(count):
+        if rng.random() < 0.2:
+            data += rng.choice([CRLF, b"\n", b"\r\r\n"])
+        roll = rng.random()
+        request = host_request(rng) if roll < 0.6 else broken(rng) if roll < 0.6 + errors \
+            else ordinary(rng)
+        if noise and rng.random() < noise:
+            request = bytearray(request)
+            for _ in range(rng.randint(1, 3)):
+                request[rng.randrange(len(request))] = rng.choice(b"\r\n :;,0f\tHhx")
+            request = bytes(request)
+        data += request
+    return data

@@ -13,12 +13,14 @@ from cocotb.clock import Clock  # noqa: E402
 from cocotb.triggers import ReadOnly, RisingEdge  # noqa: E402
 
 import framer_traffic as traffic  # noqa: E402
+from framer_host import HOST, HostCheck, HostEnd, HostTagger  # noqa: E402
 from tjw_framing import (BODY, DROP, HDR, LINE, NO_DICT, QUERY, SEP, URI, FByte,  # noqa: E402
                          FEnd, FlowFramer)
 
 SECTION_BITS = 3
-MARK_BITS = 34
+MARK_BITS = 47
 CHECK_BIT = 33
+DUPLICATE_BIT = 34
 EARLY_ALL = 0xFE
 
 
@@ -39,10 +41,13 @@ def segment_check(framer, early):
 class Segment:
     """One input segment of one flow, as beats of (tdata, tkeep, kept bytes)."""
 
-    def __init__(self, flow, beats, init=False, close=False, abort=False, expire=False):
+    def __init__(self, flow, beats, init=False, close=False, abort=False, expire=False, vhost=0,
+                 bound=False):
         self.flow = flow
         self.beats = beats
         self.init = init
+        self.vhost = vhost
+        self.bound = bound
         self.close = close
         self.abort = abort
         self.expire = expire
@@ -56,6 +61,10 @@ class Harness:
         self.valid_chance = valid_chance
         self.queue = []
         self.framers = {}
+        self.taggers = {}
+        self.vhost_enable = False
+        self.bindings = {}
+        self.seen_bindings = {}
         self.expected = {}
         self.seen = {}
         self.segments_in = {}
@@ -83,6 +92,9 @@ class Harness:
         dut.dict_active_valid.value = 0
         dut.dict_active_image.value = 0
         dut.cfg_early.value = self.early
+        dut.cfg_vhost_enable.value = 0
+        dut.s_seg_vhost.value = 0
+        dut.s_seg_bound.value = 0
         for _ in range(4):
             await RisingEdge(dut.clk)
             await ReadOnly()
@@ -100,6 +112,11 @@ class Harness:
         self.early = value
         self.dut.cfg_early.value = value
 
+    def set_vhost(self, enable):
+        """VHOST_CTRL.ENABLE as the framer sees it; change it only between runs."""
+        self.vhost_enable = bool(enable)
+        self.dut.cfg_vhost_enable.value = int(enable)
+
     def add(self, segment):
         """Queue a segment and run the model on it."""
         flow = segment.flow
@@ -107,18 +124,23 @@ class Harness:
             if flow in self.framers:
                 self.retired_discards += self.framers[flow].discarded
             self.framers[flow] = FlowFramer()
+            self.taggers[flow] = HostTagger()
+        if segment.init:
+            self.bindings.setdefault(flow, []).append((segment.vhost, int(segment.bound)))
         framer = self.framers[flow]
+        tagger = self.taggers[flow]
         items = []
         before = framer.starts
         if segment.expire:
-            items += framer.expire(self.active)
+            items += tagger.feed(framer.expire(self.active), self.vhost_enable)
         for index, (_, _, kept) in enumerate(segment.beats):
             final = index == len(segment.beats) - 1
             produced = framer.feed(kept, self.active, close=final and segment.close and
                                    not segment.abort, abort=final and segment.abort)
             if final:
                 produced += segment_check(framer, self.early)
-            marks = sum(isinstance(item, (FEnd, FCheck)) for item in produced)
+            produced = tagger.feed(produced, self.vhost_enable)
+            marks = sum(not isinstance(item, FByte) for item in produced)
             self.expected_slow += max(0, (marks + 3) // 4 - 1)
             items += produced
         if self.active is not None:
@@ -156,6 +178,9 @@ class Harness:
                 dut.s_seg_close.value = int(last and segment.close)
                 dut.s_seg_abort.value = int(last and segment.abort)
                 dut.s_seg_expire.value = int(segment.expire)
+                binding = first and segment.init
+                dut.s_seg_vhost.value = segment.vhost if binding else 0
+                dut.s_seg_bound.value = int(segment.bound) if binding else 0
             else:
                 dut.s_seg_valid.value = 0
             dut.m_byte_ready.value = int(self.rng.random() < self.ready_chance)
@@ -210,6 +235,8 @@ class Harness:
             "last": int(dut.m_byte_last.value),
             "init": int(dut.m_byte_init.value),
             "close": int(dut.m_byte_close.value),
+            "vhost": int(dut.m_byte_vhost.value),
+            "bound": int(dut.m_byte_bound.value),
         }
 
     def error(self, text):
@@ -226,6 +253,10 @@ class Harness:
             self.open_piece[flow] = True
         elif not self.open_piece.get(flow):
             self.error(f"flow {flow:#x}: beat outside a segment")
+        if beat["init"]:
+            self.seen_bindings.setdefault(flow, []).append((beat["vhost"], beat["bound"]))
+        elif beat["vhost"] or beat["bound"]:
+            self.error(f"flow {flow:#x}: vhost {beat['vhost']} bound {beat['bound']} without init")
         if beat["last"]:
             self.open_piece[flow] = False
             self.segments_out[flow] = self.segments_out.get(flow, 0) + 1
@@ -243,12 +274,15 @@ class Harness:
                 self.error(f"flow {flow:#x}: marker position {position} out of order")
             previous = position
             fields = ((word >> 6) & 0xFFFF, (word >> 22) & 1, (word >> 23) & 0x3FF)
+            duplicate = (word >> DUPLICATE_BIT) & 1
+            if word >> (DUPLICATE_BIT + 1):
+                self.error(f"flow {flow:#x}: marker bits above {DUPLICATE_BIT} set: {word:#x}")
             if (word >> CHECK_BIT) & 1:
                 if position != 32 or not beat["last"]:
                     self.error(f"flow {flow:#x}: check marker at {position}, last {beat['last']}")
-                marks.append((position, FCheck(*fields)))
+                marks.append((position, HostCheck(*fields) if duplicate else FCheck(*fields)))
             else:
-                marks.append((position, FEnd(*fields)))
+                marks.append((position, HostEnd(*fields) if duplicate else FEnd(*fields)))
         items = self.seen.setdefault(flow, [])
         for lane in range(33):
             while marks and marks[0][0] == lane:
@@ -261,14 +295,17 @@ class Harness:
 
     def check(self):
         items = [item for items in self.expected.values() for item in items]
-        ends = [item for item in items if isinstance(item, FEnd)]
-        checks = sum(isinstance(item, FCheck) for item in items)
+        ends = [item for item in items if isinstance(item, (FEnd, HostEnd))]
+        checks = sum(isinstance(item, (FCheck, HostCheck)) for item in items)
+        hosts = sum(isinstance(item, FByte) and item.section == HOST for item in items)
+        duplicates = sum(isinstance(item, (HostEnd, HostCheck)) for item in items)
         flags = {}
         for end in ends:
             flags[end.flags] = flags.get(end.flags, 0) + 1
         self.dut._log.info(f"{len(items) - len(ends) - checks} bytes, {len(ends)} ends,"
                            f" {checks} checks, flags {sorted(flags.items())},"
-                           f" {self.slow} slow cycles")
+                           f" {self.slow} slow cycles, {hosts} HOST bytes,"
+                           f" {duplicates} markers with HOST_DUPLICATE")
         for flow in sorted(set(self.expected) | set(self.seen)):
             expected = self.expected.get(flow, [])
             seen = self.seen.get(flow, [])
@@ -283,6 +320,9 @@ class Harness:
                     self.error(f"flow {flow:#x}: {len(expected)} items expected, {len(seen)} seen;"
                                f" tail expected {expected[len(seen):len(seen) + 4]},"
                                f" seen {seen[len(expected):len(expected) + 4]}")
+            if self.bindings.get(flow, []) != self.seen_bindings.get(flow, []):
+                self.error(f"flow {flow:#x}: bindings {self.bindings.get(flow)} sent,"
+                           f" {self.seen_bindings.get(flow)} seen")
             if self.segments_in.get(flow, 0) != self.segments_out.get(flow, 0):
                 self.error(f"flow {flow:#x}: {self.segments_in.get(flow, 0)} segments in, "
                            f"{self.segments_out.get(flow, 0)} out")
@@ -646,3 +686,186 @@ async def test_early_mixed(dut):
             harness.add(Segment(flow, traffic.beats(b"", rng, holes=0.0), expire=True))
         await harness.run()
     harness.check()
+
+
+# Host lines
+
+
+def split_beats(data, cuts, rng):
+    """Beats of a segment cut at the given byte offsets, full lanes otherwise."""
+    result = []
+    start = 0
+    for end in sorted(set(cuts)) + [len(data)]:
+        if end > start or not result:
+            result += traffic.beats(data[start:end], rng, holes=0.0)
+        start = max(start, end)
+    return result
+
+
+def host_bytes(harness, flow):
+    return bytes(item.value for item in harness.seen.get(flow, [])
+                 if isinstance(item, FByte) and item.section == HOST)
+
+
+def seen_marks(harness, flow):
+    return [item for item in harness.seen.get(flow, []) if not isinstance(item, FByte)]
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_host_lines(dut):
+    """Host values tagged with ENABLE set, and the same requests untagged with it clear."""
+    harness = await start(dut, 201, ready_chance=0.9)
+    rng = random.Random(201)
+    plain = b"GET /a HTTP/1.1\r\nHost: shop.example.com\r\nAccept: x\r\n\r\n"
+    late = b"GET /b HTTP/1.1\nAccept: x\nX-Host: no\nhOsT:Api.Example.COM:8080 \n\n"
+    empty = b"GET /c HTTP/1.1\r\nHost:\r\nHost :x\r\nHosts: y\r\n\r\n"
+    stray = b"GET /d HTTP/1.1\r\nHost: a\rb\r\n\r\n"
+    trailer = (b"POST /e HTTP/1.1\r\nTransfer-Encoding: chunked\r\n\r\n"
+               b"5\r\nHost:\r\n0\r\nHost: trailer\r\n\r\n")
+    body = b"POST /f HTTP/1.1\r\nContent-Length: 9\r\n\r\nHost: bod"
+    cases = [plain, late, empty, stray, trailer, body]
+    for enable in (True, False):
+        harness.set_vhost(enable)
+        for index, data in enumerate(cases):
+            flow = 0x200 + 16 * enable + index
+            harness.add(Segment(flow, traffic.beats(data, rng, holes=0.3), init=True))
+        await harness.run()
+    harness.check()
+    want = [b" shop.example.com", b"Api.Example.COM:8080 ", b"", b" ab", b"", b""]
+    for index, text in enumerate(want):
+        assert host_bytes(harness, 0x210 + index) == text, (index, host_bytes(harness, 0x210 + index))
+        assert host_bytes(harness, 0x200 + index) == b"", index
+    for flow in list(range(0x200, 0x206)) + list(range(0x210, 0x216)):
+        assert all(isinstance(mark, FEnd) for mark in seen_marks(harness, flow)), hex(flow)
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_host_splits(dut):
+    """A Host line cut at every byte, across beats of one segment and across segments."""
+    harness = await start(dut, 211, early=EARLY_ALL, ready_chance=0.8)
+    harness.set_vhost(True)
+    rng = random.Random(211)
+    data = b"GET /s HTTP/1.1\r\nA: 1\r\nHost: example.org\r\nB: 2\r\n\r\n"
+    start_at = data.index(b"Host") - 2
+    stop_at = data.index(b"B: 2")
+    for cut in range(start_at, stop_at + 1):
+        harness.add(Segment(0x300 + cut, split_beats(data, [cut], rng), init=True))
+        harness.add(Segment(0x400 + cut, split_beats(data[:cut], [cut - 5], rng), init=True))
+        harness.add(Segment(0x500, traffic.beats(b"GET /other HTTP/1.1\r\nHost: o\r\n", rng),
+                            init=cut == start_at))
+        harness.add(Segment(0x400 + cut, split_beats(data[cut:], [3], rng)))
+    await harness.run()
+    harness.check()
+    for cut in range(start_at, stop_at + 1):
+        assert host_bytes(harness, 0x300 + cut) == b" example.org", cut
+        assert host_bytes(harness, 0x400 + cut) == b" example.org", cut
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_host_duplicate(dut):
+    """HOST_DUPLICATE from the second Host line's colon: on checks after it and on the end."""
+    harness = await start(dut, 221, early=EARLY_ALL, ready_chance=0.9)
+    harness.set_vhost(True)
+    rng = random.Random(221)
+    pieces = [b"GET /d HTTP/1.1\r\nHost: a.example\r\nX: 1\r\nHo", b"st", b": b.example",
+              b"\r\n\r\nGET /n HTTP/1.1\r\nHost: c\r\n\r\n"]
+    for index, piece in enumerate(pieces):
+        harness.add(Segment(0x600, traffic.beats(piece, rng, holes=0.0), init=index == 0))
+    harness.add(Segment(0x601, traffic.beats(b"".join(pieces) * 3, rng, holes=0.5), init=True))
+    harness.add(Segment(0x602, traffic.beats(b"GET / HTTP/1.1\nHost:\nHost:\n\n", rng), init=True))
+    harness.add(Segment(0x603, traffic.beats(b"A\nhost:1\nhost:2\nhost:3\n\n" * 3, rng, holes=0.0),
+                        init=True))
+    await harness.run()
+    harness.check()
+    assert seen_marks(harness, 0x600) == [FCheck(0, 0, 0), FCheck(0, 0, 0), HostCheck(0, 0, 0),
+                                          HostEnd(0, 0, 0), FEnd(1, 0, 0)], seen_marks(harness, 0x600)
+    assert seen_marks(harness, 0x602) == [HostEnd(0, 0, 0)], seen_marks(harness, 0x602)
+    assert seen_marks(harness, 0x603) == [HostEnd(n, 0, 0) for n in range(3)]
+
+    # The same requests with ENABLE clear carry no flag
+    harness.set_vhost(False)
+    harness.add(Segment(0x604, traffic.beats(b"".join(pieces), rng), init=True))
+    await harness.run()
+    harness.check()
+    assert seen_marks(harness, 0x604) == [FEnd(0, 0, 0), FEnd(1, 0, 0)]
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_host_muted(dut):
+    """A MALFORMED_LINE cut or a release-sweep expiry before the Host line leaves no HOST byte."""
+    harness = await start(dut, 231, early=EARLY_ALL, ready_chance=0.9)
+    harness.set_vhost(True)
+    rng = random.Random(231)
+    long_target = b"GET /" + b"u" * 8200 + b" HTTP/1.1\r\nHost: cut.example\r\n\r\n"
+    long_header = b"GET / HTTP/1.1\r\nX: " + b"h" * 8200 + b"\r\nHost: cut.example\r\n\r\n"
+    long_host = (b"GET / HTTP/1.1\r\nHost: a\r\nHost: " + b"v" * 8200 +
+                 b"\r\n\r\nGET /n HTTP/1.1\r\nHost: next\r\n\r\n")
+    queue_flows(harness, {0x700: long_target, 0x701: long_header, 0x702: long_host}, rng,
+                low=300, high=1460, holes=0.05)
+    harness.add(Segment(0x703, traffic.beats(b"GET /slow HTTP/1.1\r\n", rng), init=True))
+    await harness.run()
+    harness.set_active(1)
+    harness.add(Segment(0x703, traffic.beats(b"", rng, holes=0.0), expire=True))
+    harness.add(Segment(0x703, traffic.beats(b"Host: late\r\n\r\nGET / HTTP/1.1\r\nHost: ok\r\n"
+                                             b"\r\n", rng)))
+    await harness.run()
+    harness.check()
+    assert host_bytes(harness, 0x700) == b"" and host_bytes(harness, 0x701) == b""
+    assert host_bytes(harness, 0x702) == b" a" + b" " + b"v" * (8192 - 6) + b" next"
+    ends = [mark for mark in seen_marks(harness, 0x702) if isinstance(mark, (FEnd, HostEnd))]
+    assert ends == [HostEnd(0, 0, 0x8), FEnd(1, 0, 0)], ends
+    assert host_bytes(harness, 0x703) == b" ok", host_bytes(harness, 0x703)
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_host_bindings(dut):
+    """The binding on a starting segment's first beat comes out with byte_init, and only there."""
+    harness = await start(dut, 241, ready_chance=0.7)
+    harness.set_vhost(True)
+    rng = random.Random(241)
+    for round_index in range(4):
+        for flow in range(0x800, 0x808):
+            vhost = rng.randrange(16)
+            bound = rng.random() < 0.5
+            data = traffic.host_stream(rng, 2)
+            harness.add(Segment(flow, traffic.beats(data[:len(data) // 2], rng), init=True,
+                                vhost=vhost if bound else 0, bound=bound))
+            harness.add(Segment(flow, traffic.beats(data[len(data) // 2:], rng),
+                                close=rng.random() < 0.5))
+        await harness.run()
+    harness.check()
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_host_random(dut):
+    """Host-heavy traffic with errors and damage, cut anywhere, with checks and expiries."""
+    harness = await start(dut, 251, early=EARLY_ALL, ready_chance=0.75)
+    harness.set_vhost(True)
+    rng = random.Random(251)
+    flows = range(0x900, 0x908)
+    for round_index in range(10):
+        streams = {}
+        for flow in flows:
+            data = traffic.host_stream(rng, 6, errors=0.15, noise=0.2)
+            streams[flow] = data[:rng.randint(1, len(data))]
+        queue_flows(harness, streams, rng, low=1, high=120, repairs=0.2,
+                    close=lambda flow: rng.choice([None, None, "close", "abort"]))
+        await harness.run()
+        harness.set_active(rng.choice([0, 1, 1, None]))
+        for flow in flows:
+            harness.add(Segment(flow, traffic.beats(b"", rng, holes=0.0), expire=True))
+        await harness.run()
+    harness.check()
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_host_full_rate(dut):
+    """With Host lines tagged, a beat is still taken every cycle but for the counted exceptions."""
+    harness = await start(dut, 261, early=EARLY_ALL, ready_chance=1.0, valid_chance=1.0)
+    harness.set_vhost(True)
+    rng = random.Random(261)
+    streams = {flow: traffic.host_stream(rng, 30) for flow in range(0xA00, 0xA10)}
+    queue_flows(harness, streams, rng, low=64, high=1460, holes=0.0)
+    await harness.run()
+    harness.check()
+    assert harness.stalls <= harness.slow + harness.waits + 2, "input stalled without a reason"
