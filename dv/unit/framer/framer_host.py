@@ -16,10 +16,11 @@ AFTER = 2
 
 
 class HostEnd(NamedTuple):
-    """Request end with HOST_DUPLICATE."""
+    """Request end with HOST_DUPLICATE. The kind keeps it unequal to an end without."""
     reqnum: int
     image: int
     flags: int
+    kind: str = "end, HOST_DUPLICATE"
 
 
 class HostCheck(NamedTuple):
@@ -27,6 +28,7 @@ class HostCheck(NamedTuple):
     reqnum: int
     image: int
     flags: int
+    kind: str = "check, HOST_DUPLICATE"
 
 
 class HostTagger:
@@ -102,7 +104,7 @@ class HostTagger:
             duplicate = enabled and self.hosts >= 2
             if isinstance(item, FEnd):
                 self.in_request = False
-                result.append(HostEnd(*item) if duplicate else item)
+                result.append(HostEnd(*item[:3]) if duplicate else item)
             else:
-                result.append(HostCheck(*item) if duplicate else item)
+                result.append(HostCheck(*item[:3]) if duplicate else item)
         return result

@@ -25,10 +25,14 @@ EARLY_ALL = 0xFE
 
 
 class FCheck(NamedTuple):
-    """Check marker at a segment end: the open request's number, image and NO_DICT."""
+    """Check marker at a segment end: the open request's number, image and NO_DICT.
+
+    The kind keeps a check unequal to a request end with the same fields.
+    """
     reqnum: int
     image: int
     flags: int
+    kind: str = "check"
 
 
 def segment_check(framer, early):
@@ -780,6 +784,10 @@ async def test_host_duplicate(dut):
     assert seen_marks(harness, 0x600) == [FCheck(0, 0, 0), FCheck(0, 0, 0), HostCheck(0, 0, 0),
                                           HostEnd(0, 0, 0), FEnd(1, 0, 0)], seen_marks(harness, 0x600)
     assert seen_marks(harness, 0x602) == [HostEnd(0, 0, 0)], seen_marks(harness, 0x602)
+    ends = [mark for mark in seen_marks(harness, 0x601) if isinstance(mark, (FEnd, HostEnd))]
+    assert ends == [
+        HostEnd(0, 0, 0), FEnd(1, 0, 0), HostEnd(2, 0, 0), FEnd(3, 0, 0), HostEnd(4, 0, 0),
+        FEnd(5, 0, 0)], ends
     assert seen_marks(harness, 0x603) == [HostEnd(n, 0, 0) for n in range(3)]
 
     # The same requests with ENABLE clear carry no flag
@@ -869,3 +877,26 @@ async def test_host_full_rate(dut):
     await harness.run()
     harness.check()
     assert harness.stalls <= harness.slow + harness.waits + 2, "input stalled without a reason"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_host_duplicate_splits(dut):
+    """Two Host lines with beats cut before, inside and after each, and segments cut between."""
+    harness = await start(dut, 271, early=EARLY_ALL, ready_chance=0.85)
+    harness.set_vhost(True)
+    rng = random.Random(271)
+    data = b"GET /d HTTP/1.1\r\nA: 1\r\nHost: a\r\nB: 2\r\nhost:b\r\nC: 3\r\n\r\nGET / HTTP/1.1\r\n"
+    flow = 0xB00
+    for cut in range(1, len(data)):
+        harness.add(Segment(flow, split_beats(data, [cut], rng), init=True))
+        flow += 1
+    for _ in range(120):
+        cuts = sorted(rng.sample(range(1, len(data)), 3))
+        harness.add(Segment(flow, split_beats(data[:cuts[1]], [cuts[0]], rng), init=True))
+        harness.add(Segment(flow, split_beats(data[cuts[1]:], [cuts[2] - cuts[1]], rng)))
+        flow += 1
+    await harness.run()
+    harness.check()
+    for index in range(0xB00, flow):
+        ends = [mark for mark in seen_marks(harness, index) if isinstance(mark, (FEnd, HostEnd))]
+        assert ends[0] == HostEnd(0, 0, 0), (hex(index), ends)
