@@ -22,6 +22,8 @@ module tjw_framer_cover #(
     input logic                                  m_byte_last,
     input logic                                  m_byte_init,
     input logic                                  m_byte_close,
+    input logic [              `TJW_VHOST_W-1:0] m_byte_vhost,
+    input logic                                  m_byte_bound,
 
     // Walked beats entering the packing stage
     input logic       walk_done,
@@ -88,6 +90,9 @@ module tjw_framer_cover #(
       bins body_to_drop = {{`TJW_SEC_BODY, `TJW_SEC_DROP}};
       bins drop_to_hdr = {{`TJW_SEC_DROP, `TJW_SEC_HDR}};
       bins drop_to_sep = {{`TJW_SEC_DROP, `TJW_SEC_SEP}};
+      bins hdr_to_host = {{`TJW_SEC_HDR, `TJW_SEC_HOST}};
+      bins host_to_sep = {{`TJW_SEC_HOST, `TJW_SEC_SEP}};
+      bins sep_to_host = {{`TJW_SEC_SEP, `TJW_SEC_HOST}};
     }
   endgroup
 
@@ -135,6 +140,7 @@ module tjw_framer_cover #(
   logic close_mid_token_reg;
   logic abort_mid_token_reg;
   logic two_and_a_half_reg;
+  logic host_split_reg;
 
   always @(posedge clk) begin
     chunk_line_split_reg  = 1'b0;
@@ -142,6 +148,7 @@ module tjw_framer_cover #(
     close_mid_token_reg   = 1'b0;
     abort_mid_token_reg   = 1'b0;
     two_and_a_half_reg    = 1'b0;
+    host_split_reg        = 1'b0;
     if (rst_n && out_fire) begin
       previous = m_byte_first && m_byte_init ? '0 : last_byte[m_byte_flow];
       for (int position = 0; position <= BYTES; position++) begin
@@ -176,6 +183,10 @@ module tjw_framer_cover #(
                     value, section
                 )) begin
               token_on_beat_end_reg = 1'b1;
+            end
+            if (previous.segment_end && previous.section == `TJW_SEC_HOST &&
+                section == `TJW_SEC_HOST) begin
+              host_split_reg = 1'b1;
             end
           end
           previous.valid = 1'b1;
@@ -268,6 +279,34 @@ module tjw_framer_cover #(
   c_abort_mid_token :
   cover property (@(posedge clk) disable iff (!rst_n) abort_mid_token_reg);
 
+  // Host values and duplicate Host lines
+  logic duplicate_end;
+  logic duplicate_check;
+
+  always_comb begin
+    duplicate_end   = 1'b0;
+    duplicate_check = 1'b0;
+    for (int slot = 0; slot < MARKERS; slot++) begin
+      if (m_byte_mark_valid[slot] && m_byte_mark[slot*MK_W+`TJW_MK_HOST_DUPLICATE]) begin
+        if (m_byte_mark[slot*MK_W+`TJW_MK_CHECK]) duplicate_check = 1'b1;
+        else duplicate_end = 1'b1;
+      end
+    end
+  end
+
+  c_host_value_across_segments :
+  cover property (@(posedge clk) disable iff (!rst_n) host_split_reg);
+
+  c_host_duplicate_end :
+  cover property (@(posedge clk) disable iff (!rst_n) out_fire && duplicate_end);
+
+  c_host_duplicate_check :
+  cover property (@(posedge clk) disable iff (!rst_n) out_fire && duplicate_check);
+
+  c_bound_start :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      out_fire && m_byte_init && m_byte_bound && m_byte_vhost != '0);
+
 endmodule
 
 bind tjw_framer tjw_framer_cover #(
@@ -290,6 +329,8 @@ bind tjw_framer tjw_framer_cover #(
     .m_byte_last      (m_byte_last),
     .m_byte_init      (m_byte_init),
     .m_byte_close     (m_byte_close),
+    .m_byte_vhost     (m_byte_vhost),
+    .m_byte_bound     (m_byte_bound),
     .walk_done        (walk_valid[4] && walk_free[4]),
     .walk_check       (final_check_mark),
     .walk_marks       (final_marks)
