@@ -272,8 +272,9 @@ module tjw_framer_checker #(
       end
       if (walk_done && accept_queue.size() > 0) begin
         accepted = accept_queue.pop_front();
-        if (!cfg_vhost_enable && enable_cycle_reg < accepted && (walk_host || |walk_duplicate)) begin
-          $error("framer beat accepted at cycle %0d gives HOST bytes %0d or HOST_DUPLICATE %0h with ENABLE clear since",
+        if (!cfg_vhost_enable && enable_cycle_reg < accepted &&
+            (walk_host || |walk_duplicate)) begin
+          $error("framer beat of cycle %0d with ENABLE clear since: HOST bytes %0d, duplicates %0h",
                  accepted, walk_host, walk_duplicate);
         end
       end
@@ -343,10 +344,10 @@ module tjw_framer_checker #(
           value = m_byte_data[8*position+:8];
           lower = value >= "A" && value <= "Z" ? value | 8'h20 : value;
           section = m_byte_section[position*`TJW_SEC_W+:`TJW_SEC_W];
-          if (section == `TJW_SEC_HOST &&
-              !(where == PARSE_HEADER && colon && host_line && value != 8'h0d && value != 8'h0a)) begin
-            $error("framer HOST byte %0h outside a Host value, flow %0h lane %0d", value, m_byte_flow,
-                   position);
+          if (section == `TJW_SEC_HOST && !(where == PARSE_HEADER && colon && host_line &&
+                                            value != 8'h0d && value != 8'h0a)) begin
+            $error("framer HOST byte %0h outside a Host value, flow %0h lane %0d", value,
+                   m_byte_flow, position);
           end
           if (where == PARSE_IDLE) begin
             where = PARSE_LINE;
@@ -430,6 +431,10 @@ module tjw_framer_checker #(
               "framer step ends in phase %0d request %0d muted %0d, walk in phase %0d request %0d muted %0d",
               step_next[`TJW_FR_S_PHASE], step_next[`TJW_FR_S_REQNUM], step_next[`TJW_FR_S_MUTED],
               phase_seen, reqnum_seen, walk_state[10]);
+          if (step_next[`TJW_FR_S_HOST] != walk_state[17:16]) begin
+            $error("framer step counts Host lines %0d, walk %0d", step_next[`TJW_FR_S_HOST],
+                   walk_state[17:16]);
+          end
         end
       end
       if (step_done) begin

@@ -144,7 +144,8 @@ def host_request(rng):
     name = rng.choice([b"Host", b"host", b"HOST", b"hOsT", b"Host", b"Host"])
     near = rng.choice([b"Host ", b"Hos", b"Hosts", b"X-Host", b" Host", b"Ho\rst", b"\rHost"])
     host = name + b":" + rng.choice([b"", b" ", b"\t"]) + value
-    others = [b"Accept: */*", b"A: host: b", near + b": no", b"User-Agent: " + rng.choice(http.AGENTS)]
+    agent = b"User-Agent: " + rng.choice(http.AGENTS)
+    others = [b"Accept: */*", b"A: host: b", near + b": no", agent]
     lines = rng.sample(others, rng.randint(0, len(others)))
     for _ in range(rng.choice([0, 1, 1, 1, 2, 3])):
         lines.insert(rng.randint(0, len(lines)), host)

@@ -737,7 +737,8 @@ async def test_host_lines(dut):
     harness.check()
     want = [b" shop.example.com", b"Api.Example.COM:8080 ", b"", b" ab", b"", b""]
     for index, text in enumerate(want):
-        assert host_bytes(harness, 0x210 + index) == text, (index, host_bytes(harness, 0x210 + index))
+        tagged = host_bytes(harness, 0x210 + index)
+        assert tagged == text, (index, tagged)
         assert host_bytes(harness, 0x200 + index) == b"", index
     for flow in list(range(0x200, 0x206)) + list(range(0x210, 0x216)):
         assert all(isinstance(mark, FEnd) for mark in seen_marks(harness, flow)), hex(flow)
@@ -781,8 +782,9 @@ async def test_host_duplicate(dut):
                         init=True))
     await harness.run()
     harness.check()
-    assert seen_marks(harness, 0x600) == [FCheck(0, 0, 0), FCheck(0, 0, 0), HostCheck(0, 0, 0),
-                                          HostEnd(0, 0, 0), FEnd(1, 0, 0)], seen_marks(harness, 0x600)
+    marks = seen_marks(harness, 0x600)
+    assert marks == [FCheck(0, 0, 0), FCheck(0, 0, 0), HostCheck(0, 0, 0), HostEnd(0, 0, 0),
+                     FEnd(1, 0, 0)], marks
     assert seen_marks(harness, 0x602) == [HostEnd(0, 0, 0)], seen_marks(harness, 0x602)
     ends = [mark for mark in seen_marks(harness, 0x601) if isinstance(mark, (FEnd, HostEnd))]
     assert ends == [
