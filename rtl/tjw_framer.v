@@ -269,6 +269,7 @@ module tjw_framer #(
       .expire        (`TJW_FR_B_EXPIRE(work_beat_reg)),
       .active_valid  (dict_active_valid),
       .active_image  (dict_active_image),
+      .vhost_enable  (cfg_vhost_enable),
       .state_out     (state_next),
       .walk_start    (walk_start),
       .walk_head     (walk_head),
@@ -347,7 +348,8 @@ module tjw_framer #(
   assign walk_beat[0] = work_beat_reg;
   assign walk_state[0] = walk_start;
   assign walk_ranks[0] = {RANK_W{1'b0}};
-  // The Host section and the duplicate flag follow ENABLE as sampled here, once per beat
+  // Host lines are tagged and counted under ENABLE as sampled here, once per
+  // beat, the same cycle as the step samples it
   assign walk_side[0] = {
     cfg_vhost_enable,
     state_reg[`TJW_FR_S_HOST_DUPLICATE],
@@ -476,10 +478,9 @@ module tjw_framer #(
 
   // HOST_DUPLICATE of the ends, of the expire marker at the beat's start and
   // of the close or check marker behind its last byte
-  wire final_enable = final_side[SIDE_ENABLE];
-  wire [BYTES-1:0] final_end_duplicate = rank_end_duplicate & {BYTES{final_enable}};
-  wire final_expire_duplicate = final_side[SIDE_EXPIRE_DUPLICATE] && final_enable;
-  wire final_close_duplicate = final_state[`TJW_FR_WALK_W-1] && final_enable;
+  wire [BYTES-1:0] final_end_duplicate = rank_end_duplicate;
+  wire final_expire_duplicate = final_side[SIDE_EXPIRE_DUPLICATE];
+  wire final_close_duplicate = final_state[`TJW_FR_WALK_W-1];
 
   // Close or abort after the last byte
   wire final_close =

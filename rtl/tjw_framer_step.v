@@ -16,6 +16,7 @@ module tjw_framer_step (
     input  wire                       expire,
     input  wire                       active_valid,
     input  wire                       active_image,
+    input  wire                       vhost_enable,
     output reg  [`TJW_FR_STATE_W-1:0] state_out,
 
     // Start of the byte walk
@@ -445,8 +446,8 @@ module tjw_framer_step (
     state_out[`TJW_FR_S_REMAINING] = end_remaining;
     state_out[`TJW_FR_S_LAZY] = end_lazy;
     state_out[`TJW_FR_S_LAZY_SUB] = end_sub;
-    state_out[`TJW_FR_S_HOST] = fresh ? record[`TJW_FR_R_HOST] :
-        host_sum(host_sum(host_in, host_head), sync ? record[`TJW_FR_R_HOST] : 2'd0);
+    state_out[`TJW_FR_S_HOST] = fresh ? record[`TJW_FR_R_HOST] & {2{vhost_enable}} : host_sum(
+        host_in, host_sum(host_head, sync ? record[`TJW_FR_R_HOST] : 2'd0) & {2{vhost_enable}});
     state_out[`TJW_FR_S_LINE] = end_line;
     state_out[`TJW_FR_S_PARTIAL] = end_partial;
     if (sync) begin

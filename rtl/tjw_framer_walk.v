@@ -287,7 +287,7 @@ module tjw_framer_walk #(
             kind_now == T_OLD_TEXT;
         host_byte = out_first_line ? host_all || (host_colon_valid && r > {26'd0, host_colon_at}) :
             host_value[r];
-        host_tick = header_kind &&
+        host_tick = vhost_enable && header_kind &&
             (out_first_line ? host_colon_valid && r == {26'd0, host_colon_at} : host_colon[r]);
 
         // Long line cut, only in the line the beat started in
