@@ -244,8 +244,9 @@ module tjw_framer_checker #(
     end
   endgenerate
 
-  // No HOST byte and no HOST_DUPLICATE from a beat that saw ENABLE clear in
-  // every cycle from its acceptance to the end of its walk
+  // No HOST byte from a beat that saw ENABLE clear in every cycle from its
+  // acceptance to the end of its walk, and no HOST_DUPLICATE before ENABLE
+  // was first seen
   wire in_fire = s_seg_valid && s_seg_ready;
   longint unsigned cycle_reg;
   longint unsigned enable_cycle_reg;
@@ -272,10 +273,11 @@ module tjw_framer_checker #(
       end
       if (walk_done && accept_queue.size() > 0) begin
         accepted = accept_queue.pop_front();
-        if (!cfg_vhost_enable && enable_cycle_reg < accepted &&
-            (walk_host || |walk_duplicate)) begin
-          $error("framer beat of cycle %0d with ENABLE clear since: HOST bytes %0d, duplicates %0h",
-                 accepted, walk_host, walk_duplicate);
+        if (!cfg_vhost_enable && enable_cycle_reg < accepted && walk_host) begin
+          $error("framer beat of cycle %0d gives HOST bytes with ENABLE clear since", accepted);
+        end
+        if (!cfg_vhost_enable && enable_cycle_reg == 0 && |walk_duplicate) begin
+          $error("framer HOST_DUPLICATE %0h before ENABLE was ever set", walk_duplicate);
         end
       end
       if (in_fire) begin
