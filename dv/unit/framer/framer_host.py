@@ -40,8 +40,9 @@ class HostTagger:
     block is the lines between the request line and the first blank line.
     In a header line whose name before the first colon is ``host`` in any
     case, the bytes after that colon become HOST when ENABLE is set, CR and
-    LF excepted. A Host line counts from its colon, and a marker after the
-    second one of its request carries HOST_DUPLICATE when ENABLE is set.
+    LF excepted. A Host line counts from its colon if ENABLE is set for its
+    beat, and a marker after the second counted one of its request carries
+    HOST_DUPLICATE.
     """
 
     def __init__(self):
@@ -83,7 +84,8 @@ class HostTagger:
             self.colon = True
             if bytes(self.line).lower() == b"host":
                 self.host_line = True
-                self.hosts = min(2, self.hosts + 1)
+                if enabled:
+                    self.hosts = min(2, self.hosts + 1)
         else:
             self.line.append(value)
         return item
@@ -101,7 +103,7 @@ class HostTagger:
             if isinstance(item, FByte):
                 result.append(self._byte(item, enabled))
                 continue
-            duplicate = enabled and self.hosts >= 2
+            duplicate = self.hosts >= 2
             if isinstance(item, FEnd):
                 self.in_request = False
                 result.append(HostEnd(*item[:3]) if duplicate else item)

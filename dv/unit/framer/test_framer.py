@@ -902,3 +902,27 @@ async def test_host_duplicate_splits(dut):
     for index in range(0xB00, flow):
         ends = [mark for mark in seen_marks(harness, index) if isinstance(mark, (FEnd, HostEnd))]
         assert ends[0] == HostEnd(0, 0, 0), (hex(index), ends)
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_host_enable_changes(dut):
+    """ENABLE changed between segments: Host lines count only in beats that saw it set."""
+    harness = await start(dut, 281, early=EARLY_ALL, ready_chance=0.9)
+    rng = random.Random(281)
+    head = b"GET /t HTTP/1.1\r\nHost: one\r\n"
+    tail = b"Host: two\r\n\r\nGET /u HTTP/1.1\r\nHost: three\r\n\r\n"
+    for flow, (first, second) in zip(range(0xC00, 0xC04),
+                                      ((True, False), (False, True), (True, True), (False, False))):
+        harness.set_vhost(first)
+        harness.add(Segment(flow, traffic.beats(head, rng), init=True))
+        await harness.run()
+        harness.set_vhost(second)
+        harness.add(Segment(flow, traffic.beats(tail, rng)))
+        await harness.run()
+    harness.check()
+    ends = {flow: [mark for mark in seen_marks(harness, flow) if isinstance(mark, (FEnd, HostEnd))]
+            for flow in range(0xC00, 0xC04)}
+    assert ends[0xC00] == [FEnd(0, 0, 0), FEnd(1, 0, 0)], ends
+    assert ends[0xC02] == [HostEnd(0, 0, 0), FEnd(1, 0, 0)], ends
+    assert host_bytes(harness, 0xC01) == b" two three", host_bytes(harness, 0xC01)
+    assert host_bytes(harness, 0xC03) == b"", host_bytes(harness, 0xC03)
