@@ -68,10 +68,8 @@
 `define TJW_FR_P_STARTED 1
 `define TJW_FR_P_TYPE_DONE 0
 
-// Host count: one line seen, a second one seen
+// Host lines of the open request, bit 0 for one and bit 1 for two or more
 `define TJW_FR_HOST_W 2
-`define TJW_FR_HOST_SEEN 0
-`define TJW_FR_HOST_DUPLICATE 1
 
 // End record: where the walk from some place in the beat ends up
 `define TJW_FR_REC_W 26

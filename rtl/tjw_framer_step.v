@@ -349,9 +349,9 @@ module tjw_framer_step (
     endcase
   end
 
-  // Host lines. The line carried in is a Host line in its value, or its
-  // name becomes Host at a colon in this beat; the lines after the first line
-  // feed come from the tables and the end record.
+  // Host lines. The line carried in is either in a Host value already or
+  // becomes a Host line at a colon in this beat. The lines after the first
+  // line feed come from the tables and the end record.
   function [`TJW_FR_HOST_W-1:0] host_sum;
     input [`TJW_FR_HOST_W-1:0] left;
     input [`TJW_FR_HOST_W-1:0] right;
