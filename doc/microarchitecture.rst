@@ -27,8 +27,8 @@ Units
 == =================== ============================================================ ======== =======
 1  ``tjw_ingress``     Input register, segment framing repair, open bits, implicit  flops    2
                        opens, release sweep, flow bindings
-2  ``tjw_framer``      HTTP framing, sections, request ends, request numbers, image 189 bits 12
-                       sampling
+2  ``tjw_framer``      HTTP framing, sections, request ends, request numbers, image 192 bits 12
+                       sampling, Host lines
 3  ``tjw_normalizer``  DROP removal, plus-to-space, percent-decoding, references,   156 bits 9
                        repacking into dense beats
 4  ``tjw_tokenizer``   Delimiters, token starts and ends, lengths, minimum length,  27 bits  4
@@ -203,8 +203,9 @@ Byte beat (framer to normalizer)
     means "after the first p byte positions" (0 to 32, counting every
     position of the beat, kept or not), and it carries the request number,
     image and flags (TRUNCATED, ABORTED, EXPIRED, the three MALFORMED and
-    NO_DICT). Markers sit between bytes, so an end on a dropped byte keeps
-    its place.
+    NO_DICT) and HOST_DUPLICATE. Its vhost fields are 0 until the hash
+    engine fills them in. Markers sit between bytes, so an end on a dropped
+    byte keeps its place.
 
 Normalized beat (normalizer to tokenizer)
     As the byte beat without ``plus``, with DROP bytes removed and bytes
@@ -403,8 +404,8 @@ open and neither muted nor in a discarded flow. A close or an abort leaves
 the state idle or discarding, so a beat with a close never has a check.
 The decision travels as one bit beside the walk, and the packing stage
 puts the check in the close marker's slot at position 32, behind every
-request end of the beat, with the open request's number, image and
-NO_DICT. It counts toward the beat's four markers, so a fifth marker takes
+request end of the beat, with the open request's number, image, NO_DICT
+and HOST_DUPLICATE. It counts toward the beat's four markers, so a fifth marker takes
 the packing stage's extra cycle as before. The framer keeps its 12 cycles.
 
 Normalizer. Only request-end markers break runs, flush tails and start a
@@ -598,6 +599,34 @@ flow meet in one cycle, the write is applied after the consumption, so its
 binding stays pending. A later register write waits in the control unit's
 holding registers until the binding is answered, because B responses leave
 in write order, and reads go on meanwhile.
+
+Framer. ``host`` is a fourth interpreted name. For every line that starts
+after a line feed of the beat, the line tables find whether its name is
+``host``, where its colon is, and which value bytes follow the colon up to
+the line ending. The line carried in from earlier beats is matched by the
+partial line's name state, which gains a Host hit bit, so the step knows
+whether that line is already in a Host value or becomes a Host line at a
+colon in this beat. The walk tags a byte of a header line HOST when it is
+such a value byte, ``cfg_vhost_enable`` is set and the request is not
+muted. Trailer lines are never tagged, and a discarded flow's bytes never
+reach a header line.
+
+For HOST_DUPLICATE the framer counts the Host lines of the open request to
+two, as a seen bit and a duplicate bit. A table stage counts the Host
+colons of the beat's header block with a pairwise tree, and the end records
+carry the count of a request that is still open at the end of the beat. The
+state step adds these to the carried count. The walk keeps the count byte
+by byte and clears it at each request start, so each end marker takes the
+duplicate bit as it stands at its end. The packing stage sets
+``TJW_MK_HOST_DUPLICATE`` on end markers and on expire, close and check
+markers from the same count. ``cfg_vhost_enable`` is sampled once per beat,
+in the cycle of the state step, and the walk takes that sample with the
+beat, so the tags and the count of one beat follow one setting. A Host line
+counts only in a beat that samples the enable set. The slice grows from
+189 to 192 bits, the two count bits and the partial line's Host hit bit.
+The binding rides with the beat and leaves on the segment's first byte beat
+(``byte_vhost``, ``byte_bound``), in the first piece when the packing stage
+splits a beat.
 
 Normalizer. Neither half has a rule for HDR that HOST would need, because
 both treat every section but SEP and DROP alike, and a run ends at any
@@ -999,11 +1028,11 @@ flops.
 RAM                  Words x bits (full size) Instances Macros at full size
 ==================== ======================== ========= =========================
 Dictionary partition 2,048 x 80               48        3 x fakeram7_2048x39 each
-Framer slice         2 banks of 2,048 x 189   1         2 x 5
+Framer slice         2 banks of 2,048 x 192   1         2 x 5
 Score slice          2 banks of 2,048 x 275   1         2 x 8
 Hash slices          2 banks of 2,048 x 64    1 each    2 x 2 and 2 x 1
                      and 39
-Tokenizer slice      2 banks of 2,048 x 26    1         2 x 1
+Tokenizer slice      2 banks of 2,048 x 27    1         2 x 1
 Normalizer front and 2 banks of 2,048 x 74    1 each    2 x 2 and 2 x 3
 back slices          and 82
 Flow bindings        4,096 x 4                1         2 x 1
