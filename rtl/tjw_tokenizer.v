@@ -11,7 +11,9 @@
 // last stage applies.
 // The first HOST token end of each request is its Host key. Stage I lists every
 // HOST end that can be the key, and the last stage sets KEY on it unless the
-// flow's earlier bytes gave the request its key already.
+// flow's earlier bytes gave the request its key already. A piece carries two
+// keys at most, so a beat is also cut before the second and the fourth key
+// candidate that follows a request end.
 
 `include "tjw_defs.vh"
 
@@ -80,6 +82,18 @@ module tjw_tokenizer #(
       VHOST_W + 5;
 
   `include "tjw_tokenizer.vh"
+
+  // Sum of two counts up to four, each as a thermometer
+  function [3:0] tally_sum;
+    input [3:0] a;
+    input [3:0] b;
+    begin
+      tally_sum[0] = a[0] || b[0];
+      tally_sum[1] = a[1] || b[1] || (a[0] && b[0]);
+      tally_sum[2] = a[2] || b[2] || (a[1] && b[0]) || (a[0] && b[1]);
+      tally_sum[3] = a[3] || b[3] || (a[2] && b[0]) || (a[1] && b[1]) || (a[0] && b[2]);
+    end
+  endfunction
 
   // Input skid buffer
   wire                     in_valid;
@@ -252,6 +266,31 @@ module tjw_tokenizer #(
     end
   end
 
+  // Key cuts. Each candidate after a request end is its request's key, and the
+  // request open at the beat's start counts as keyed whether or not its key
+  // lies here, so the cut needs no carry. With at most four request ends a
+  // second and a fourth such candidate are enough.
+  reg [        BYTES:0] key_later;
+  reg [4*(BYTES+1)-1:0] key_tally;
+  reg [        BYTES:0] cut_second;
+  reg [        BYTES:0] cut_fourth;
+
+  always @* begin
+    key_later = key_inner & ~key_open;
+    for (p = 0; p <= BYTES; p = p + 1) begin
+      key_tally[p*4+:4] = {3'b000, key_later[p]};
+    end
+    for (d = 1; d <= BYTES; d = d * 2) begin
+      for (p = BYTES; p >= d; p = p - 1) begin
+        key_tally[p*4+:4] = tally_sum(key_tally[(p-d)*4+:4], key_tally[p*4+:4]);
+      end
+    end
+    for (p = 0; p <= BYTES; p = p + 1) begin
+      cut_second[p] = key_later[p] && key_tally[p*4+1] && !key_tally[p*4+2];
+      cut_fourth[p] = key_later[p] && key_tally[p*4+3];
+    end
+  end
+
   // Length windows: bit d - 1 of image i's window is set when a token of d
   // bytes is too short to pair under image i's options. Stage D tests them
   // against the link flags, which is shallower than comparing the spans. The
@@ -284,6 +323,8 @@ module tjw_tokenizer #(
   reg [BYTES:0] d_key_reg;
   reg [BYTES:0] d_key_open_reg;
   reg d_host_last_reg;
+  reg [BYTES:0] d_cut_second_reg;
+  reg [BYTES:0] d_cut_fourth_reg;
   reg [MARKERS*(BYTES+1)-1:0] d_mark_upto_reg;
   reg [`TJW_MASK_W-1:0] d_mask_reg;
   reg [2*OPT_W-1:0] d_bigram_reg;
@@ -314,6 +355,12 @@ module tjw_tokenizer #(
   reg [BYTES:0] t_key_reg;
   reg [BYTES:0] t_key_open_reg;
   reg t_host_last_reg;
+  reg [BYTES:0] t_cut_second_reg;
+  reg [BYTES:0] t_cut_fourth_reg;
+  reg [POS_W-1:0] t_skip_second_reg;
+  reg [POS_W-1:0] t_skip_fourth_reg;
+  reg [BYTES-1:0] t_lanes_second_reg;
+  reg [BYTES-1:0] t_lanes_fourth_reg;
   reg t_request_end_reg;
   reg t_first_masked_reg;
   reg [(BYTES+2)*POS_W-1:0] t_prefix_reg;
@@ -363,7 +410,9 @@ module tjw_tokenizer #(
 
   // Split state and the open token
   reg [POS_W-1:0] skip_reg;
-  reg [2:0] piece_reg;
+  reg piece_first_reg;
+  reg keyed_reg;
+  reg [1:0] key_cuts_reg;
   reg [BYTES:0] piece_now_reg;
   reg [BYTES:0] piece_before_reg;
   reg [2:0] marks_done_reg;
@@ -434,6 +483,8 @@ module tjw_tokenizer #(
       d_key_reg           <= key_inner;
       d_key_open_reg      <= key_open;
       d_host_last_reg     <= host_seen[BYTES];
+      d_cut_second_reg    <= cut_second;
+      d_cut_fourth_reg    <= cut_fourth;
       d_mark_upto_reg     <= mark_upto;
       d_mask_reg          <= cfg_section_mask;
       d_bigram_reg        <= cfg_bigram;
@@ -664,6 +715,30 @@ module tjw_tokenizer #(
     end
   end
 
+  // Where a key cut leaves the bytes. The next piece starts at the key token's
+  // last byte, which lies after every slot before the key.
+  reg [POS_W-1:0] skip_second;
+  reg [POS_W-1:0] skip_fourth;
+  reg [BYTES-1:0] lanes_second;
+  reg [BYTES-1:0] lanes_fourth;
+
+  always @* begin
+    skip_second = {POS_W{1'b0}};
+    skip_fourth = {POS_W{1'b0}};
+    for (p = 1; p <= BYTES; p = p + 1) begin
+      skip_second = skip_second | ({POS_W{d_cut_second_reg[p]}} & (p[POS_W-1:0] - 1'b1));
+      skip_fourth = skip_fourth | ({POS_W{d_cut_fourth_reg[p]}} & (p[POS_W-1:0] - 1'b1));
+    end
+    for (i = 0; i < BYTES; i = i + 1) begin
+      lanes_second[i] = 1'b0;
+      lanes_fourth[i] = 1'b0;
+      for (p = i + 2; p <= BYTES; p = p + 1) begin
+        lanes_second[i] = lanes_second[i] || d_cut_second_reg[p];
+        lanes_fourth[i] = lanes_fourth[i] || d_cut_fourth_reg[p];
+      end
+    end
+  end
+
   // Stage T: counted beat and the open token it starts from. The slice result
   // is registered here, so its forwarding path never feeds the end logic.
   always @(posedge clk) begin
@@ -685,15 +760,19 @@ module tjw_tokenizer #(
       t_key_reg            <= d_key_reg;
       t_key_open_reg       <= d_key_open_reg;
       t_host_last_reg      <= d_host_last_reg;
+      t_cut_second_reg     <= d_cut_second_reg;
+      t_cut_fourth_reg     <= d_cut_fourth_reg;
+      t_skip_second_reg    <= skip_second;
+      t_skip_fourth_reg    <= skip_fourth;
+      t_lanes_second_reg   <= lanes_second;
+      t_lanes_fourth_reg   <= lanes_fourth;
       t_request_end_reg    <= |d_mark_at_reg;
       t_first_masked_reg   <= first_masked;
-      t_prefix_reg         <= prefix_inner;
       t_span_reg           <= span;
       t_span_keep_reg      <= span_keep & d_listed_reg[BYTES:1];
       t_first_run_reg      <= first_run;
       t_run_reg            <= run;
       t_mark_on_end_reg    <= mark_on_end;
-      t_mark_count_reg     <= mark_count;
       t_tail_open_reg      <= tail_open;
       t_tail_section_reg   <= tail_section;
       t_tail_image_reg     <= tail_image;
@@ -731,8 +810,23 @@ module tjw_tokenizer #(
     end
   end
 
+  // The coming key cut, and its key's slot number counted from the piece
+  wire key_pending = key_cuts_reg[0] ? |t_cut_fourth_reg : !key_cuts_reg[1] && |t_cut_second_reg;
+  wire [BYTES:0] key_at = key_cuts_reg[0] ? t_cut_fourth_reg : t_cut_second_reg;
+  wire [POS_W-1:0] key_skip = key_cuts_reg[0] ? t_skip_fourth_reg : t_skip_second_reg;
+  wire [BYTES-1:0] key_lanes = key_cuts_reg[0] ? t_lanes_fourth_reg : t_lanes_second_reg;
+  reg [POS_W-1:0] key_slot;
+
+  always @* begin
+    key_slot = {POS_W{1'b0}};
+    for (p = 1; p <= BYTES; p = p + 1) begin
+      key_slot = key_slot | ({POS_W{key_at[p]}} & t_prefix_reg[p*POS_W+:POS_W]);
+    end
+  end
+
   // Token ends
 
+  wire key_cut;
   wire [`TJW_DATA_W-1:0] ends_data;
   wire [BYTES-1:0] ends_keep;
   wire [BYTES-1:0] ends_member;
@@ -794,7 +888,12 @@ module tjw_tokenizer #(
       .in_byte_zero    (t_byte_zero_reg),
       .in_last_section (t_last_section_reg),
       .skip            (skip_reg),
-      .piece           (piece_reg),
+      .first_piece     (piece_first_reg),
+      .keyed           (keyed_reg),
+      .key_pending     (key_pending),
+      .key_slot        (key_slot),
+      .key_skip        (key_skip),
+      .key_lanes       (key_lanes),
       .in_piece_now    (piece_now_reg),
       .in_piece_before (piece_before_reg),
       .marks_done      (marks_done_reg),
@@ -807,6 +906,7 @@ module tjw_tokenizer #(
       .out_mark_valid  (ends_mark_valid),
       .out_mark        (ends_mark),
       .more            (more),
+      .key_cut         (key_cut),
       .next_skip       (next_skip),
       .next_marks_done (next_marks_done),
       .carry_out       (carry_out)
@@ -816,46 +916,76 @@ module tjw_tokenizer #(
   // inner slots alone. The end at position 0 can add up to two slots once
   // either image has bigrams (one before), so a beat whose inner slots come that
   // close to 16 or 32 costs a bubble, but the carried token stays out of the
-  // input ready.
+  // input ready. A pending key cut always leaves a further piece.
   wire [POS_W-1:0] t_inner_slots = t_prefix_reg[(BYTES+1)*POS_W+:POS_W];
-  wire [POS_W-1:0] t_zero_slots = {
+  wire [POS_W-1:0] t_zero_slots = keyed_reg ? {POS_W{1'b0}} : {
     {(POS_W - 2) {1'b0}},
     |{t_bigram_reg[OPT_W+:`TJW_MASK_W], t_bigram_reg[0+:`TJW_MASK_W]},
     !(|{t_bigram_reg[OPT_W+:`TJW_MASK_W], t_bigram_reg[0+:`TJW_MASK_W]})
   };
-  assign t_last_piece = piece_reg[0] ? (t_inner_slots + t_zero_slots <= SLOTS[POS_W-1:0]) :
-      piece_reg[1] ? (t_inner_slots + t_zero_slots <= 2 * SLOTS[POS_W-1:0]) : 1'b1;
+  assign t_last_piece = !key_pending && (t_inner_slots + t_zero_slots <= SLOTS[POS_W-1:0]);
 
   // Split progress
   always @(posedge clk) begin
     if (!rst_n) begin
-      skip_reg       <= {POS_W{1'b0}};
-      piece_reg      <= 3'b001;
-      marks_done_reg <= 3'd0;
-      ev_slow        <= 1'b0;
+      skip_reg        <= {POS_W{1'b0}};
+      piece_first_reg <= 1'b1;
+      marks_done_reg  <= 3'd0;
+      ev_slow         <= 1'b0;
     end else begin
       if (t_done) begin
-        skip_reg       <= {POS_W{1'b0}};
-        piece_reg      <= 3'b001;
-        marks_done_reg <= 3'd0;
+        skip_reg        <= {POS_W{1'b0}};
+        piece_first_reg <= 1'b1;
+        marks_done_reg  <= 3'd0;
       end else if (t_fire) begin
-        skip_reg       <= next_skip;
-        piece_reg      <= {piece_reg[1:0], 1'b0};
-        marks_done_reg <= next_marks_done;
+        skip_reg        <= next_skip;
+        piece_first_reg <= 1'b0;
+        marks_done_reg  <= next_marks_done;
       end
       ev_slow <= t_fire && more;
+    end
+  end
+
+  // Slot numbers count from the coming piece's first slot. A full piece takes
+  // 16 off every number and a key cut takes the key's number off. Both are
+  // worked out ahead of the late key cut flag, which only picks one.
+  reg [(BYTES+2)*POS_W-1:0] prefix_keyed;
+  reg [(BYTES+2)*POS_W-1:0] prefix_full;
+  reg [  MARKERS*POS_W-1:0] mark_count_keyed;
+  reg [  MARKERS*POS_W-1:0] mark_count_full;
+
+  always @* begin
+    for (p = 0; p <= BYTES + 1; p = p + 1) begin
+      prefix_keyed[p*POS_W+:POS_W] = t_prefix_reg[p*POS_W+:POS_W] - key_slot;
+      prefix_full[p*POS_W+:POS_W]  = t_prefix_reg[p*POS_W+:POS_W] - SLOTS[POS_W-1:0];
+    end
+    for (m = 0; m < MARKERS; m = m + 1) begin
+      mark_count_keyed[m*POS_W+:POS_W] = t_mark_count_reg[m*POS_W+:POS_W] - key_slot;
+      mark_count_full[m*POS_W+:POS_W]  = t_mark_count_reg[m*POS_W+:POS_W] - SLOTS[POS_W-1:0];
     end
   end
 
   // Ends of the coming piece by the upper bits of their number
   always @(posedge clk) begin
     if (d_move) begin
+      t_prefix_reg     <= prefix_inner;
+      t_mark_count_reg <= mark_count;
       piece_now_reg    <= first_piece;
       piece_before_reg <= {(BYTES + 1) {1'b0}};
+      keyed_reg        <= 1'b0;
+      key_cuts_reg     <= 2'd0;
     end else if (t_fire && more) begin
+      t_prefix_reg     <= key_cut ? prefix_keyed : prefix_full;
+      t_mark_count_reg <= key_cut ? mark_count_keyed : mark_count_full;
       for (p = 0; p <= BYTES; p = p + 1) begin
-        piece_now_reg[p]    <= (t_prefix_reg[p*POS_W+4+:2] == (piece_reg[0] ? 2'd1 : 2'd2));
-        piece_before_reg[p] <= (t_prefix_reg[p*POS_W+4+:2] == (piece_reg[0] ? 2'd0 : 2'd1));
+        piece_now_reg[p] <= key_cut ? (prefix_keyed[p*POS_W+4+:2] == 2'd0) :
+            (t_prefix_reg[p*POS_W+4+:2] == 2'd1);
+        piece_before_reg[p] <= key_cut ? (prefix_keyed[p*POS_W+4+:2] == 2'd3) :
+            (t_prefix_reg[p*POS_W+4+:2] == 2'd0);
+      end
+      if (key_cut) begin
+        keyed_reg    <= 1'b1;
+        key_cuts_reg <= {key_cuts_reg[0], !key_cuts_reg[0]};
       end
     end
   end
@@ -880,12 +1010,12 @@ module tjw_tokenizer #(
       m_tok_mark_valid <= ends_mark_valid;
       m_tok_mark       <= ends_mark;
       m_tok_flow       <= t_flow_reg;
-      m_tok_first      <= t_first_reg && piece_reg[0];
+      m_tok_first      <= t_first_reg && piece_first_reg;
       m_tok_last       <= t_last_reg && !more;
-      m_tok_init       <= t_init_reg && piece_reg[0];
+      m_tok_init       <= t_init_reg && piece_first_reg;
       m_tok_close      <= t_close_reg && t_last_reg && !more;
-      m_tok_vhost      <= piece_reg[0] ? t_vhost_reg : {VHOST_W{1'b0}};
-      m_tok_bound      <= t_bound_reg && piece_reg[0];
+      m_tok_vhost      <= piece_first_reg ? t_vhost_reg : {VHOST_W{1'b0}};
+      m_tok_bound      <= t_bound_reg && piece_first_reg;
     end
   end
 

@@ -7,7 +7,9 @@
 // A bigram slot follows its token's slot, so the end at position 0 shifts the
 // slots by zero, one or two, and the pair flags only take the chain state in.
 // A key candidate before the beat's first request end gets KEY only when the
-// carried state says the request has no key yet.
+// carried state says the request has no key yet. A piece may also end before
+// a key, and then slot numbers restart at that key without the shift of the
+// end at position 0.
 
 `include "tjw_defs.vh"
 
@@ -61,7 +63,12 @@ module tjw_tokenizer_ends #(
     input  wire                                      in_byte_zero,
     input  wire [                    `TJW_SEC_W-1:0] in_last_section,
     input  wire [                    `TJW_POS_W-1:0] skip,
-    input  wire [                               2:0] piece,
+    input  wire                                      first_piece,
+    input  wire                                      keyed,
+    input  wire                                      key_pending,
+    input  wire [                    `TJW_POS_W-1:0] key_slot,
+    input  wire [                    `TJW_POS_W-1:0] key_skip,
+    input  wire [               `TJW_BEAT_BYTES-1:0] key_lanes,
     input  wire [                 `TJW_BEAT_BYTES:0] in_piece_now,
     input  wire [                 `TJW_BEAT_BYTES:0] in_piece_before,
     input  wire [                               2:0] marks_done,
@@ -74,6 +81,7 @@ module tjw_tokenizer_ends #(
     output reg  [                  `TJW_MARKERS-1:0] out_mark_valid,
     output reg  [        `TJW_MARKERS*`TJW_MK_W-1:0] out_mark,
     output wire                                      more,
+    output wire                                      key_cut,
     output wire [                    `TJW_POS_W-1:0] next_skip,
     output reg  [                               2:0] next_marks_done,
     output reg  [                       CARRY_W-1:0] carry_out
@@ -217,8 +225,8 @@ module tjw_tokenizer_ends #(
         section_bit(carry_section, host_as_header(carry_option[`TJW_BIGRAM_MASK])) &&
         !carry_no_dict;
     reserve_zero = listed_zero && able_zero;
-    shift_two = reserve_zero;
-    shift_one = listed_zero && !reserve_zero;
+    shift_two = reserve_zero && !keyed;
+    shift_one = listed_zero && !reserve_zero && !keyed;
     shift = {{(POS_W - 2) {1'b0}}, shift_two, shift_one};
   end
 
@@ -235,12 +243,11 @@ module tjw_tokenizer_ends #(
     chain_z = (in_first_end && first_keep) ? first_able : chain_y;
   end
 
-  // Candidate k holds slot 16q + k - 2 of the inner ends' slots, where a
-  // reserved end has its token slot and then its bigram slot. In piece 0,
-  // candidates 0 and 1 are the slots of the end at position 0 instead. There
-  // are at most 35 slots, so three pieces. The upper bits of a slot number are
-  // matched against the piece a cycle ahead, and here only the low four bits
-  // against the constant of each candidate.
+  // Candidate k holds slot k - 2 of the inner ends' slots as numbered for this
+  // piece, where a reserved end has its token slot and then its bigram slot. In
+  // piece 0, candidates 0 and 1 are the slots of the end at position 0 instead.
+  // The upper bits of a slot number are matched a cycle ahead, and here only
+  // the low four bits against the constant of each candidate.
   always @* begin
     pick_valid    = {CANDIDATES{1'b0}};
     pick_pos      = {(CANDIDATES * POS_W) {1'b0}};
@@ -279,7 +286,7 @@ module tjw_tokenizer_ends #(
         pick_chain_b[k] = pick_chain_b[k] || (bigram_hit && in_chain_b[p]);
       end
     end
-    if (piece[0]) begin
+    if (first_piece) begin
       for (k = 0; k < 2; k = k + 1) begin
         pick_valid[k]               = 1'b1;
         pick_pos[k*POS_W+:POS_W]    = {POS_W{1'b0}};
@@ -299,13 +306,16 @@ module tjw_tokenizer_ends #(
     end
   end
 
+  // A pending key cut always leaves a further piece. It ends this piece when
+  // the key would land in it, at most 16 slots on, and a key number from the
+  // previous range (upper bits 3) lands in it whatever the shift.
   wire [POS_W-1:0] total = in_prefix[(BYTES+1)*POS_W+:POS_W] + shift;
-  assign more = (piece[0] && (total > SLOTS[POS_W-1:0])) ||
-      (piece[1] && (total > 2 * SLOTS[POS_W-1:0]));
-  wire [POS_W-1:0] ends_done = piece[1] ? SLOTS[POS_W-1:0] :
-                               piece[2] ? 2 * SLOTS[POS_W-1:0] : {POS_W{1'b0}};
+  wire [POS_W-1:0] key_end = key_slot + shift;
+  assign more = key_pending || (total > SLOTS[POS_W-1:0]);
+  assign key_cut = key_pending && ((&key_slot[POS_W-1:POS_W-2]) || (key_end <= SLOTS[POS_W-1:0]));
 
-  // Slots of this output beat, shifted by the slots of the end at position 0
+  // Slots of this output beat, shifted by the slots of the end at position 0.
+  // A key cut drops the key and every slot after it.
   always @* begin
     out_end_valid = {SLOTS{1'b0}};
     out_end       = {(SLOTS * TE_W) {1'b0}};
@@ -330,7 +340,7 @@ module tjw_tokenizer_ends #(
         slot_length = pick_length[k*LEN_W+:LEN_W];
         slot_keep   = pick_keep[k];
       end
-      if (pick_valid[k]) begin
+      if (pick_valid[k] && !(key_cut && (j >= key_end))) begin
         out_end_valid[j]                = 1'b1;
         out_end[j*TE_W+:POS_W]          = slot_position;
         out_end[j*TE_W+TE_LEN+:LEN_W]   = slot_length;
@@ -341,7 +351,9 @@ module tjw_tokenizer_ends #(
         out_end[j*TE_W+`TJW_TE_KEY]     = slot_key;
       end
     end
-    if (more) begin
+    if (key_cut) begin
+      cut = key_skip;
+    end else if (more) begin
       k   = shift_two ? SLOTS - 1 : shift_one ? SLOTS : SLOTS + 1;
       cut = pick_pos[k*POS_W+:POS_W];
     end
@@ -352,21 +364,27 @@ module tjw_tokenizer_ends #(
   // Bytes of this output beat, shifted down by skip. With more slots to come,
   // a byte stays in this piece when the slots up to it fit, which we work out
   // for each shift of the late end at position 0 and shift along with the bytes.
-  localparam LANE_W = 14;
+  localparam LANE_W = 15;
   reg [BYTES*LANE_W-1:0] lane;
-  reg [       POS_W-1:0] fit_limit;
+  reg [       POS_W-1:0] lane_slots;
+  reg                    lane_before;
+  reg                    lane_now;
   reg [       BYTES-1:0] shifted_by_count;
+  reg [       BYTES-1:0] shifted_key;
   reg [       BYTES-1:0] shifted_fit;
   reg [       BYTES-1:0] shifted_fit_one;
   reg [       BYTES-1:0] shifted_fit_two;
 
   always @* begin
-    fit_limit = piece[0] ? SLOTS[POS_W-1:0] - 1'b1 : 2 * SLOTS[POS_W-1:0] - 1'b1;
     for (i = 0; i < BYTES; i = i + 1) begin
+      lane_slots = in_prefix[(i+1)*POS_W+:POS_W];
+      lane_before = &lane_slots[POS_W-1:POS_W-2];
+      lane_now = lane_slots[POS_W-1:POS_W-2] == 2'd0;
       lane[i*LANE_W+:LANE_W] = {
-        in_prefix[(i+1)*POS_W+:POS_W] < fit_limit - 1'b1,
-        in_prefix[(i+1)*POS_W+:POS_W] < fit_limit,
-        in_prefix[(i+1)*POS_W+:POS_W] <= fit_limit,
+        key_lanes[i],
+        lane_before || (lane_now && (lane_slots[3:0] < 4'd14)),
+        lane_before || (lane_now && (lane_slots[3:0] < 4'd15)),
+        lane_before || lane_now,
         i < in_count,
         starts[i] && hashed(in_section[i*SEC_W+:SEC_W], cfg_section_mask),
         in_token[i] && hashed(in_section[i*SEC_W+:SEC_W], cfg_section_mask),
@@ -389,6 +407,7 @@ module tjw_tokenizer_ends #(
       shifted_fit[i]       = lane[i*LANE_W+11];
       shifted_fit_one[i]   = lane[i*LANE_W+12];
       shifted_fit_two[i]   = lane[i*LANE_W+13];
+      shifted_key[i]       = lane[i*LANE_W+14];
     end
   end
 
@@ -396,6 +415,8 @@ module tjw_tokenizer_ends #(
   always @* begin
     if (!more) begin
       out_keep = shifted_by_count;
+    end else if (key_cut) begin
+      out_keep = shifted_key;
     end else if (shift_two) begin
       out_keep = shifted_fit_two;
     end else if (shift_one) begin
@@ -411,9 +432,10 @@ module tjw_tokenizer_ends #(
   end
 
   // Markers of this output beat, placed after the slots before them. A marker
-  // belongs to this piece when the slots up to its position fit in it. Marker
-  // positions are sorted, so the markers of a piece are a run starting after
-  // those already sent, and the late fit only gates a fixed selection.
+  // belongs to this piece when the slots up to its position fit in it, and
+  // before a key cut every marker ahead of the key does. Marker positions are
+  // sorted, so the markers of a piece are a run starting after those already
+  // sent, and the late fit only gates a fixed selection.
   always @* begin
     for (m = 0; m < MARKERS; m = m + 1) begin
       mark_ends = in_mark_count[m*POS_W+:POS_W] + shift;
@@ -422,9 +444,13 @@ module tjw_tokenizer_ends #(
       end else begin
         mark_on_end = in_mark_on_end[m];
       end
-      mark_fit[m] = in_mark_valid[m] && (!more || (mark_ends < ends_done + SLOTS[POS_W-1:0]) ||
-          ((mark_ends == ends_done + SLOTS[POS_W-1:0]) && mark_on_end));
-      mark_word[m*MK_W+:MK_W] = {in_mark[m*MK_W+POS_W+:MK_W-POS_W], mark_ends - ends_done};
+      if (key_cut) begin
+        mark_fit[m] = in_mark_valid[m] && (mark_ends <= key_end);
+      end else begin
+        mark_fit[m] = in_mark_valid[m] && (!more || (mark_ends < SLOTS[POS_W-1:0]) ||
+            ((mark_ends == SLOTS[POS_W-1:0]) && mark_on_end));
+      end
+      mark_word[m*MK_W+:MK_W] = {in_mark[m*MK_W+POS_W+:MK_W-POS_W], mark_ends};
     end
     out_mark_valid  = {MARKERS{1'b0}};
     out_mark        = {(MARKERS * MK_W) {1'b0}};

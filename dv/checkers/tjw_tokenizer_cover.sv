@@ -287,7 +287,7 @@ bind tjw_tokenizer tjw_tokenizer_cover #(
     .carry_open_out   (carry_out[0]),
     .listed_zero      (u_ends.listed_zero),
     .t_fire           (t_fire),
-    .first_piece      (piece_reg[0]),
+    .first_piece      (piece_first_reg),
     .carry_chain_in   (carry_in[22]),
     .carry_chain_out  (carry_out[22]),
     .boundary         (t_boundary_reg),
