@@ -356,11 +356,35 @@ module tjw_tokenizer_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) m_tok_valid |-> !second_key)
   else $error("second KEY slot in one request");
 
+  // At most two KEY slots per token beat, which is what the hash engine resolves
+  logic [SLOTS-1:0] key_slots;
+
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++)
+    key_slots[j] = m_tok_end_valid[j] && m_tok_end[j*TE_W+`TJW_TE_KEY];
+  end
+
+  a_two_keys_per_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) m_tok_valid |-> $countones(key_slots) <= 2)
+  else $error("token beat with more than two KEY slots");
+
   // A beat leaves in pieces only when its slots, key-only slots included,
-  // overflow 16, so every piece but the last is full
+  // overflow 16, or before a key that would be a piece's third. So every piece
+  // but the last is full or is followed by one that opens with a KEY slot.
+  logic short_piece_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      short_piece_reg <= 1'b0;
+    end else if (t_fire) begin
+      short_piece_reg <= more && !(&ends_valid);
+    end
+  end
+
   a_split_only_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) t_fire && more |-> &ends_valid)
-  else $error("beat split with fewer than 16 slots in a piece");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    t_fire && short_piece_reg |-> ends_valid[0] && ends_slot[`TJW_TE_KEY])
+  else $error("beat split with fewer than 16 slots in a piece and no key after the cut");
 
   // Slow path seen
   c_split_beat :

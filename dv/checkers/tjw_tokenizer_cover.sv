@@ -43,7 +43,11 @@ module tjw_tokenizer_cover #(
     input logic                                 key_zero,
     input logic                                 key_taken,
     input logic                                 key_open,
-    input logic                                 carry_key_in
+    input logic                                 carry_key_in,
+    input logic                                 more,
+    input logic                                 key_cut,
+    input logic                                 keyed,
+    input logic [                          1:0] key_cuts
 );
 
   localparam SLOTS = `TJW_TOKEN_ENDS;
@@ -260,6 +264,20 @@ module tjw_tokenizer_cover #(
   c_key_taken_across_segment :
   cover property (@(posedge clk) disable iff (!rst_n) beat_start && t_first_reg && carry_key_in);
 
+  // Pieces cut before a third key: in the first piece, after a full piece, after
+  // an earlier key cut, and a key cut that also fills its piece
+  c_key_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) t_fire && key_cut);
+
+  c_key_cut_after_full_piece :
+  cover property (@(posedge clk) disable iff (!rst_n) t_fire && key_cut && !first_piece && !keyed);
+
+  c_second_key_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) t_fire && key_cut && key_cuts[0]);
+
+  c_full_piece_after_key_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) t_fire && more && !key_cut && keyed);
+
 endmodule
 
 bind tjw_tokenizer tjw_tokenizer_cover #(
@@ -303,5 +321,9 @@ bind tjw_tokenizer tjw_tokenizer_cover #(
     .key_zero         (u_ends.key_zero),
     .key_taken        (u_ends.key_taken),
     .key_open         (|t_key_open_reg),
-    .carry_key_in     (carry_in[26])
+    .carry_key_in     (carry_in[26]),
+    .more             (more),
+    .key_cut          (key_cut),
+    .keyed            (keyed_reg),
+    .key_cuts         (key_cuts_reg)
 );
