@@ -373,6 +373,7 @@ class Bench:
         self.slot_fifteen_token = False
         self.keys = 0
         self.key_only = 0
+        self.key_pieces = []
 
     async def start(self):
         self.dut.clk.value = 0
@@ -556,6 +557,11 @@ class Bench:
                     self.keys += ends[-1].key
                     self.key_only += ends[-1].key and not ends[-1].keep
         self.slot_fifteen_token = len(ends) == TOKEN_ENDS and isinstance(ends[-1], End)
+        # The hash engine resolves two keys a beat
+        keys = sum(isinstance(end, End) and end.key for end in ends)
+        if keys > 2:
+            self.error(f"flow {flow:#x}: beat with {keys} KEY slots")
+        self.key_pieces.append(keys)
         self.slot_counts.add(len(ends))
         marks = []
         for slot in range(MARKERS):
@@ -1438,3 +1444,137 @@ async def test_host_random(dut):
         await bench.run(rng.choice([0.7, 1.0]), rng.choice([0.5, 1.0]))
     assert bench.key_only > 0, "no key-only slot"
     dut._log.info(f"{bench.keys} keys, {bench.key_only} key-only, {bench.slow} slow cycles")
+
+
+# Keys per beat
+
+def tiny_request(host="b"):
+    """The shortest request with a Host line: a one-byte request line, a Host line and the
+    blank line."""
+    return text("x", LINE) + text("\n", SEP) + text("host", HDR) + text(":", HDR) + \
+        text(host, HOST) + text("\n\n", SEP)
+
+
+def key_pieces(want):
+    """Pieces of one beat's listed slots under the cut rule: a piece ends after 16 slots, and
+    before the second and the fourth key that follows a request end in the beat. Takes the
+    beat's slots and request ends in order and gives the KEY slots of every piece."""
+    pieces = [[]]
+    slots = 0
+    ends_seen = False
+    later_keys = 0
+    for event in want:
+        if event == "end":
+            ends_seen = True
+            continue
+        key = event[2]
+        if key and ends_seen:
+            later_keys += 1
+            if later_keys in (2, 4):
+                pieces.append([])
+                slots = 0
+        if slots == TOKEN_ENDS:
+            pieces.append([])
+            slots = 0
+        pieces[-1].append(key)
+        slots += 1
+    return [sum(piece) for piece in pieces]
+
+
+async def run_key_beat(bench, flow, lead, items, marks, want, lead_slots=0):
+    """Sends an optional lead beat and then the beat under test, checks the flow's listed
+    slots, and that the beat took one more cycle for every piece that the rule gives beyond
+    the first. The lead beat lists its first lead_slots slots."""
+    source = Source(bench.rng)
+    beats = [make_beat(source, lead, [])] if lead else []
+    beats.append(make_beat(source, items, marks))
+    bench.add(flow, beats, init=True)
+    slow = bench.slow
+    await bench.run(1.0, 1.0)
+    expect_listed(bench, flow, want)
+    pieces = key_pieces(want[lead_slots:])
+    assert bench.slow - slow == len(pieces) - 1, \
+        f"{bench.slow - slow} extra cycles, expected {len(pieces) - 1} for key pieces {pieces}"
+    assert bench.key_pieces[-len(pieces):] == pieces, \
+        f"keys per piece {bench.key_pieces}, expected {pieces}"
+    return pieces
+
+
+REQUEST = [(1, True, False), (4, True, False), (1, True, True), "end"]
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_three_keys_in_beat(dut):
+    """Three tiny requests in one beat: the third key opens a second piece."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 40)
+    pieces = await run_key_beat(bench, 0x90, None, tiny_request() * 3, [10, 20, 30],
+                                REQUEST * 3)
+    assert pieces == [2, 1], f"rule gives {pieces}"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_four_keys_in_beat(dut):
+    """Four keys in one beat, the first request begun in the beat before, with its key inside
+    the beat, at position 0 after a delimiter, and at position 0 by its request end."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 41)
+    cases = (
+        # "x\nhost:" before, then "b\n\n", two requests and a third up to its key
+        (tiny_request()[:7], text("b", HOST) + text("\n\n", SEP) + tiny_request() * 2 +
+         tiny_request()[:-1], [3, 13, 23], (REQUEST * 4)[:-1]),
+        # "x\nhost:b" before, its key ended by the line feed at position 0
+        (tiny_request()[:8], text("\n\n", SEP) + tiny_request() * 3, [2, 12, 22, 32],
+         REQUEST * 4),
+        # The same key ended by its request end at position 0
+        (tiny_request()[:8], tiny_request() * 3, [0, 10, 20, 30], REQUEST * 4),
+    )
+    for number, (lead, items, marks, want) in enumerate(cases):
+        bench.clear()
+        pieces = await run_key_beat(bench, 0xA0 + number, lead, items, marks, want, 2)
+        assert pieces == [2, 2], f"case {number}: rule gives {pieces}"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_five_keys_in_beat(dut):
+    """Five one-byte keys between four request ends take two key cuts, also after a piece
+    filled by 16 slots and when a key cut falls on slot 16."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 42)
+    keys = text("a", HOST) + text(" ", SEP)
+    want = [(1, True, True), "end"] * 4 + [(1, True, True)]
+    pieces = await run_key_beat(bench, 0xB0, None, keys * 5, [2, 4, 6, 8], want)
+    assert pieces == [2, 2, 1], f"rule gives {pieces}"
+
+    for lead, expected in ((14, [2, 2, 1]), (15, [1, 1, 2, 1])):
+        bench.clear()
+        items = dense_items(bench.rng, lead, sections=(LINE, URI)) + keys * 5
+        items += [(0x20, SEP)] * (BEAT_BYTES - len(items))
+        marks = [lead + 2, lead + 4, lead + 6, lead + 8]
+        pieces = await run_key_beat(bench, 0xB2, None, items, marks,
+                                    [(1, True, False)] * lead + want)
+        assert pieces == expected, f"{lead} slots ahead: rule gives {pieces}"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_two_keys_no_extra_cycle(dut):
+    """Realistic requests give at most two keys a beat and no extra cycle: the end of one
+    request and the next up to its Host key, also with the first key ended at a port at
+    position 0, where the port is a later HOST token of the same request."""
+    bench = await start(dut, cocotb.RANDOM_SEED + 43)
+    line = text("get", LINE) + text(" ", SEP) + text("/", URI) + text(" ", SEP) + \
+        text("http/1.1", LINE) + text("\r\n", SEP)
+    head = line + text("host", HDR) + text(":", HDR)
+    listed_line = [(3, True, False), (4, True, False), (3, True, False), (4, True, False)]
+    field = text("host", HDR) + text(":", HDR)
+    items = text(".io", HOST) + text("\r\n\r\n", SEP) + head + text("b", HOST) + \
+        text("\r\n", SEP)
+    pieces = await run_key_beat(bench, 0xC0, field + text("shop", HOST), items, [7],
+                                [(4, True, False), (7, True, True), "end"] + listed_line +
+                                [(1, True, True)], 1)
+    assert pieces == [2], f"rule gives {pieces}"
+
+    bench.clear()
+    items = text(":8080", HOST) + text("\r\n\r\n", SEP) + head + text("b", HOST) + \
+        text("\r", SEP)
+    pieces = await run_key_beat(bench, 0xC2, field + text(" shop.example.com", HOST), items,
+                                [9], [(4, True, False), (16, True, True), (4, True, False), "end"] +
+                                listed_line + [(1, True, True)], 1)
+    assert pieces == [2], f"rule gives {pieces}"
