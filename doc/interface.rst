@@ -773,7 +773,12 @@ when it needs an exact result.
 Latency and throughput. HOST tokens are ordinary tokens. A key that is not
 a kept token takes one of the 16 lookup slots of a beat without a lookup, at
 most once per request, so the throughput and latency targets hold with the
-feature on.
+feature on. The block resolves at most two keys in one beat. It counts the
+first HOST token after each request end in a beat as a possible key, and a
+beat with a second or fourth such token takes one extra tokenizer cycle
+before it (``SLOW_TOKENIZER``). That needs two request ends and a further
+request's Host value within 32 normalized bytes, which only requests with a
+request line of a few bytes can give.
 
 Dictionary ECC and scrubbing
 ----------------------------
