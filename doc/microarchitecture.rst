@@ -650,6 +650,19 @@ carried token that ends at position 0 is a candidate when it is a HOST
 token. A candidate that is neither kept nor the key leaves with ``KEEP``
 and ``KEY`` clear, and the hash engine drops it.
 
+A piece carries two keys at most, which is what the hash engine resolves.
+Every candidate after a request end is its request's key, and the request
+that is open at the beat's start counts as keyed whether or not its key
+lies in the beat, so the cut needs no carried state. A thermometer count of
+those candidates, beside the key scans, marks the second and the fourth,
+and the beat is cut before each of them. A beat has four request ends at
+most, so two cuts are enough. A key cut costs one more tokenizer cycle
+(``SLOW_TOKENIZER``), and it needs two request ends and a third request's
+Host value in 32 normalized bytes. The next piece starts at the key
+token's last byte, and its slot numbers and marker positions count from
+the key's slot. The numbers after a full piece and after a key cut are
+both formed ahead of the late cut flag, which only picks one.
+
 The key bit is the 27th bit of the tokenizer's slice. It is set once the
 open request has had a HOST end and cleared at every request end and on
 ``init``. HOST bytes get ``member`` and ``start`` whatever ``SECTION_MASK``
@@ -740,12 +753,10 @@ beat, so request 1 starts from vhost 2 and its three slots carry vhost 2.
 The state written back holds flow vhost 2, and request 1 as started with
 vhost 2 and no key yet.
 
-Stage 5 picks two keys per beat. A request has one key at most, so a
-second key in one beat belongs to a request that starts in the beat. A
-third key is ignored, which leaves its request without a Host result and its
-flow without learning, and the hash engine's checker reports it. A third
-key fits in a beat only with requests of about ten bytes, such as
-``a\nHost:b\n\n``, which the framing rules accept.
+Stage 5 picks two keys per beat, because the tokenizer cuts a beat before
+a third (see Tokenizer). A further key would be ignored, which would leave
+its request without a Host result and its flow without learning, and the
+hash engine's checker reports one.
 
 The state update in stage 6 is a one-cycle loop, like the carry. The
 working register feeds the start select, the flow vhost picks its mask bits,
