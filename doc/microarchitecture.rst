@@ -154,7 +154,8 @@ token ends inside the beat in stage D, where the end of the beat is found
 from the keep flags so that no end waits for a select by the byte count, counts the listed ends and measures
 the token spans in stage T, and fills the end slots from the open token in
 its output register. A beat whose ends and reserved bigram slots need more
-than 16 slots leaves in pieces, one per cycle (see Term bigrams).
+than 16 slots leaves in pieces, one per cycle (see Term bigrams), and so
+does a beat with more than two possible Host keys (see Virtual hosts).
 
 The hash engine runs the byte chains of both CRCs in four stages of eight
 bytes, each stage a flat xor tree per position rather than a byte-by-byte
