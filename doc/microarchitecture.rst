@@ -749,13 +749,13 @@ key ``a.io``, both in request 0. The end marker has position 2, and slots 2
 to 4 (``get``, ``v1`` and ``http``) belong to request 1, while ``1.1``
 stays open into the next beat. Request 0 had started in an earlier beat with
 vhost 1, so its marker leaves with vhost 1, the key's result (seen, match,
-named 2) and VHOST_MISMATCH. Key 0 belongs to request 0, which ends in the
-beat, so request 1 starts from vhost 2 and its three slots carry vhost 2.
+named 2) and VHOST_MISMATCH. The beat's only key belongs to request 0,
+which ends in the beat, so request 1 starts from vhost 2 and its three slots carry vhost 2.
 The state written back holds flow vhost 2, and request 1 as started with
 vhost 2 and no key yet.
 
-Stage 5 picks two keys per beat, because the tokenizer cuts a beat before
-a third (see Tokenizer). A further key would be ignored, which would leave
+Stage 5 picks two keys per beat, and the tokenizer never puts a third into
+one piece (see Tokenizer). A further key would be ignored, which would leave
 its request without a Host result and its flow without learning, and the
 hash engine's checker reports one.
 
