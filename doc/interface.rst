@@ -698,7 +698,8 @@ segment accepted between the write and its answer the order is free.
 Bindings are consumed in the order in which segments are accepted, and each
 one consumed counts in ``BINDINGS``. Software writes the binding after
 handing over the previous connection's close and before the new
-connection's first segment. Reset removes every pending binding. Bindings
+connection's first segment. A binding write can hold the payload input for
+one cycle, counted in ``SLOW_INGRESS``. Reset removes every pending binding. Bindings
 are stored and consumed whatever ``ENABLE`` says, so a flow bound while the
 feature is off uses its vhost once the feature is on.
 
@@ -734,9 +735,10 @@ The examples use the reset delimiters, ``SECTION_MASK`` = 0x1F,
   flagged VHOST_MISMATCH (``vhost`` 0, ``host_seen``, ``host_match``,
   ``host_vhost`` 1). Requests 1 and 2 use vhost 1 without the flag.
 - Key, end and next request in one beat. A beat holds
-  ``Host: api.example.com\r\n\r\nGET /v1 HTTP/1.1`` on a flow whose
-  previous request named vhost 1. The key ends, then the request ends at
-  the blank line, then the next request starts. The request that ends uses
+  ``ple.com\r\n\r\nGET /v1 HTTP/1.1``, the end of a request's
+  ``Host: api.example.com`` line, its blank line and the next request line,
+  on a flow whose previous request named vhost 1. The key ends, then the
+  request ends at the blank line, then the next request starts. The request that ends uses
   the vhost its flow held when it started and names vhost 2, so the next
   request's tokens ``get`` and ``v1`` already use vhost 2.
 - Bound flow. ``FLOW_BIND`` binds flow 0x010 to vhost 3 and the flow opens.
@@ -1216,7 +1218,8 @@ k    Counter                 Counts
 26   ``SLOW_FRAMER``         Extra framer cycles (full-rate exceptions)
 27   ``SLOW_TOKENIZER``      Extra tokenizer cycles
 28   ``SLOW_LANES``          Extra lane scheduler cycles
-29   ``SLOW_INGRESS``        Cycles spent injecting repair, reopen or expire beats
+29   ``SLOW_INGRESS``        Cycles spent injecting repair, reopen or expire beats,
+                             or storing a flow binding
 30   ``SLICE_WAITS``         Cycles a stage waited for its context write-back
 31   ``ATTACKS``             Verdicts with ATTACK
 32   ``ECC_CORRECTED``       Corrected words read by lookups

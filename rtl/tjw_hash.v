@@ -664,11 +664,9 @@ module tjw_hash #(
     end
   end
 
-  // Key slots of the beat in slot order. A request has one key at most, and
-  // the request line and Host field name ahead of a key take 20 bytes, so
-  // two keys at most fit in a beat: the end of one request's Host value and
-  // the next request's whole head. A third key would be ignored here, and
-  // the checker reports it.
+  // Key slots of the beat in slot order. The tokenizer ends a piece before a
+  // third key, so two pick banks are enough. A third key would be ignored
+  // here, and the checker reports it.
   reg [ENDS-1:0] key_pick5[0:KEYS-1];
   reg [KEYS-1:0] key_valid5;
   reg [REQS-1:0] key_request5[0:KEYS-1];
