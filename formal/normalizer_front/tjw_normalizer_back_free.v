@@ -27,6 +27,8 @@ module tjw_normalizer_back #(
     input  wire                                  s_chunk_close,
     input  wire                                  s_chunk_hold,
     input  wire [                `TJW_SEC_W-1:0] s_chunk_hold_section,
+    input  wire [              `TJW_VHOST_W-1:0] s_chunk_vhost,
+    input  wire                                  s_chunk_bound,
     output wire                                  m_norm_valid,
     input  wire                                  m_norm_ready,
     output wire [               `TJW_DATA_W-1:0] m_norm_data,
@@ -41,6 +43,8 @@ module tjw_normalizer_back #(
     output wire                                  m_norm_last,
     output wire                                  m_norm_init,
     output wire                                  m_norm_close,
+    output wire [              `TJW_VHOST_W-1:0] m_norm_vhost,
+    output wire                                  m_norm_bound,
     output wire                                  ev_slice_wait,
     output wire                                  ev_norm_stall
 );

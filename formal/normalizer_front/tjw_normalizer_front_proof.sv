@@ -21,6 +21,8 @@ module tjw_normalizer_front_proof #(
     input wire                                  s_byte_last,
     input wire                                  s_byte_init,
     input wire                                  s_byte_close,
+    input wire [              `TJW_VHOST_W-1:0] s_byte_vhost,
+    input wire                                  s_byte_bound,
     input wire                                  m_norm_ready,
     input wire [               `TJW_NORM_W-1:0] norm_ctrl
 );
@@ -50,6 +52,8 @@ module tjw_normalizer_front_proof #(
       .s_byte_last      (s_byte_last),
       .s_byte_init      (s_byte_init),
       .s_byte_close     (s_byte_close),
+      .s_byte_vhost     (s_byte_vhost),
+      .s_byte_bound     (s_byte_bound),
       .m_norm_valid     (),
       .m_norm_ready     (m_norm_ready),
       .m_norm_data      (),
@@ -64,6 +68,8 @@ module tjw_normalizer_front_proof #(
       .m_norm_last      (),
       .m_norm_init      (),
       .m_norm_close     (),
+      .m_norm_vhost     (),
+      .m_norm_bound     (),
       .norm_ctrl        (norm_ctrl),
       .ev_slice_wait    (),
       .ev_norm_stall    ()
