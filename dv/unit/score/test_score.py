@@ -54,7 +54,7 @@ class HitModel(tjw_model.Model):
         self.results = {}
         self.lane = 0
 
-    def lookup(self, image, token, lane=0):
+    def lookup(self, image, token, lane=0, vhost=0):
         word, uncorrectable = self.results[token]
         if not ECC_MODEL:
             return word, uncorrectable
