@@ -129,6 +129,8 @@ class TjwEnv:
         self.scoreboard.keep_received = True
         self.drivers_up = False
         self.window = None
+        # Called as hook(flow, beat, verdicts) for every accepted beat, before the verdicts are expected
+        self.beat_hooks = []
 
     def new_model(self):
         return Model(flow_id_width=self.flow_id_width, dict_addr_width=self.dict_addr_width)
@@ -276,6 +278,8 @@ class TjwEnv:
                     window.entries.append((order, entry))
             return
         verdicts = self.model.beat(flow, *beat[:3], **beat[3])
+        for hook in self.beat_hooks:
+            hook(flow, beat, verdicts)
         if verdicts:
             self.scoreboard.expect(verdicts, self.cycle)
 

@@ -1,5 +1,6 @@
 """Verdict scoreboard: per flow in order, globally in request-end order."""
 
+import dataclasses
 from collections import deque
 
 NO_DICT = 1 << 8
@@ -41,6 +42,9 @@ class Scoreboard:
         self.tags = {}
         self.parking = False
         self.parked = {}
+        # (flow, request) -> predicate(expected, seen) for a request that may take either setting
+        self.loose = {}
+        self.loosened = 0
 
     # Expected side
     def expect(self, verdicts, cycle, free=False, alternates=None):
@@ -68,6 +72,7 @@ class Scoreboard:
         self.pending.clear()
         self.order.clear()
         self.parked.clear()
+        self.loose.clear()
 
     # Observed side
     def observe(self, packed, cycle):
@@ -89,8 +94,12 @@ class Scoreboard:
             others = entry.alternate if isinstance(entry.alternate, list) else [entry.alternate]
             others = [other for other in others if other is not None]
             matches = [other for other in others if other.pack() == packed]
+            predicate = self.loose.pop((verdict.flow, entry.verdict.request), None)
             if matches:
                 taken = matches[0]
+            elif predicate is not None and predicate(entry.verdict, verdict):
+                taken = verdict
+                self.loosened += 1
             else:
                 text = self.difference(entry.verdict, verdict)
                 if len(others) == 1:
@@ -125,7 +134,10 @@ class Scoreboard:
 
     def difference(self, expected, seen):
         parts = []
-        for name in VERDICT_FIELDS:
+        names = VERDICT_FIELDS
+        if dataclasses.is_dataclass(expected):
+            names = [item.name for item in dataclasses.fields(expected)]
+        for name in names:
             want = getattr(expected, name)
             got = getattr(seen, name)
             if want != got:

@@ -1,0 +1,215 @@
+"""Virtual host registers, verdict fields, images and set-ups for the top-level tests."""
+
+import zlib
+from typing import NamedTuple
+
+import tjw_http as http
+import tjw_regs as regs
+import tjw_traffic as traffic
+
+# Registers
+VHOST_CTRL = 0x060
+FLOW_BIND = 0x064
+VHOST_ENABLE = 1 << 0
+BIND = 1 << 31
+ALIAS_VALID = 1 << 31
+ALIASES = 32
+VHOSTS = 16
+ID_VHOSTS = 0x544A5706
+
+
+def alias_key(entry):
+    return 0x100 + 8 * entry
+
+
+def alias_vhost(entry):
+    return 0x104 + 8 * entry
+
+
+def flow_bind(flow, vhost, bind=True):
+    return (flow & 0xFFF) | (vhost & 0xF) << 16 | (BIND if bind else 0)
+
+
+# Counters
+CNT_HOST_MATCHED = 44
+CNT_HOST_UNMATCHED = 45
+CNT_BINDINGS = 46
+CNT_FLAG_VHOST_MISMATCH = 47
+CNT_FLAG_HOST_DUPLICATE = 48
+CNT_FLAG_VHOST_ABSENT = 49
+COUNTERS = 50
+VHOST_COUNTERS = list(range(CNT_HOST_MATCHED, COUNTERS))
+
+# Counters that follow from the traffic alone, the vhost ones included
+CHECKED_COUNTERS = sorted(set(regs.MODEL_COUNTERS + [regs.CNT_FLAG_ENCODED, regs.CNT_FLAG_EARLY,
+                                                     regs.CNT_EARLY_ENDED, regs.CNT_BIGRAMS] + VHOST_COUNTERS))
+
+# Verdict flags
+VHOST_MISMATCH = 1 << 11
+HOST_DUPLICATE = 1 << 12
+VHOST_ABSENT = 1 << 13
+FLAGS_MASK = 0x3FFF
+
+# Image range with the second option word
+VHOST_OPTION_OFFSET = 0x18050
+VHOST_IMAGE_BYTES = 0x18058
+
+# Salt constants of the three partitions
+SALT_K = (0x5A3, 0x3B9, 0x6D7)
+
+
+def salt(vhost, part, dict_addr_width=11):
+    return (vhost * SALT_K[part]) % 2048 & ((1 << dict_addr_width) - 1)
+
+
+def key_of(name):
+    """Host key of a plain lower-case host name: CRC-32 of its bytes and 16-bit length."""
+    length = min(len(name), 0xFFFF)
+    return zlib.crc32(bytes(name) + bytes([length & 0xFF, length >> 8]))
+
+
+# Reset HOST column, typed from the specification's table
+_HOST_ALWAYS = set(range(0x21)) | {0x7F} | set(b"\"&'()*+,/:;<=>?\\^`{|}")
+_HOST_NAME = set(b"abcdefghijklmnopqrstuvwxyzABCDEFGHIJKLMNOPQRSTUVWXYZ0123456789.-_")
+
+
+def reset_delim_class(byte):
+    if byte in _HOST_ALWAYS:
+        return 0x3F
+    if byte in b"[]":
+        return 0x1F
+    if byte in _HOST_NAME:
+        return 0x00
+    return 0x20
+
+
+class Vh(NamedTuple):
+    vhost: int
+    seen: int
+    match: int
+    named: int
+
+
+def packed_of(verdict):
+    return verdict if isinstance(verdict, int) else verdict.pack()
+
+
+def vh_of(verdict):
+    """Vhost used and Host result of a verdict, from its record bits 46:37."""
+    packed = packed_of(verdict)
+    return Vh(packed >> 37 & 0xF, packed >> 41 & 1, packed >> 42 & 1, packed >> 43 & 0xF)
+
+
+def flags_of(verdict):
+    return packed_of(verdict) >> 64 & FLAGS_MASK
+
+
+def describe(verdict):
+    vh = vh_of(verdict)
+    return (f"flow {verdict.flow:#x} request {verdict.request}: vhost {vh.vhost} seen {vh.seen} "
+            f"match {vh.match} named {vh.named} flags {flags_of(verdict):#06x} tokens {verdict.tokens}")
+
+
+# Images
+
+def vhost_word(mask):
+    return (mask & 0xFFFF).to_bytes(8, "little")
+
+
+def vhost_image(seed, dict_addr_width=11, mask=0xFFFF, option=0):
+    """A random image with both option words, so the file runs to 0x18057."""
+    data = traffic.random_image(seed, dict_addr_width, option_word=option)
+    return data + vhost_word(mask)
+
+
+def release_14_image(seed, dict_addr_width=11, option=0):
+    """A file in the release 1.4 format, which ends at 0x1804F."""
+    return traffic.random_image(seed, dict_addr_width, option_word=option)
+
+
+# Sites and their aliases: entry n names a vhost
+
+SITES = [(b"shop.example.com", 1), (b"api.example.com", 2), (b"wiki.example.org", 3),
+         (b"static.example.net", 4), (b"blog.test", 5), (b"mail.test", 6), (b"media.example.com", 7),
+         (b"shop.example.net", 1), (b"admin.internal", 9), (b"cdn-1.example.com", 10),
+         (b"docs.example.io", 11), (b"pay.example.com", 12), (b"search.example.com", 13),
+         (b"img_2.example.org", 14), (b"old.example.com", 15), (b"www.shop.example.com", 1)]
+UNKNOWN_HOSTS = [b"unknown.example.com", b"localhost", b"10.0.0.7", b"example.org"]
+
+
+def named(host):
+    """Vhost that a plain host name names under SITES, 0 when none."""
+    for site, vhost in SITES:
+        if site == host.lower():
+            return vhost
+    return 0
+
+
+async def write_aliases(env, sites=SITES, first=0):
+    for entry, (site, vhost) in enumerate(sites, start=first):
+        await env.reg_write(alias_key(entry), key_of(site))
+        await env.reg_write(alias_vhost(entry), ALIAS_VALID | vhost)
+
+
+async def enable(env, on=True):
+    await env.reg_write(VHOST_CTRL, VHOST_ENABLE if on else 0)
+
+
+async def bind(env, flow, vhost, on=True):
+    await env.reg_write(FLOW_BIND, flow_bind(flow, vhost, on))
+
+
+async def cancel(env, flow):
+    await env.reg_write(FLOW_BIND, flow_bind(flow, 0, False))
+
+
+async def start_vhosts(env, mask=0xFFFF, seed=7, image=0, option=0, sites=SITES, on=True):
+    """Reset, one image with its vhost mask loaded and committed, the aliases written and the
+    feature switched on."""
+    await env.start()
+    await env.load_and_commit(image, vhost_image(seed, env.dict_addr_width, mask, option))
+    await write_aliases(env, sites)
+    if on:
+        await enable(env)
+
+
+# Requests
+
+def site_get(host, target=b"/", headers=(), port=None):
+    value = host + (b":%d" % port if port else b"")
+    return http.request_head(b"GET", target, [(b"Host", value)] + list(headers))
+
+
+def site_post(host, target, body, headers=()):
+    return http.post(target, body, headers=[(b"Host", host)] + list(headers))
+
+
+# Verdicts whose fields differ from the model's are caught by the scoreboard; these give the tests
+# a readable check of the case they build
+def model_verdicts(env, flow):
+    return [verdict for _, verdict in env.scoreboard.received if verdict.flow == flow]
+
+
+class LooseFlows:
+    """Connections whose verdicts may take either of two settings. Every verdict of a marked
+    flow is checked by a predicate instead of the model, up to the flow's next close, abort or
+    open; later connections of the flow are exact again."""
+
+    def __init__(self, env, predicate):
+        self.env = env
+        self.predicate = predicate
+        self.flows = set()
+        self.marked = 0
+        env.beat_hooks.append(self.hook)
+
+    def mark(self, flows):
+        self.flows |= set(flows)
+
+    def hook(self, flow, beat, verdicts):
+        for verdict in verdicts:
+            if verdict.flow in self.flows:
+                self.env.scoreboard.loose[(verdict.flow, verdict.request)] = self.predicate
+                self.marked += 1
+        data, first, last, flags = beat
+        if flow in self.flows and ((last and (flags["close"] or flags["abort"])) or (first and flags["open"])):
+            self.flows.discard(flow)
