@@ -190,26 +190,69 @@ def model_verdicts(env, flow):
     return [verdict for _, verdict in env.scoreboard.received if verdict.flow == flow]
 
 
-class LooseFlows:
-    """Connections whose verdicts may take either of two settings. Every verdict of a marked
-    flow is checked by a predicate instead of the model, up to the flow's next close, abort or
-    open; later connections of the flow are exact again."""
+# Framer flags, which no vhost setting changes
+FRAMER_FLAGS = 0x13F
 
-    def __init__(self, env, predicate):
+
+class SettingWindow:
+    """Requests in flight around a VHOST_CTRL or alias write, checked by a predicate.
+
+    The write lands between beats in any order against the traffic in flight, so a request whose
+    verdict had not left when the write was issued, or whose bytes were accepted before the write
+    was answered and a margin after it, may take either setting. Each such request must still get
+    exactly one verdict, in order, with its flow, number, image and framer flags, and a vhost and
+    named vhost from the allowed sets. With followers, the next request of an unbound flow is
+    loose too, because it uses what the loose one taught."""
+
+    def __init__(self, env, allowed_vhosts, allowed_named=None, followers=False, margin=64):
         self.env = env
-        self.predicate = predicate
-        self.flows = set()
-        self.marked = 0
+        self.allowed_vhosts = allowed_vhosts
+        self.allowed_named = allowed_named
+        self.followers = followers
+        self.margin = margin
+        self.active = False
+        # Unbound flow -> number of its last loose request, whose follower is loose too
+        self.following = {}
+        self.loosened = 0
         env.beat_hooks.append(self.hook)
 
-    def mark(self, flows):
-        self.flows |= set(flows)
+    def predicate(self, expected, seen):
+        want, got = vh_of(expected), vh_of(seen)
+        if (seen.flow, seen.request, seen.image) != (expected.flow, expected.request, expected.image):
+            return False
+        if (flags_of(seen) ^ flags_of(expected)) & FRAMER_FLAGS:
+            return False
+        if got.vhost not in self.allowed_vhosts(expected) | {want.vhost}:
+            return False
+        if self.allowed_named is not None and got.named not in self.allowed_named(expected) | {want.named}:
+            return False
+        return True
+
+    def loosen(self, key):
+        self.env.scoreboard.loose[key] = self.predicate
+        self.loosened += 1
+        if self.followers:
+            self.following[key[0]] = key[1]
 
     def hook(self, flow, beat, verdicts):
         for verdict in verdicts:
-            if verdict.flow in self.flows:
-                self.env.scoreboard.loose[(verdict.flow, verdict.request)] = self.predicate
-                self.marked += 1
-        data, first, last, flags = beat
-        if flow in self.flows and ((last and (flags["close"] or flags["abort"])) or (first and flags["open"])):
-            self.flows.discard(flow)
+            key = (verdict.flow, verdict.request)
+            if self.active:
+                self.loosen(key)
+            elif self.following.get(verdict.flow, verdict.request) != verdict.request:
+                del self.following[verdict.flow]
+                self.env.scoreboard.loose[key] = self.predicate
+                self.loosened += 1
+
+    async def write(self, address, value):
+        env = self.env
+        for queue in env.scoreboard.pending.values():
+            for entry in queue:
+                self.loosen((entry.verdict.flow, entry.verdict.request))
+        self.active = True
+        await env.reg_write(address, value)
+        await env.wait_cycles(self.margin)
+        self.active = False
+        for flow, state in env.model.flows.items():
+            if state.framer.open_request:
+                self.loosen((flow, state.framer.reqnum))
