@@ -1,0 +1,154 @@
+"""Directed virtual host cases for bindings and keys that meet other events in one cycle."""
+
+import cocotb
+
+import tjw_http as http
+import tjw_regs as regs
+import tjw_traffic as traffic
+import tjw_vhost as vh
+from test_tjw_vhost import API, SHOP, WIKI, expect_vhosts, finish, quiet, segment
+from tjw_env import TjwEnv
+
+UNKNOWN = b"unknown.example.com"
+
+
+async def bind_raw(env, value):
+    """FLOW_BIND issued without waiting for its answer; the model takes it when it comes."""
+    await env.reg_write(vh.FLOW_BIND, value)
+
+
+@cocotb.test()
+async def test_bindings_at_full_rate(dut):
+    """Bindings written back to back and several at once while segments stream in, with register
+    reads between them and unused bits set, so writes queue behind a waiting binding and
+    consumptions meet writes. Each binding is written before its flow's connection is queued."""
+    env = TjwEnv(dut, seed=5001)
+    await vh.start_vhosts(env)
+    rng = env.rng
+    background = env.flow_beats(0x0FF, b"".join(vh.site_get(UNKNOWN, b"/bg/%d" % number) for number in range(300)),
+                                close=True, low=40, high=200)
+    env.send(background)
+    flows = list(range(0x800, 0x840))
+    wanted = {}
+    for start in range(0, len(flows), 8):
+        group = flows[start:start + 8]
+        writes = []
+        for flow in group:
+            wanted[flow] = rng.randrange(vh.VHOSTS)
+            junk = rng.choice((0, 0x7FF00000, 0x0000F000, 0x5550A000))
+            writes.append(cocotb.start_soon(bind_raw(env, vh.flow_bind(flow, wanted[flow]) | junk)))
+        reads = [cocotb.start_soon(env.reg_read(vh.VHOST_CTRL)) for _ in range(3)]
+        for task in writes + reads:
+            await task
+        streams = {flow: env.flow_segments(flow, vh.site_get(WIKI, b"/c") * 2, close=True, low=20, high=60)
+                   for flow in group}
+        env.send(traffic.interleave(streams, rng))
+    await finish(env)
+    wrong = []
+    for flow in flows:
+        wrong += expect_vhosts(env, flow, [wanted[flow]] * 2, "bound at full rate")
+    assert await env.read_counter(vh.CNT_BINDINGS) == len(flows)
+    assert not wrong, "\n".join(wrong)
+
+
+@cocotb.test()
+async def test_binding_write_against_its_open(dut):
+    """A flow holds a pending binding to vhost 3 when a second binding, to vhost 9, is written at
+    about the cycle its connection's open is accepted. The order is free: the connection takes 3
+    and the next one 9, or the connection takes 9 and the next one starts unbound. Every offset
+    from eight cycles before the open to eight after is tried."""
+    env = TjwEnv(dut, seed=5002)
+    await vh.start_vhosts(env)
+    allowed = {0, 3, 9}
+
+    def predicate(expected, seen):
+        return (seen.flow, seen.request) == (expected.flow, expected.request) and vh.vh_of(seen).vhost in allowed
+
+    flows = []
+    for offset in range(-8, 9):
+        flow = 0x900 + offset + 8
+        flows.append(flow)
+        await vh.bind(env, flow, 3)
+        first = segment(flow, vh.site_get(UNKNOWN, b"/first"), open=True, close=True)
+        env.scoreboard.loose[(flow, 0)] = predicate
+        if offset < 0:
+            write = cocotb.start_soon(bind_raw(env, vh.flow_bind(flow, 9)))
+            await env.wait_cycles(-offset)
+            env.send(first)
+        else:
+            env.send(first)
+            await env.wait_cycles(offset)
+            write = cocotb.start_soon(bind_raw(env, vh.flow_bind(flow, 9)))
+        await write
+        await quiet(env)
+        env.scoreboard.loose[(flow, 0)] = predicate
+        env.send(segment(flow, vh.site_get(UNKNOWN, b"/second"), open=True, close=True))
+        await quiet(env)
+    await finish(env, counters=[regs.CNT_REQUESTS])
+    wrong = []
+    outcomes = []
+    for flow in flows:
+        seen = tuple(vh.vh_of(verdict).vhost for verdict in env.verdicts(flow))
+        outcomes.append(seen)
+        if seen not in ((3, 9), (9, 0)):
+            wrong.append(f"flow {flow:#x}: vhosts {seen}, expected (3, 9) or (9, 0)")
+    dut._log.info("outcomes from offset -8 to 8: %s", outcomes)
+    assert not wrong, "\n".join(wrong)
+
+
+@cocotb.test()
+async def test_reset_with_binding_in_flight(dut):
+    """Reset one cycle after a FLOW_BIND write is issued, and again after it was answered. Either
+    way no binding survives, the flow opens unbound, and the register port works on."""
+    env = TjwEnv(dut, seed=5003)
+    wrong = []
+    await vh.start_vhosts(env)
+    for number, wait in enumerate((1, None)):
+        flow = 0x0A0 + number
+        if wait is None:
+            await vh.bind(env, flow, 5)
+        else:
+            cocotb.start_soon(env.axil.write(vh.FLOW_BIND, vh.flow_bind(flow, 5).to_bytes(4, "little")))
+            await env.wait_cycles(wait)
+        await env.reset()
+        await env.load_and_commit(0, vh.vhost_image(7, env.dict_addr_width))
+        await vh.write_aliases(env)
+        await vh.enable(env)
+        env.send(segment(flow, vh.site_get(SHOP) + vh.site_get(API), open=True, close=True))
+        await quiet(env)
+        wrong += expect_vhosts(env, flow, [0, 1], f"reset {'after the answer' if wait is None else 'mid-write'}")
+        assert await env.read_counter(vh.CNT_BINDINGS) == 0
+    await finish(env)
+    assert not wrong, "\n".join(wrong)
+
+
+@cocotb.test()
+async def test_key_places(dut):
+    """A key whose token ends at the first byte of a beat, a second Host line whose token meets a
+    key already taken in the same beat, and a key taken in one segment with more HOST tokens in
+    the next, on flows whose next request shows what they learned."""
+    env = TjwEnv(dut, seed=5004)
+    await vh.start_vhosts(env)
+    plain = http.get(b"/n", headers=())
+    wrong = []
+
+    # Token ends at position 0: the beat starts with the CR after the host name
+    data = vh.site_get(SHOP, b"/p0") + plain
+    cut = data.index(b"\r\n", data.index(b"Host"))
+    env.send(segment(0x0B0, data, open=True, close=True, beat_sizes=[cut] + [32] * 8))
+    # Two Host lines in one beat
+    data = b"GET /d HTTP/1.1\r\nHost: a\r\nHost: api.example.com\r\n\r\n" + plain
+    start = data.index(b"Host")
+    env.send(segment(0x0B1, data, open=True, close=True, beat_sizes=[start] + [32] * 8))
+    # Key taken in one segment, more HOST tokens in the next
+    data = b"GET /s HTTP/1.1\r\nHost: wiki.example.org x y z\r\n\r\n" + plain
+    cut = data.index(b" x y")
+    env.send(segment(0x0B2, data[:cut + 2], open=True))
+    for beats in env.other_flows(2, exclude=range(0x0B0, 0x0C0)):
+        env.send(beats)
+    env.send(segment(0x0B2, data[cut + 2:], close=True))
+    await finish(env)
+    wrong += expect_vhosts(env, 0x0B0, [0, 1], "key ends at position 0")
+    wrong += expect_vhosts(env, 0x0B1, [0, 0], "first key stands")
+    wrong += expect_vhosts(env, 0x0B2, [0, 3], "key taken before the segment end")
+    assert not wrong, "\n".join(wrong)
