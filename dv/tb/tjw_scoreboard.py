@@ -45,10 +45,14 @@ class Scoreboard:
         # (flow, request) -> predicate(expected, seen) for a request that may take either setting
         self.loose = {}
         self.loosened = 0
+        # Every expected verdict in the order the model gave them, when a list
+        self.expected_log = None
 
     # Expected side
     def expect(self, verdicts, cycle, free=False, alternates=None):
         entries = []
+        if self.expected_log is not None:
+            self.expected_log.extend(verdicts)
         for verdict in verdicts:
             key = (verdict.flow, verdict.request)
             alternate = alternates.get(key) if alternates else None

@@ -165,7 +165,8 @@ async def cancel(env, flow):
 
 async def start_vhosts(env, mask=0xFFFF, seed=7, image=0, option=0, sites=SITES, on=True):
     """Reset, one image with its vhost mask loaded and committed, the aliases written and the
-    feature switched on."""
+    feature switched on. The model's verdicts are logged from here on."""
+    env.scoreboard.expected_log = []
     await env.start()
     await env.load_and_commit(image, vhost_image(seed, env.dict_addr_width, mask, option))
     await write_aliases(env, sites)
@@ -182,12 +183,6 @@ def site_get(host, target=b"/", headers=(), port=None):
 
 def site_post(host, target, body, headers=()):
     return http.post(target, body, headers=[(b"Host", host)] + list(headers))
-
-
-# Verdicts whose fields differ from the model's are caught by the scoreboard; these give the tests
-# a readable check of the case they build
-def model_verdicts(env, flow):
-    return [verdict for _, verdict in env.scoreboard.received if verdict.flow == flow]
 
 
 # Framer flags, which no vhost setting changes

@@ -45,17 +45,21 @@ async def finish(env, counters=vh.CHECKED_COUNTERS, limit=200000):
     env.check()
 
 
-def vhosts_seen(env, flow):
-    return [vh.vh_of(verdict).vhost for verdict in env.verdicts(flow)]
+def model_verdicts(env, flow):
+    log = env.scoreboard.expected_log or []
+    return [verdict for verdict in log if verdict.flow == flow]
 
 
 def expect_vhosts(env, flow, wanted, what):
-    """The case the test builds, as the specification gives it: the vhost each request used."""
-    seen = vhosts_seen(env, flow)
-    if seen != list(wanted):
-        details = "; ".join(vh.describe(verdict) for verdict in env.verdicts(flow))
-        return [f"{what} (flow {flow:#x}): vhosts {seen}, expected {list(wanted)}: {details}"]
-    return []
+    """The case the test builds, as the specification gives it: the vhost each request used. The
+    model's verdicts are held to it too, so that a wrong case shows which side left it."""
+    wrong = []
+    for side, verdicts in (("model", model_verdicts(env, flow)), ("block", env.verdicts(flow))):
+        seen = [vh.vh_of(verdict).vhost for verdict in verdicts]
+        if seen != list(wanted):
+            details = "; ".join(vh.describe(verdict) for verdict in verdicts)
+            wrong.append(f"{what} (flow {flow:#x}), {side}: vhosts {seen}, expected {list(wanted)}: {details}")
+    return wrong
 
 
 def expect_flags(env, flow, mask, wanted, what):

@@ -376,6 +376,7 @@ async def test_early_verdicts_and_host(dut):
     verdict reports the Host result as far as seen, the end sends nothing, and the key still
     teaches the flow, whose next request uses it."""
     env = TjwEnv(dut, seed=3008)
+    env.scoreboard.expected_log = []
     await env.start()
     await env.load_and_commit(0, uniform_vhost_image(env))
     await vh.write_aliases(env)
