@@ -7,59 +7,19 @@ import tjw_http as http
 import tjw_regs as regs
 import tjw_traffic as traffic
 
-# Registers
-VHOST_CTRL = 0x060
-FLOW_BIND = 0x064
-VHOST_ENABLE = 1 << 0
-BIND = 1 << 31
-ALIAS_VALID = 1 << 31
-ALIASES = 32
-VHOSTS = 16
+# Registers, counters and flags, under the names the tests use
+from tjw_regs import (
+    ALIAS_VALID, ALIASES, CNT_BINDINGS, CNT_FLAG_HOST_DUPLICATE, CNT_FLAG_VHOST_ABSENT, CNT_FLAG_VHOST_MISMATCH,
+    CNT_HOST_MATCHED, CNT_HOST_UNMATCHED, COUNTERS, FLOW_BIND, HOST_DUPLICATE, VHOST_ABSENT, VHOST_COUNTERS,
+    VHOST_CTRL, VHOST_ENABLE, VHOST_IMAGE_BYTES, VHOST_MISMATCH, VHOST_OPTION_OFFSET, VHOSTS, alias_key,
+    alias_vhost, flow_bind, salt)
+
 ID_VHOSTS = 0x544A5706
-
-
-def alias_key(entry):
-    return 0x100 + 8 * entry
-
-
-def alias_vhost(entry):
-    return 0x104 + 8 * entry
-
-
-def flow_bind(flow, vhost, bind=True):
-    return (flow & 0xFFF) | (vhost & 0xF) << 16 | (BIND if bind else 0)
-
-
-# Counters
-CNT_HOST_MATCHED = 44
-CNT_HOST_UNMATCHED = 45
-CNT_BINDINGS = 46
-CNT_FLAG_VHOST_MISMATCH = 47
-CNT_FLAG_HOST_DUPLICATE = 48
-CNT_FLAG_VHOST_ABSENT = 49
-COUNTERS = 50
-VHOST_COUNTERS = list(range(CNT_HOST_MATCHED, COUNTERS))
+FLAGS_MASK = 0x3FFF
 
 # Counters that follow from the traffic alone, the vhost ones included
 CHECKED_COUNTERS = sorted(set(regs.MODEL_COUNTERS + [regs.CNT_FLAG_ENCODED, regs.CNT_FLAG_EARLY,
                                                      regs.CNT_EARLY_ENDED, regs.CNT_BIGRAMS] + VHOST_COUNTERS))
-
-# Verdict flags
-VHOST_MISMATCH = 1 << 11
-HOST_DUPLICATE = 1 << 12
-VHOST_ABSENT = 1 << 13
-FLAGS_MASK = 0x3FFF
-
-# Image range with the second option word
-VHOST_OPTION_OFFSET = 0x18050
-VHOST_IMAGE_BYTES = 0x18058
-
-# Salt constants of the three partitions
-SALT_K = (0x5A3, 0x3B9, 0x6D7)
-
-
-def salt(vhost, part, dict_addr_width=11):
-    return (vhost * SALT_K[part]) % 2048 & ((1 << dict_addr_width) - 1)
 
 
 def key_of(name):

@@ -42,7 +42,18 @@ async def finish(env, counters=vh.CHECKED_COUNTERS, limit=200000):
     await env.check_counters(counters)
     for address in (regs.DICT_REFCOUNT0, regs.DICT_REFCOUNT1, regs.IRQ_STATUS, vh.VHOST_CTRL):
         await env.reg_read(address)
+
+
+def conclude(env, wrong=()):
+    """The scoreboard's errors and the test's own, all logged, in one failure."""
+    for line in wrong:
+        env.scoreboard.error(line)
     env.check()
+
+
+async def expect_counter(env, index, value, what):
+    seen = await env.read_counter(index)
+    return [] if seen == value else [f"{what}: counter {index} reads {seen}, expected {value}"]
 
 
 def model_verdicts(env, flow):
@@ -101,8 +112,8 @@ async def test_binding_behind_held_verdicts(dut):
     await finish(env)
     wrong = expect_vhosts(env, flow, [0, 7, 7], "A unbound, then B bound to 7")
     wrong += expect_flags(env, flow, vh.VHOST_MISMATCH, [vh.VHOST_MISMATCH] * 3, "A and B named other vhosts")
-    assert await env.read_counter(vh.CNT_BINDINGS) == 1
-    assert not wrong, "\n".join(wrong)
+    wrong += await expect_counter(env, vh.CNT_BINDINGS, 1, "BINDINGS")
+    conclude(env, wrong)
 
 
 @cocotb.test()
@@ -171,8 +182,8 @@ async def test_binding_writes(dut):
     wrong += expect_vhosts(env, flow, [0, 1, 12, 0, 1, 13], "close, abort and implicit opens")
     wrong += expect_flags(env, flow, regs.TRUNCATED | regs.ABORTED,
                           [0, regs.TRUNCATED, 0, 0, regs.TRUNCATED | regs.ABORTED, 0], "close, abort and implicit opens")
-    assert await env.read_counter(vh.CNT_BINDINGS) == 5
-    assert not wrong, "\n".join(wrong)
+    wrong += await expect_counter(env, vh.CNT_BINDINGS, 5, "BINDINGS")
+    conclude(env, wrong)
 
 
 @cocotb.test()
@@ -200,8 +211,8 @@ async def test_bound_flows(dut):
     wrong = []
     for vhost in range(vh.VHOSTS):
         wrong += expect_vhosts(env, 0x700 + vhost, [vhost] * len(hosts), f"bound to {vhost}")
-    assert await env.read_counter(vh.CNT_BINDINGS) == vh.VHOSTS
-    assert not wrong, "\n".join(wrong)
+    wrong += await expect_counter(env, vh.CNT_BINDINGS, vh.VHOSTS, "BINDINGS")
+    conclude(env, wrong)
 
 
 @cocotb.test()
@@ -222,7 +233,7 @@ async def test_absent_vhost(dut):
     wrong += expect_vhosts(env, 0x052, [0, 0, 0, 3], "learned an absent vhost")
     wrong += expect_flags(env, 0x052, vh.VHOST_ABSENT, [0, vh.VHOST_ABSENT, vh.VHOST_ABSENT, 0],
                           "learned an absent vhost")
-    assert not wrong, "\n".join(wrong)
+    conclude(env, wrong)
 
 
 # Review row 27: key-only slots among markers and full beats
@@ -260,7 +271,7 @@ async def test_key_only_slot_pipelined(dut):
         tokens = [verdict.tokens for verdict in env.verdicts(flow)]
         if tokens != [4, 4, 4, 4]:
             wrong.append(f"flow {flow:#x}: tokens {tokens}, keys counted as tokens")
-    assert not wrong, "\n".join(wrong)
+    conclude(env, wrong)
 
 
 @cocotb.test()
@@ -296,7 +307,7 @@ async def test_key_only_slot_in_full_beats(dut):
     wrong = []
     for flow in flows:
         wrong += expect_vhosts(env, flow, [0, 8, 11, 0], "one-character keys in full beats")
-    assert not wrong, "\n".join(wrong)
+    conclude(env, wrong)
 
 
 # Review row 28: attack strings in the Host value, the HOST column, no pair across the colon
@@ -324,7 +335,7 @@ async def test_attack_strings_in_host(dut):
                     if tuple(vh.vh_of(verdict)) != (0, 0, 0, 0) or vh.flags_of(verdict) >> 11:
                         wrong.append("feature off: " + vh.describe(verdict))
     await finish(env)
-    assert not wrong, "\n".join(wrong)
+    conclude(env, wrong)
 
 
 @cocotb.test()
@@ -343,8 +354,7 @@ async def test_host_column_reset_and_width(dut):
         seen, _ = await env.reg_read(regs.delim_class(byte))
         if seen != value & 0x3F:
             wrong.append(f"DELIM_CLASS[{byte:#04x}] written {value:#04x}, read {seen:#04x}")
-    env.check()
-    assert not wrong, "\n".join(wrong)
+    conclude(env, wrong)
 
 
 @cocotb.test()
@@ -368,7 +378,7 @@ async def test_no_pair_across_field_name(dut):
     await finish(env)
 
     # The request line gives (http, 1.1), the two-word values one pair each; X-Host is HDR throughout
-    assert counts[:3] == [2, 1, 2], f"bigrams {counts[:3]}"
+    conclude(env, [] if counts[:3] == [2, 1, 2] else [f"bigrams {counts[:3]}, expected [2, 1, 2]"])
 
 
 # Review row 29: expiry before the Host line
@@ -400,7 +410,7 @@ async def test_expiry_before_host(dut):
     mask = vh.VHOST_MISMATCH | regs.EXPIRED
     wrong += expect_flags(env, unbound, mask, [vh.VHOST_MISMATCH, regs.EXPIRED, vh.VHOST_MISMATCH], "unbound")
     wrong += expect_flags(env, bound, mask, [vh.VHOST_MISMATCH, regs.EXPIRED, vh.VHOST_MISMATCH], "bound")
-    assert not wrong, "\n".join(wrong)
+    conclude(env, wrong)
 
 
 # Learning
@@ -427,7 +437,7 @@ async def test_keep_alive_learning(dut):
     first = env.verdicts(0x2A1)[0] if env.verdicts(0x2A1) else None
     if first is not None and tuple(vh.vh_of(first)) != (0, 1, 1, 1):
         wrong.append("example request 0: " + vh.describe(first))
-    assert not wrong, "\n".join(wrong)
+    conclude(env, wrong)
 
 
 @cocotb.test()
@@ -457,7 +467,7 @@ async def test_host_split(dut):
     wrong = []
     for flow in flows:
         wrong += expect_vhosts(env, flow, [0, 4], "split Host")
-    assert not wrong, "\n".join(wrong)
+    conclude(env, wrong)
 
 
 @cocotb.test()
@@ -497,7 +507,7 @@ async def test_host_lines(dut):
         flow = 0x500 + number
         wrong += expect_vhosts(env, flow, [0, learned], what)
         wrong += expect_flags(env, flow, vh.HOST_DUPLICATE, [flags, 0], what)
-    assert not wrong, "\n".join(wrong)
+    conclude(env, wrong)
 
 
 @cocotb.test()
@@ -516,4 +526,4 @@ async def test_ipv6_literal(dut):
     await finish(env)
     wrong = expect_vhosts(env, 0x610, [0, 0], "reset column")
     wrong += expect_vhosts(env, 0x611, [0, 9], "colon cleared")
-    assert not wrong, "\n".join(wrong)
+    conclude(env, wrong)

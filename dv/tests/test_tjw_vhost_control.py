@@ -7,7 +7,8 @@ import tjw_regs as regs
 import tjw_traffic as traffic
 import tjw_vhost as vh
 from test_tjw_bigram import case_requests
-from test_tjw_vhost import API, BLOG, SHOP, WIKI, expect_flags, expect_vhosts, finish, quiet, segment
+from test_tjw_vhost import (API, BLOG, SHOP, WIKI, conclude, expect_counter, expect_flags, expect_vhosts, finish, quiet,
+                            segment)
 from tjw_dict_ram import DictRam
 from tjw_env import TjwEnv
 from tjw_model import token_indices
@@ -84,8 +85,7 @@ async def test_registers(dut):
             if seen != resp:
                 wrong.append(f"burst of {beats} at {base + offset:#07x}: {seen}, expected {resp}")
     await env.check_counters(vh.CHECKED_COUNTERS)
-    env.check()
-    assert not wrong, "\n".join(wrong)
+    conclude(env, wrong)
 
 
 # ENABLE and the alias table
@@ -117,8 +117,8 @@ async def test_enable_between_requests(dut):
         for verdict, (on, _) in zip(env.verdicts(flow), steps):
             if not on and (tuple(vh.vh_of(verdict)) != (0, 0, 0, 0) or vh.flags_of(verdict) >> 11):
                 wrong.append("feature off: " + vh.describe(verdict))
-    assert await env.read_counter(vh.CNT_BINDINGS) == 1
-    assert not wrong, "\n".join(wrong)
+    wrong += await expect_counter(env, vh.CNT_BINDINGS, 1, "BINDINGS")
+    conclude(env, wrong)
 
 
 class Traffic:
@@ -176,7 +176,7 @@ async def test_enable_mid_request(dut):
     await finish(env, counters=EXACT_COUNTERS)
     dut._log.info("%d verdicts, %d checked by the predicate, %d of them differed from the model",
                   env.scoreboard.matched, window.loosened, env.scoreboard.loosened)
-    assert window.loosened, "no toggle met a request in flight"
+    conclude(env, [] if window.loosened else ["no toggle met a request in flight"])
 
 
 @cocotb.test()
@@ -211,6 +211,7 @@ async def test_alias_writes_mid_traffic(dut):
     await finish(env, counters=EXACT_COUNTERS)
     dut._log.info("%d verdicts, %d checked by the predicate, %d of them differed from the model",
                   env.scoreboard.matched, window.loosened, env.scoreboard.loosened)
+    conclude(env)
 
 
 # Images with different masks
@@ -254,8 +255,9 @@ async def test_commit_between_masks_with_all_flows_open(dut):
     absent = await env.read_counter(vh.CNT_FLAG_VHOST_ABSENT)
     images = {(verdict.request, verdict.image) for _, verdict in env.scoreboard.received}
     dut._log.info("%d verdicts, %d with VHOST_ABSENT", len(env.scoreboard.received), absent)
-    assert images == {(0, 0), (1, 0), (2, 1)}, f"requests and images {sorted(images)}"
-    assert absent, "no request met a vhost outside its image's mask"
+    wrong = [] if images == {(0, 0), (1, 0), (2, 1)} else [f"requests and images {sorted(images)}"]
+    wrong += [] if absent else ["no request met a vhost outside its image's mask"]
+    conclude(env, wrong)
 
 
 @cocotb.test()
@@ -289,7 +291,7 @@ async def test_release_14_reload(dut):
     await env.commit(0)
     await run(0x120, "vhost 6 alone", ([6, 6], [0, 0]), ([0, 0], [0, vh.VHOST_ABSENT]))
     await finish(env)
-    assert not wrong, "\n".join(wrong)
+    conclude(env, wrong)
 
 
 # Bindings against repairs and reset
@@ -356,8 +358,8 @@ async def test_bindings_against_repair_and_reset(dut):
     await finish(env)
     wrong += expect_vhosts(env, victim, [0, 0, 1], "bound before reset, opened in the first cycle after")
     wrong += expect_vhosts(env, victim + 1, [0, 1], "bound before reset")
-    assert await env.read_counter(vh.CNT_BINDINGS) == 0
-    assert not wrong, "\n".join(wrong)
+    wrong += await expect_counter(env, vh.CNT_BINDINGS, 0, "BINDINGS")
+    conclude(env, wrong)
 
 
 # Early verdicts
@@ -405,8 +407,8 @@ async def test_early_verdicts_and_host(dut):
     for flow in flows[:1] + flows[2:]:
         wrong += expect_vhosts(env, flow, [0, 2], "learned from a key after the check")
     wrong += expect_vhosts(env, bound, [11, 11], "bound")
-    assert await env.read_counter(regs.CNT_EARLY_ENDED) == len(flows)
-    assert not wrong, "\n".join(wrong)
+    wrong += await expect_counter(env, regs.CNT_EARLY_ENDED, len(flows), "EARLY_ENDED")
+    conclude(env, wrong)
 
 
 # Bigrams, ECC and the verdict port
@@ -437,7 +439,7 @@ async def test_bigrams_with_vhosts(dut):
     await finish(env)
     bigrams = await env.read_counter(regs.CNT_BIGRAMS)
     dut._log.info("BIGRAMS %d over %d verdicts", bigrams, env.scoreboard.matched)
-    assert bigrams
+    conclude(env, [] if bigrams else ["no bigram formed"])
 
 
 @cocotb.test()
@@ -475,7 +477,8 @@ async def test_ecc_on_salted_words(dut):
     corrected = await env.read_counter(regs.CNT_ECC_CORRECTED)
     uncorrectable = await env.read_counter(regs.CNT_ECC_UNCORR)
     await finish(env)
-    assert (corrected, uncorrectable) == (2, 1), f"ECC_CORRECTED {corrected}, ECC_UNCORR {uncorrectable}"
+    conclude(env, [] if (corrected, uncorrectable) == (2, 1) else
+             [f"ECC_CORRECTED {corrected}, ECC_UNCORR {uncorrectable}, expected 2 and 1"])
 
 
 @cocotb.test()
@@ -498,4 +501,4 @@ async def test_stalled_verdict_port(dut):
     await finish(env, limit=400000)
     stalls = await env.read_counter(regs.CNT_INPUT_STALLS, check=False)
     dut._log.info("%d verdicts, INPUT_STALLS %d", env.scoreboard.matched, stalls)
-    assert stalls, "the stalls never reached the input"
+    conclude(env, [] if stalls else ["the stalls never reached the input"])

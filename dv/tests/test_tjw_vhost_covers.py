@@ -6,7 +6,7 @@ import tjw_http as http
 import tjw_regs as regs
 import tjw_traffic as traffic
 import tjw_vhost as vh
-from test_tjw_vhost import API, SHOP, WIKI, expect_vhosts, finish, quiet, segment
+from test_tjw_vhost import API, SHOP, WIKI, conclude, expect_counter, expect_vhosts, finish, quiet, segment
 from tjw_env import TjwEnv
 
 UNKNOWN = b"unknown.example.com"
@@ -47,8 +47,8 @@ async def test_bindings_at_full_rate(dut):
     wrong = []
     for flow in flows:
         wrong += expect_vhosts(env, flow, [wanted[flow]] * 2, "bound at full rate")
-    assert await env.read_counter(vh.CNT_BINDINGS) == len(flows)
-    assert not wrong, "\n".join(wrong)
+    wrong += await expect_counter(env, vh.CNT_BINDINGS, len(flows), "BINDINGS")
+    conclude(env, wrong)
 
 
 @cocotb.test()
@@ -93,7 +93,7 @@ async def test_binding_write_against_its_open(dut):
         if seen not in ((3, 9), (9, 0)):
             wrong.append(f"flow {flow:#x}: vhosts {seen}, expected (3, 9) or (9, 0)")
     dut._log.info("outcomes from offset -8 to 8: %s", outcomes)
-    assert not wrong, "\n".join(wrong)
+    conclude(env, wrong)
 
 
 @cocotb.test()
@@ -117,9 +117,9 @@ async def test_reset_with_binding_in_flight(dut):
         env.send(segment(flow, vh.site_get(SHOP) + vh.site_get(API), open=True, close=True))
         await quiet(env)
         wrong += expect_vhosts(env, flow, [0, 1], f"reset {'after the answer' if wait is None else 'mid-write'}")
-        assert await env.read_counter(vh.CNT_BINDINGS) == 0
+        wrong += await expect_counter(env, vh.CNT_BINDINGS, 0, "BINDINGS")
     await finish(env)
-    assert not wrong, "\n".join(wrong)
+    conclude(env, wrong)
 
 
 @cocotb.test()
@@ -151,4 +151,4 @@ async def test_key_places(dut):
     wrong += expect_vhosts(env, 0x0B0, [0, 1], "key ends at position 0")
     wrong += expect_vhosts(env, 0x0B1, [0, 0], "first key stands")
     wrong += expect_vhosts(env, 0x0B2, [0, 3], "key taken before the segment end")
-    assert not wrong, "\n".join(wrong)
+    conclude(env, wrong)

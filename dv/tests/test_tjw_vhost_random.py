@@ -8,7 +8,7 @@ import tjw_http as http
 import tjw_regs as regs
 import tjw_traffic as traffic
 import tjw_vhost as vh
-from test_tjw_vhost import finish
+from test_tjw_vhost import conclude, finish
 from tjw_env import TjwEnv
 
 HOST_LINE = re.compile(rb"Host: [^\r\n]*\r\n")
@@ -120,7 +120,9 @@ async def random_mix(dut, seed, connections, option=0, backpressure=(0.2, 0.0)):
     dut._log.info("seed %d: %d connections, %d bound, %d requests sent, %d verdicts, flags %s, vhosts used %s",
                   seed, mix.connections, mix.bound, mix.requests, len(received), counts, used)
     dut._log.info("%s", env.latency_summary())
-    assert mix.bound and counts["VHOST_MISMATCH"] and len(used) > 8
+    wrong = [] if mix.bound and counts["VHOST_MISMATCH"] and len(used) > 8 else ["the mix missed bound flows, "
+                                                                                 "mismatches or most vhosts"]
+    conclude(env, wrong)
 
 
 @cocotb.test()
