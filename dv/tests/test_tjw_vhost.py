@@ -45,9 +45,11 @@ async def finish(env, counters=vh.CHECKED_COUNTERS, limit=200000):
 
 
 def conclude(env, wrong=()):
-    """The scoreboard's errors and the test's own, all logged, in one failure."""
+    """The scoreboard's errors and the test's own, in one failure. The test's own are always
+    logged, however many errors came before them."""
     for line in wrong:
-        env.scoreboard.error(line)
+        env.log.error("case: %s", line)
+        env.scoreboard.errors.append(line)
     env.check()
 
 
