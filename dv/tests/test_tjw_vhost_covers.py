@@ -135,7 +135,7 @@ async def test_key_places(dut):
     # Token ends at position 0: the beat starts with the CR after the host name
     data = vh.site_get(SHOP, b"/p0") + plain
     cut = data.index(b"\r\n", data.index(b"Host"))
-    env.send(segment(0x0B0, data, open=True, close=True, beat_sizes=[cut] + [32] * 8))
+    env.send(segment(0x0B0, data, open=True, close=True, beat_sizes=[cut % 32 or 32] + [32] * 8))
     # Two Host lines in one beat
     data = b"GET /d HTTP/1.1\r\nHost: a\r\nHost: api.example.com\r\n\r\n" + plain
     start = data.index(b"Host")
