@@ -156,8 +156,9 @@ class SettingWindow:
     verdict had not left when the write was issued, or whose bytes were accepted before the write
     was answered and a margin after it, may take either setting. Each such request must still get
     exactly one verdict, in order, with its flow, number, image and framer flags, and a vhost and
-    named vhost from the allowed sets. With followers, the next request of an unbound flow is
-    loose too, because it uses what the loose one taught."""
+    named vhost from the allowed sets. With followers, the requests of an unbound flow after a
+    loose one are loose too, up to and including the first with a key, because each uses what
+    the one before it taught and a request without a key teaches nothing."""
 
     def __init__(self, env, allowed_vhosts, allowed_named=None, followers=False, margin=64):
         self.env = env
@@ -166,7 +167,7 @@ class SettingWindow:
         self.followers = followers
         self.margin = margin
         self.active = False
-        # Unbound flow -> number of its last loose request, whose follower is loose too
+        # Unbound flow -> number of its last loose request; the requests after it are followers
         self.following = {}
         self.loosened = 0
         env.beat_hooks.append(self.hook)
@@ -195,9 +196,12 @@ class SettingWindow:
             if self.active:
                 self.loosen(key)
             elif self.following.get(verdict.flow, verdict.request) != verdict.request:
-                del self.following[verdict.flow]
                 self.env.scoreboard.loose[key] = self.predicate
                 self.loosened += 1
+                if vh_of(verdict).seen:
+                    del self.following[verdict.flow]
+                else:
+                    self.following[verdict.flow] = verdict.request
 
     async def write(self, address, value):
         env = self.env

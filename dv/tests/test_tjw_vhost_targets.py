@@ -255,6 +255,11 @@ async def test_accuracy(dut):
         if reference != seen.cls:
             misses.append((number, place, site, used, truth, reference, seen.cls))
     agreement = 1 - len(misses) / len(rows)
+    for name, bound in (("bound", 0), ("learned", 1)):
+        chosen = [row for row in rows if row[0] % 2 == bound]
+        missed = sum(1 for miss in misses if miss[0] % 2 == bound)
+        dut._log.info("vhosts, %s connections: agreement %.4f on %d requests", name, 1 - missed / len(chosen),
+                      len(chosen))
     dut._log.info("vhosts: label agreement with the cosine reference of the vhost used %.4f on %d requests "
                   "(target %.2f), %d misses; against the reference of the request's site %.4f", agreement, len(rows),
                   ACCURACY_TARGET, len(misses), against_site / len(rows))
