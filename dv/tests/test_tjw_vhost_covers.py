@@ -152,3 +152,25 @@ async def test_key_places(dut):
     wrong += expect_vhosts(env, 0x0B1, [0, 0], "first key stands")
     wrong += expect_vhosts(env, 0x0B2, [0, 3], "key taken before the segment end")
     conclude(env, wrong)
+
+
+@cocotb.test()
+async def test_keys_in_one_beat(dut):
+    """Requests of a few bytes, each with a one-character Host, so that a beat holds up to four
+    keys and their request ends. Every alignment to the beat is sent; each request uses the vhost
+    its predecessor named, and beats with more than two keys take their extra tokenizer cycle."""
+    env = TjwEnv(dut, seed=5005)
+    await vh.start_vhosts(env, sites=vh.SITES + [(b"k", 8), (b"z", 11)])
+    stream = b"G\nHost:k\n\nG\nHost:z\n\nG\nHost:q\n\nG\nHost:k\n\nG\nHost:z\n\nG\n\n"
+    flows = []
+    for shift in range(32):
+        flow = 0x0C0 + shift
+        env.send(segment(flow, stream, open=True, close=True, beat_sizes=[shift] if shift else None))
+        flows.append(flow)
+    await finish(env)
+    slow = await env.read_counter(regs.CNT_SLOW_TOKENIZER, check=False)
+    dut._log.info("SLOW_TOKENIZER %d over %d flows", slow, len(flows))
+    wrong = []
+    for flow in flows:
+        wrong += expect_vhosts(env, flow, [0, 8, 11, 0, 8, 11], "keys in one beat")
+    conclude(env, wrong)
