@@ -17,7 +17,7 @@ that the group can produce, counted in credits.
 
 All shared widths, codes and record layouts are in ``rtl/tjw_defs.vh``. The
 widths named below (``FW`` for ``FLOW_ID_WIDTH``, ``DAW`` for
-``DICT_ADDR_WIDTH``, ``TR_W`` for ``3 * DAW + 2``) are the top's parameters.
+``DICT_ADDR_WIDTH``, ``TR_W`` for ``3 * DAW + 8``) are the top's parameters.
 
 Units
 -----
@@ -26,17 +26,18 @@ Units
 #  Module              Job                                                          Slice    Latency
 == =================== ============================================================ ======== =======
 1  ``tjw_ingress``     Input register, segment framing repair, open bits, implicit  flops    2
-                       opens, release sweep
-2  ``tjw_framer``      HTTP framing, sections, request ends, request numbers, image 189 bits 12
-                       sampling
+                       opens, release sweep, flow bindings
+2  ``tjw_framer``      HTTP framing, sections, request ends, request numbers, image 192 bits 12
+                       sampling, Host lines
 3  ``tjw_normalizer``  DROP removal, plus-to-space, percent-decoding, references,   156 bits 9
                        repacking into dense beats
-4  ``tjw_tokenizer``   Delimiters, token starts and ends, lengths, minimum length,  26 bits  4
-                       section mask, bigram slots
-5  ``tjw_hash``        CRC-32 and CRC-32C per token, three indices per token and    86 bits  6
-                       bigram
+4  ``tjw_tokenizer``   Delimiters, token starts and ends, lengths, minimum length,  27 bits  4
+                       section mask, bigram slots, Host key slots
+5  ``tjw_hash``        CRC-32 and CRC-32C per token, three indices per token and    103 bits 6
+                       bigram, Host key compare, vhost of every request
 6  ``tjw_lane_sched``  Token queue, lane groups, credits                            none     3
-7  ``tjw_dict_lookup`` Dictionary memories, decoders, AND, level encoders, scrubber none     3
+7  ``tjw_dict_lookup`` Index salts, dictionary memories, decoders, AND, level       none     3
+                       encoders, scrubber
 8  ``tjw_score``       Codebooks, multipliers, adder trees, accumulators, judging   275 bits 5
                        (thresholds, arg-max, early verdicts)
 9  ``tjw_decision``    Verdict FIFO, verdict record, image releases, credits        none     0
@@ -153,7 +154,8 @@ token ends inside the beat in stage D, where the end of the beat is found
 from the keep flags so that no end waits for a select by the byte count, counts the listed ends and measures
 the token spans in stage T, and fills the end slots from the open token in
 its output register. A beat whose ends and reserved bigram slots need more
-than 16 slots leaves in pieces, one per cycle (see Term bigrams).
+than 16 slots leaves in pieces, one per cycle (see Term bigrams), and so
+does a beat with more than two possible Host keys (see Virtual hosts).
 
 The hash engine runs the byte chains of both CRCs in four stages of eight
 bytes, each stage a flat xor tree per position rather than a byte-by-byte
@@ -188,6 +190,9 @@ Segment beat (ingress to framer)
     between its segments. A repair closes a segment with an empty beat with
     ``last`` (flow not closed). A reopen sends an empty beat with ``first``,
     ``last`` and ``close`` before the new segment, which then has ``init``.
+    ``vhost`` and ``bound`` hold a consumed binding on the first beat of an
+    ``init`` segment and are 0 on every other beat. Every unit up to the
+    hash engine passes them on that beat.
 
 Byte beat (framer to normalizer)
     Per byte: ``keep`` (the byte belongs to a request, including DROP
@@ -199,8 +204,9 @@ Byte beat (framer to normalizer)
     means "after the first p byte positions" (0 to 32, counting every
     position of the beat, kept or not), and it carries the request number,
     image and flags (TRUNCATED, ABORTED, EXPIRED, the three MALFORMED and
-    NO_DICT). Markers sit between bytes, so an end on a dropped byte keeps
-    its place.
+    NO_DICT) and HOST_DUPLICATE. Its vhost fields are 0 until the hash
+    engine fills them in. Markers sit between bytes, so an end on a dropped
+    byte keeps its place.
 
 Normalized beat (normalizer to tokenizer)
     As the byte beat without ``plus``, with DROP bytes removed and bytes
@@ -215,8 +221,10 @@ Token beat (tokenizer to hash engine)
     token's first byte. Up to 16 lookup slots, valid bits dense from slot 0.
     A token slot has ``TJW_TE_POS`` p ("after the first p bytes", 0 when the
     token lies wholly in earlier beats), the saturated length, ``KEEP``
-    (masked-in and long enough), image and no-dictionary. Ends of tokens
-    that are not kept may be listed with ``KEEP`` clear or left out. A slot
+    (masked-in and long enough), image, no-dictionary and ``KEY`` (the
+    request's first HOST token). Ends of tokens that are not kept may be
+    listed with ``KEEP`` clear or left out, but a ``KEY`` slot is always
+    listed. ``member`` and ``start`` also cover every HOST token. A slot
     with ``TJW_TE_BIGRAM`` is the bigram of the token in the slot before it,
     or of the token in slot 15 of the previous piece when it is slot 0. It
     has its token's position, image and no-dictionary, and ``KEEP`` when the
@@ -224,10 +232,11 @@ Token beat (tokenizer to hash engine)
     marker, and a marker never separates a token from its bigram slot.
 
 Token records (hash engine to lane scheduler)
-    One output beat per input beat. Slot k is valid when slot k was kept,
-    and holds ``idx0``, ``idx1``, ``idx2`` (DAW bits each, ``idx0`` lowest),
-    image, no-dictionary and the bigram bit (``TJW_TR_*``). Markers are
-    passed unchanged.
+    One output beat per input beat. Slot k is valid when slot k was kept
+    or is key-only, and holds ``idx0``, ``idx1``, ``idx2`` (DAW bits each,
+    ``idx0`` lowest, not yet salted), image, no-dictionary, the bigram bit,
+    the request's vhost and the null bit of a key-only slot (``TJW_TR_*``).
+    Markers leave with the vhost fields filled in (see Virtual hosts).
 
 Lane group (lane scheduler to lookup to scoring)
     No ready. ``lane_valid`` is dense from lane 0 and lanes are in stream
@@ -247,23 +256,27 @@ Lane group (lane scheduler to lookup to scoring)
     segment appears, even with no tokens.
 
 Lookup result (lookup to scoring)
-    The lane group delayed by the lookup latency, and per lane a 44-bit hit
+    The lane group delayed by the lookup latency, and per lane a 45-bit hit
     record: bits 4v+3 (hit) and 4v+2:4v (level) for vector v = 0 to 8,
     then bit 36 + p (``TJW_HIT_CORRECTED``) when partition p's word had a
     corrected error and bit 39 + p (``TJW_HIT_UNCORRECTABLE``) when it was
     uncorrectable, ``TJW_HIT_IMAGE`` in bit 42 and ``TJW_HIT_BIGRAM`` in
-    bit 43, which keeps the lane out of the token count. An uncorrectable word
-    takes part in the AND as zero. A NO_DICT lane is all zero. Scoring sets
-    DICT_ERROR on a request with an uncorrectable bit in any of its lanes,
-    and the corrected bits change nothing in the scores.
+    bit 43, which keeps the lane out of the token count, and
+    ``TJW_HIT_NULL`` in bit 44. An uncorrectable word takes part in the
+    AND as zero. A NO_DICT lane is all zero, and a null lane has bit 44
+    alone. Scoring sets DICT_ERROR on a request with an uncorrectable bit
+    in any of its counted lanes, and the corrected bits change nothing in
+    the scores.
 
 Score records (scoring to decision)
     Up to two per cycle, ``sr_valid`` dense (a register), ``sr0`` before
     ``sr1`` (judged in the same cycle from the scoring unit's record
     registers). Layout ``TJW_SR_*``: flow, request number, eight scores,
     token count, image, flags (framer flags plus ENCODED, DICT_ERROR,
-    SATURATED and EARLY), the winning class, ``SKIP`` (the record sends no
-    verdict) and ``END`` (the record ended its request).
+    SATURATED, EARLY and the three vhost flags), the winning class,
+    ``SKIP`` (the record sends no verdict), ``END`` (the record ended its
+    request) and the marker's vhost report ``TJW_SR_VH`` on top, FW + 318
+    bits in all.
 
 Per-flow context
 ----------------
@@ -349,7 +362,7 @@ Control signals
 ================================ ============ ==================================================
 Signal                           From, to     Meaning
 ================================ ============ ==================================================
-``cfg_delim``                    ctrl, tok    ``DELIM_CLASS[b]`` in bits 5b+4:5b
+``cfg_delim``                    ctrl, tok    ``DELIM_CLASS[b]`` in bits 6b+5:6b
 ``cfg_section_mask``             ctrl, tok    ``SECTION_MASK``
 ``cfg_min_len``                  ctrl, tok    ``MIN_TOKEN_LEN``
 ``cfg_bigram``                   ctrl, tok    Option word of image i in bits 16i+15:16i
@@ -392,8 +405,8 @@ open and neither muted nor in a discarded flow. A close or an abort leaves
 the state idle or discarding, so a beat with a close never has a check.
 The decision travels as one bit beside the walk, and the packing stage
 puts the check in the close marker's slot at position 32, behind every
-request end of the beat, with the open request's number, image and
-NO_DICT. It counts toward the beat's four markers, so a fifth marker takes
+request end of the beat, with the open request's number, image, NO_DICT
+and HOST_DUPLICATE. It counts toward the beat's four markers, so a fifth marker takes
 the packing stage's extra cycle as before. The framer keeps its 12 cycles.
 
 Normalizer. Only request-end markers break runs, flush tails and start a
@@ -406,7 +419,8 @@ register. The normalizer keeps its 9 cycles.
 
 Tokenizer, hash engine and lane scheduler. Only a request-end marker ends
 the open token, so a token open at a check stays in the flow's slice and
-is charged later. The hash engine passes markers unchanged. The lane
+is charged later. The hash engine fills in a check's vhost fields as it
+does a request end's, with the Host result so far. The lane
 scheduler counts a check as one of a group's two marker places and one
 credit. Its credit counter adds the returned count of up to three, and the
 three possible next values (no, one or two markers spent) are formed beside
@@ -531,6 +545,307 @@ because addresses are held while a commit is pending. Counter 43 adds
 Latency. The path stays at 44 cycles. A request end behind a last beat with
 more than 8 lookups moves to a later lane group, which the latency targets
 measure.
+
+Virtual hosts
+-------------
+
+An image holds up to 16 dictionaries, one per virtual host, and every
+request is scored with the dictionary of the vhost that its flow holds when
+the request starts. The dictionary lookup XORs a salt of the lane's vhost
+into each index, so the vhosts of an image share its partitions, and vhost 0
+reads exactly what release 1.4 read. A flow's vhost comes from a binding
+that the ingress holds until the flow's next ``ctx_init``, or is learned
+from the Host header of the flow's previous request. The framer tags the
+Host value bytes HOST, the tokenizer marks each request's first HOST token
+as its key, and the hash engine matches the key against the alias table,
+keeps each flow's vhost state and tags every lookup slot and marker. No
+stage is added and every unit keeps its latency, so the path stays at 44
+cycles.
+
+Ingress. A flow's pending binding is one bit in flops beside its open bit,
+cleared by reset, and its vhost is one word of a 4,096 x 4 binding RAM
+(``tjw_ram_sp``). The ingress looks at every beat as it is accepted on
+``s_axis_seg``. When the beat can start a segment (no segment is open at
+the input, or it has ``first`` or ``open``, or its flow differs from the
+beat before it) and its flow's pending bit is set, the RAM is read in that
+cycle. The RAM is therefore read only under a set pending bit and never
+before it was written. Each of the two input buffer entries keeps a
+snapshot of the binding with its beat, which is the pending bit at
+acceptance and the vhost that the RAM gives in the next cycle. The head
+beat consumes its snapshot when it leaves with ``init``. It then carries
+the vhost and the bound bit (``seg_vhost``, ``seg_bound``), the pending bit
+is cleared and ``ev_binding`` counts it. A beat that leaves without
+``init`` drops its snapshot, and the binding stays pending. Bindings are
+thus consumed in acceptance order, however long the head waits for a
+repair, an expire beat or a full output.
+
+Two marks keep the snapshots exact. A write to a flow after one of its
+beats was accepted marks that beat's snapshot stale, and a stale snapshot
+that is consumed leaves the pending bit to the later write. An entry
+accepted behind one of the same flow shares its snapshot and loses it when
+the one ahead consumes it, and so does a beat accepted in the cycle of that
+consumption. The read is decided from the port's flow ID in the cycle of
+acceptance, through the select of that flow's pending bit, so a path runs
+from the input port to the RAM's pins within one cycle.
+
+The control unit holds a ``FLOW_BIND`` write on ``bind_valid``,
+``bind_flow``, ``bind_vhost`` and ``bind_set`` until ``bind_done``. The
+ingress writes the RAM (for a bind) and the pending bit on one clock edge
+and raises ``bind_done`` for one cycle from the same edge, so the write is
+answered after both. A read has the RAM port first. A bind that meets a read waits, and
+``s_axis_seg_tready`` is low in the next cycle so that the write takes the
+port then, and ``SLOW_INGRESS`` counts that cycle. A cancel writes only the
+pending bit and never waits. When a consumption and a write to the same
+flow meet in one cycle, the write is applied after the consumption, so its
+binding stays pending. A later register write waits in the control unit's
+holding registers until the binding is answered, because B responses leave
+in write order, and reads go on meanwhile.
+
+Framer. ``host`` is a fourth interpreted name. For every line that starts
+after a line feed of the beat, the line tables find whether its name is
+``host``, where its colon is, and which value bytes follow the colon up to
+the line ending. The line carried in from earlier beats is matched by the
+partial line's name state, which gains a Host hit bit, so the step knows
+whether that line is already in a Host value or becomes a Host line at a
+colon in this beat. The walk tags a byte of a header line HOST when it is
+such a value byte, ``cfg_vhost_enable`` is set and the request is not
+muted. Trailer lines are never tagged, and a discarded flow's bytes never
+reach a header line.
+
+For HOST_DUPLICATE the framer counts the Host lines of the open request to
+two, as a seen bit and a duplicate bit. A table stage counts the Host
+colons of the beat's header block with a pairwise tree, and the end records
+carry the count of a request that is still open at the end of the beat. The
+state step adds these to the carried count. The walk keeps the count byte
+by byte and clears it at each request start, so each end marker takes the
+duplicate bit as it stands at its end. The packing stage sets
+``TJW_MK_HOST_DUPLICATE`` on end markers and on expire, close and check
+markers from the same count. ``cfg_vhost_enable`` is sampled once per beat,
+in the cycle of the state step, and the walk takes that sample with the
+beat, so the tags and the count of one beat follow one setting. A Host line
+counts only in a beat that samples the enable set. The slice grows from
+189 to 192 bits, the two count bits and the partial line's Host hit bit.
+The binding rides with the beat and leaves on the segment's first byte beat
+(``byte_vhost``, ``byte_bound``), in the first piece when the packing stage
+splits a beat.
+
+Normalizer. Neither half has a rule for HDR that HOST would need, because
+both treat every section but SEP and DROP alike, and a run ends at any
+section change. The binding rides with ``init`` through the front half's
+stages and the back half's stages K and M. The repacker keeps it with the
+pool's first flag and puts it on the segment's first output beat only
+(``norm_vhost``, ``norm_bound``), which holds ``init``.
+
+Tokenizer. The HOST column is bit 5 of each ``DELIM_CLASS`` entry. One
+function picks a byte's bit by its section for the delimiters,
+``SECTION_MASK`` and the bigram masks, and HOST takes the HDR bit of the two
+masks. As the beat enters stage D, the tokenizer lists its key candidates,
+which are the first HOST end after each request end of the beat and the
+first HOST end before the beat's first request end, with segmented prefix
+scans over the ends. A candidate takes a slot whether it is kept or not, so
+the prefix count, the piece cut and the marker positions count it, and a
+key's slot is always ahead of its request's end marker. The last stage sets
+``KEY`` on a candidate unless it lies before the beat's first request end
+and the flow's key bit says that the request has its key already. The
+carried token that ends at position 0 is a candidate when it is a HOST
+token. A candidate that is neither kept nor the key leaves with ``KEEP``
+and ``KEY`` clear, and the hash engine drops it.
+
+A piece carries two keys at most, which is what the hash engine resolves.
+Every candidate after a request end is its request's key, and the request
+that is open at the beat's start counts as keyed whether or not its key
+lies in the beat, so the cut needs no carried state. A thermometer count of
+those candidates, beside the key scans, marks the second and the fourth,
+and the beat is cut before each of them. A beat has four request ends at
+most, so two cuts are enough. A key cut costs one more tokenizer cycle
+(``SLOW_TOKENIZER``), and it needs two request ends and a third request's
+Host value in 32 normalized bytes. The next piece starts at the key
+token's last byte, and its slot numbers and marker positions count from
+the key's slot. The numbers after a full piece and after a key cut are
+both formed ahead of the late cut flag, which only picks one.
+
+The key bit is the 27th bit of the tokenizer's slice. It is set once the
+open request has had a HOST end and cleared at every request end and on
+``init``. HOST bytes get ``member`` and ``start`` whatever ``SECTION_MASK``
+says, so the hash engine runs its chains over every HOST token and can form
+a key that is not kept. The binding leaves on the beat's first piece.
+
+Hash engine. A flow's vhost state is kept in the second context slice, next
+to the bigram share, because both are complete only in stage 6. It grows
+that slice from 22 to 2 * DAW + 17 bits (39 at full size):
+
+========== ==== ==========================================================
+Field      Bits Meaning
+========== ==== ==========================================================
+flow vhost 4    Vhost that the flow's next request starts from
+bound      1    The flow took a binding at its last ``init`` and learns
+                nothing
+started    1    The open request has had a slot or marker, so its vhost is
+                fixed
+used       4    Vhost used by the open request
+absent     1    The open request is VHOST_ABSENT
+seen       1    The open request has had its key
+match      1    That key matched an alias
+named      4    Vhost that the key named
+========== ==== ==========================================================
+
+On ``init`` the state starts from the binding on the segment's first beat
+(``tok_vhost`` as the flow vhost and ``tok_bound`` as the bound bit) with
+every other field clear. Otherwise it comes from the slice, or from the
+working register when the segment follows one of the same flow, as the
+bigram share does.
+
+A beat can hold the end of one request, whole requests and the start of
+another, and the engine gives each of them its vhost within the beat rather
+than walking the slots. Stage 5 gives every slot and marker a one-hot
+request index. Request r of the beat is the one after its r-th request-end
+marker, so a beat has up to five requests. Markers are placed by slot count,
+so slot k belongs to request r when exactly r end markers have a position of
+at most k. A check marker ends nothing and moves no index. Stage 5 also
+takes each request's image and NO_DICT from its first slot or marker, and
+picks the beat's key slots (``TJW_TE_KEY`` without ``TJW_TE_BIGRAM``) in
+slot order. For each key it notes its request, the markers of that request
+that follow it, the later requests of the beat, and whether its request ends
+in the beat. It also forms the key's whole 32-bit h1 from the slot's CRC-32
+state (with the carry's advance XORed in when the key continues the carried
+token, as for the slot itself), two byte steps for the length and the final
+inversion. A slot's own length steps run in stage 6 and give only the index
+bits, so each key has byte steps of its own in stage 5 and its h1 is in a
+register when stage 6 begins.
+
+Stage 6 compares each key's h1 with the 32 alias keys (valid and equal) and
+picks the lowest hit with a priority mask. The winner's vhost and that
+vhost's bits in both images' masks come out of the same AND-OR pick, so the
+mask test of a learned vhost does not wait for a second select. Then every
+request of the beat gets its vhost:
+
+- Request 0 was open when the beat began. When it has started, it keeps its
+  used vhost, and otherwise it starts from the flow vhost.
+- A later request starts from the vhost named by the last key of the
+  requests before it, or without one, from the vhost that request 0 named
+  in an earlier beat, or else from the flow vhost. On a bound flow every
+  request starts from the flow vhost.
+- A request that starts from vhost v asks for v when ``cfg_vhost_enable``
+  is set and for 0 when it is clear. It uses the vhost it asks for when it
+  is NO_DICT or when its image's mask has that bit, and vhost 0 otherwise.
+  It is VHOST_ABSENT when it falls back from a vhost other than 0.
+
+Every slot takes its request's used vhost into ``TJW_TR_VHOST``, and a
+key-only slot (``KEY`` without ``KEEP``) leaves valid, with ``TJW_TR_NULL``
+set. Every marker takes its request's used vhost and absent bit and the Host
+result so far, which is the state's when request 0 had its key in an earlier
+beat, else that of a key ahead of the marker in its own request, else empty.
+``TJW_MK_VHOST_MISMATCH`` is set when a key was seen and named another vhost
+than the one used. The state written back holds, on an unbound flow, the
+vhost named by the last key of a request that ended in the beat (request 0's
+key from an earlier beat counts when request 0 ended), and the open
+request's started bit, used vhost, absent bit and Host result.
+
+As an example, take the 30-byte beat ``Host: a.io\r\n\r\nGET /v1
+HTTP/1.1`` on an unbound flow whose previous request named vhost 1, with an
+alias entry that names vhost 2 for ``a.io``, an image whose mask has vhosts
+1 and 2, and no bigrams. Slot 0 holds the HDR token ``host`` and slot 1 the
+key ``a.io``, both in request 0. The end marker has position 2, and slots 2
+to 4 (``get``, ``v1`` and ``http``) belong to request 1, while ``1.1``
+stays open into the next beat. Request 0 had started in an earlier beat with
+vhost 1, so its marker leaves with vhost 1, the key's result (seen, match,
+named 2) and VHOST_MISMATCH. The beat's only key belongs to request 0,
+which ends in the beat, so request 1 starts from vhost 2 and its three slots carry vhost 2.
+The state written back holds flow vhost 2, and request 1 as started with
+vhost 2 and no key yet.
+
+Stage 5 picks two keys per beat, and the tokenizer never puts a third into
+one piece (see Tokenizer). A further key would be ignored, which would leave
+its request without a Host result and its flow without learning, and the
+hash engine's checker reports one.
+
+The state update in stage 6 is a one-cycle loop, like the carry. The
+working register feeds the start select, the flow vhost picks its mask bits,
+and the used vhost of the open request goes back into the register. The
+alias table, the masks and ``cfg_vhost_enable`` enter stage 6 straight from
+the control unit's registers, and a request samples them once, in the beat
+in which it starts.
+
+Lane scheduler. The vhost and the null bit ride in the lane record through
+the flattening, the window and the cut. A null lane takes a lane like any
+slot, so the flattening and the cut still put one slot in one lane. The
+counts of tokens and bigrams ahead of every window place leave null lanes
+out, so ``ev_tokens`` and ``ev_bigrams`` count neither, and the counts are
+still made from flops.
+
+Dictionary lookup. In stage 1, each lane XORs ``salt(vhost, i)`` into
+index i ahead of the address register. The salt is a constant case function
+of the partition and the lane's four vhost bits, which returns the 11-bit
+value of the specification's table, and the lane keeps its low DAW bits. So
+each address bit gains one XOR with a function of four bits. A null lane
+enables no memory read. Its flag is staged beside the read flag, and its hit
+record leaves with ``TJW_HIT_NULL`` alone, so it raises no ECC event.
+
+Scoring. A null lane gives no idf value and no count, so its products are
+zero whatever its class bits say. DICT_ERROR is taken from counted lanes
+only, so a null lane cannot set it either. Each record takes the marker's
+vhost report into ``TJW_SR_VH`` and the marker's three vhost bits into
+flags 11 to 13. The report comes whole with every marker, so the slice keeps
+its 275 bits.
+
+Decision. The verdict takes the record's report into bits 46:37.
+``ev_verdict_vh`` is registered from the leaving verdict beside
+``ev_verdict_flags``, which is now 14 bits wide.
+
+Control. ``VHOST_CTRL`` drives ``cfg_vhost_enable``. The 32 alias entries
+are flops (a 32-bit key, a valid bit and a vhost each), written word by
+word and read back through a registered select of their own beside the
+delimiter and counter selects, so a register read still takes three
+cycles. ``DELIM_CLASS`` widens to six bits per byte, and reset fills the
+HOST column from a function of the byte value. The loader keeps bits 15:1
+of each image's second option word beside the first and clears them under
+the same rule, and ``cfg_vhost_mask`` adds the constant bit 0. Counters 44
+to 49 take one-bit steps, HOST_MATCHED and HOST_UNMATCHED from the seen and
+match bits of ``ev_verdict_vh``, BINDINGS from ``ev_binding`` and the flag
+counters from ``ev_verdict_flags``.
+
+The records grow as follows.
+
+================================== ============ ==============================================
+Record                             Width        New fields
+================================== ============ ==============================================
+Marker (``TJW_MK_*``)              47           34 HOST_DUPLICATE (framer), 44:35 vhost report,
+                                                45 VHOST_ABSENT, 46 VHOST_MISMATCH (hash engine)
+Token record and lane (``TJW_TR``) 3 * DAW + 8  3 DAW + 6 : 3 DAW + 3 vhost, 3 DAW + 7 null
+Hit record (``TJW_HIT_*``)         45           44 null
+Score record (``TJW_SR_*``)        FW + 318     FW + 317 : FW + 308 vhost report, flags 11 to 13
+Verdict                            384          46:37 vhost report, flags 11 to 13
+================================== ============ ==============================================
+
+The vhost report is ``{named, match, seen, used}`` (``TJW_VH_*``, 10 bits)
+in every record that holds it.
+
+New signals between the units:
+
+===================================== ============ ==============================================
+Signal                                From, to     Meaning
+===================================== ============ ==============================================
+``seg_vhost[3:0]``, ``seg_bound``     ingr, framer Binding consumed by an ``init`` segment, on its
+                                                   first beat, and 0 elsewhere
+``byte_vhost``, ``byte_bound``        framer, norm The same, on the first beat with ``init``
+``norm_vhost``, ``norm_bound``        norm, tok    The same
+``tok_vhost``, ``tok_bound``          tok, hash    The same, the flow's starting vhost state
+``bind_valid``, ``bind_set``,         ctrl, ingr   A ``FLOW_BIND`` write (``bind_set`` 1 binds,
+``bind_flow[FW-1:0]``,                             0 cancels), held until ``bind_done``
+``bind_vhost[3:0]``
+``bind_done``                         ingr, ctrl   One-cycle pulse after the RAM write and the
+                                                   pending bit's update
+``ev_binding``                        ingr, ctrl   A binding consumed this cycle (``BINDINGS``)
+``cfg_vhost_enable``                  ctrl, framer ``VHOST_CTRL`` bit 0
+                                      and hash
+``cfg_alias_key[1023:0]``,            ctrl, hash   Entry n: key in bits 32n+31:32n, valid in bit
+``cfg_alias_valid[31:0]``,                         n, vhost in bits 4n+3:4n
+``cfg_alias_vhost[127:0]``
+``cfg_vhost_mask[31:0]``              ctrl, hash   Vhost mask of image i in bits 16i+15:16i, bit
+                                                   0 of each set
+``ev_verdict_vh[9:0]``                dec, ctrl    Vhost report of the verdict that left, for
+                                                   counters 44 and 45
+===================================== ============ ==============================================
 
 Dictionary ECC and scrubbing
 ----------------------------
@@ -725,14 +1040,24 @@ flops.
 RAM                  Words x bits (full size) Instances Macros at full size
 ==================== ======================== ========= =========================
 Dictionary partition 2,048 x 80               48        3 x fakeram7_2048x39 each
-Framer slice         2 banks of 2,048 x 189   1         2 x 5
+Framer slice         2 banks of 2,048 x 192   1         2 x 5
 Score slice          2 banks of 2,048 x 275   1         2 x 8
 Hash slices          2 banks of 2,048 x 64    1 each    2 x 2 and 2 x 1
-                     and 22
-Tokenizer slice      2 banks of 2,048 x 26    1         2 x 1
+                     and 39
+Tokenizer slice      2 banks of 2,048 x 27    1         2 x 1
 Normalizer front and 2 banks of 2,048 x 74    1 each    2 x 2 and 2 x 3
 back slices          and 82
+Flow bindings        4,096 x 4                1         2 x 1
 ==================== ======================== ========= =========================
+
+The binding RAM is tiled like any other array over 4,096 bits, so at full
+size it takes two fakeram7_2048x39 and uses 4 bits of each, and at layout
+size its 1,024 bits are flops. The pending bits are flops at both sizes.
+
+The vhost state fills the hash engine's second slice to the 39 bits of one
+fakeram7_2048x39 at full size. At layout size that slice is 128 words of 35
+bits per bank, 4,480 bits, which is over the wrapper's threshold, so each
+bank now takes one fakeram7_128x64 where release 1.4 had flops.
 
 With ``COPY_PINS`` set, each macro gets its own copy of the gates ahead of
 its address, enable and write-enable pins. The context slices set it, and
@@ -741,7 +1066,7 @@ the dictionary partitions, with three macros each (144 in all), do not.
 Counters
 --------
 
-The 44 event counters are 64 bits wide, held as a low and a high 32-bit
+The 50 event counters are 64 bits wide, held as a low and a high 32-bit
 register. Each counter adds in four 16-bit pieces. A piece's carry reaches
 the next piece one cycle later through a carry register, so no carry chain
 is longer than 16 bits. The value of a counter is therefore its two words
@@ -758,7 +1083,7 @@ than others and the population count stays off the counter's add path.
 
 A counter read captures both words and the pending carries of the counter
 in one cycle. The counter is picked by a one-hot register that is set when
-the read address is taken, so the 44-way select is plain AND-OR logic with
+the read address is taken, so the 50-way select is plain AND-OR logic with
 no address decode in front of it. The low word is returned with the carry
 into bit 16 added. A low word read also loads the high word latch, with the
 other carries and the low word's wrap added. The latch finishes its upper half one cycle
