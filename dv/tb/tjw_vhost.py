@@ -97,16 +97,8 @@ SITES = [(b"shop.example.com", 1), (b"api.example.com", 2), (b"wiki.example.org"
 UNKNOWN_HOSTS = [b"unknown.example.com", b"localhost", b"10.0.0.7", b"example.org"]
 
 
-def named(host):
-    """Vhost that a plain host name names under SITES, 0 when none."""
-    for site, vhost in SITES:
-        if site == host.lower():
-            return vhost
-    return 0
-
-
-async def write_aliases(env, sites=SITES, first=0):
-    for entry, (site, vhost) in enumerate(sites, start=first):
+async def write_aliases(env, sites=SITES):
+    for entry, (site, vhost) in enumerate(sites):
         await env.reg_write(alias_key(entry), key_of(site))
         await env.reg_write(alias_vhost(entry), ALIAS_VALID | vhost)
 
@@ -139,10 +131,6 @@ async def start_vhosts(env, mask=0xFFFF, seed=7, image=0, option=0, sites=SITES,
 def site_get(host, target=b"/", headers=(), port=None):
     value = host + (b":%d" % port if port else b"")
     return http.request_head(b"GET", target, [(b"Host", value)] + list(headers))
-
-
-def site_post(host, target, body, headers=()):
-    return http.post(target, body, headers=[(b"Host", host)] + list(headers))
 
 
 # Framer flags, which no vhost setting changes

@@ -13,7 +13,8 @@ UNKNOWN = b"unknown.example.com"
 
 
 async def bind_raw(env, value):
-    """FLOW_BIND issued without waiting for its answer; the model takes it when it comes."""
+    """A FLOW_BIND write to run beside the caller, which goes on while it waits for its answer.
+    The model takes the binding with the answer."""
     await env.reg_write(vh.FLOW_BIND, value)
 
 
