@@ -104,9 +104,9 @@ class Mix:
                 await self.env.wait_cycles(16)
 
 
-async def random_mix(dut, seed, connections, option=0, backpressure=(0.2, 0.0)):
+async def random_mix(dut, seed, connections, option=0, backpressure=(0.2, 0.0), mask=0xFFFF):
     env = TjwEnv(dut, seed=seed)
-    await vh.start_vhosts(env, option=option)
+    await vh.start_vhosts(env, option=option, mask=mask)
     probability, long_chance = backpressure
     env.set_backpressure(probability, long_chance=long_chance, long_cycles=(100, 800))
     mix = Mix(env, bound_share=0.4, keep_alive_share=0.6)
@@ -122,6 +122,8 @@ async def random_mix(dut, seed, connections, option=0, backpressure=(0.2, 0.0)):
     dut._log.info("%s", env.latency_summary())
     wrong = [] if mix.bound and counts["VHOST_MISMATCH"] and len(used) > 8 else ["the mix missed bound flows, "
                                                                                  "mismatches or most vhosts"]
+    if mask != 0xFFFF and not counts["VHOST_ABSENT"]:
+        wrong.append("no request met a vhost outside the image's mask")
     conclude(env, wrong)
 
 
@@ -132,6 +134,7 @@ async def test_random_mix(dut):
 
 @cocotb.test()
 async def test_random_mix_bigrams_and_stalls(dut):
-    """Bigrams in every section and long stalls of the verdict port."""
+    """Bigrams in every section, long stalls of the verdict port, and vhosts 9 and 14 missing from
+    the image's mask."""
     await random_mix(dut, 4002, 500, option=traffic.option_word(regs.SECTION_ALL, 2),
-                     backpressure=(0.3, 0.001))
+                     backpressure=(0.3, 0.001), mask=0xBDFF)
