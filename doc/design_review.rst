@@ -7,8 +7,8 @@ second reading of the plan added five cases, and one more was found while the
 control unit was designed. The dictionary's error-correcting code and
 scrubber were planned later and reviewed the same way, which added five
 rows, and so was the nested percent, overlong UTF-8 and character-reference
-decoding, which added five more. The early verdict added two, and term
-bigrams the last five. Each row below is a case that
+decoding, which added five more. The early verdict added two, term
+bigrams five, and per-virtual-host dictionaries the last four. Each row below is a case that
 broke the plan as it stood, with the change that was made and the run that
 now covers it. Test names are cocotb tests under ``dv/tests`` (run by
 ``make test``) unless a proof is named.
@@ -357,3 +357,68 @@ now covers it. Test names are cocotb tests under ``dv/tests`` (run by
      - ``test_tjw_bigram.test_release_13_reload``,
        ``test_tjw_bigram_control.test_option_word_clearing``, the control
        checker's clearing assertions
+   * - Connection A on flow 0x2A1 (open, one request, close) is accepted
+       while the verdict port is held off, so its first beat waits in the
+       framer. Software writes ``FLOW_BIND`` for the next connection B,
+       gets the answer and hands over B's open. If the binding were taken
+       where the flow's state starts, in the hash engine, A's first beat
+       would reach it first and take B's binding, and the model could not
+       tell who wins.
+     - serious
+     - The ingress keeps the pending bits and the binding RAM and consumes
+       a binding at the segment it marks ``ctx_init``, in acceptance order.
+       The vhost and a bound bit ride on that segment's first beat to the
+       hash engine. A binding answered before a segment is accepted goes
+       to the flow's next starting segment, and an earlier segment never
+       takes it.
+     - ``test_tjw_vhost.test_binding_behind_held_verdicts`` (the case as
+       written, against the model) and ``test_binding_writes`` (a binding
+       written while the flow is open, a cancel, a replacement and an open
+       on an open flow), ``formal/ingress_bind``, unit/ingress
+       ``test_write_while_in_flight``
+   * - With ``SECTION_MASK`` lacking HDR, every Host key is key-only. In
+       one beat ``...Host: shop.io\r\n\r\nGET /cart HTTP/1.1`` the request
+       end and the key sit at the same lookup count, with no order between
+       them. A key placed after the end shows request N without a Host,
+       leaves N+1 at the old vhost and gives N+1 a false HOST_DUPLICATE.
+       Dropping the key's slot in the lane scheduler instead would close a
+       gap at any of 16 positions on its failing path.
+     - serious
+     - Markers stay placed by slot count, and a key that is not a kept
+       token still takes a slot, which goes to a lane as a null lane (no
+       lookup, no score, no token). The lane scheduler stays one slot per
+       lane, and a key is always ahead of its request's end.
+     - ``test_tjw_vhost.test_key_only_slot_pipelined`` (HDR masked, the
+       key-only slot, the end and the next request's first token in one
+       beat at every alignment) and ``test_key_only_slot_in_full_beats``
+       (beats of 16 slots with a key-only slot), ``formal/lane_sched`` with
+       the null bit, unit/tokenizer ``test_key_only``
+   * - With the feature on, a HOST column that delimits only at SP, HTAB
+       and ``:`` makes ``Host: x<script>alert(1)</script>`` one unknown
+       token that scores zero, where with the feature off ``script``,
+       ``alert`` and their bigram hit the XSS vector. A HOST section outside
+       the section and bigram masks would also drop Host tokens from the
+       scores without notice.
+     - moderate
+     - The HOST column's reset value delimits at ``:`` and at every byte
+       that cannot appear in a host name, so attack strings still split
+       into words, and HOST tokens are kept and paired under the HDR bits.
+       The specification says that with the feature on a Host value
+       tokenizes under the HOST column, and the builder and the model
+       follow it.
+     - ``test_tjw_vhost.test_attack_strings_in_host`` (each class's strings
+       with the feature on and off), ``test_host_column_reset_and_width``
+       (the reset column read back byte by byte against the
+       specification's table) and ``test_no_pair_across_field_name``
+   * - On an unbound flow, a slow client's request has sent only its request
+       line when a release sweep expires it. Its later bytes, the Host line
+       among them, are muted, so no key is seen and the connection's next
+       request is scored as vhost 0.
+     - moderate
+     - A stated rule rather than new hardware: a request whose Host bytes
+       were muted or discarded teaches nothing, so its flow keeps its
+       vhost. Carrying a late key through muted bytes would need a new bit
+       on every byte for a rare case.
+     - ``test_tjw_vhost.test_expiry_before_host`` (an unbound and a bound
+       flow, the next request's vhost and VHOST_MISMATCH against the
+       model)
