@@ -1138,6 +1138,235 @@ stalls, sparse credits and scrub holds), ``test_bigram_full_beats`` and
 the scoring unit's ``test_bigram_groups``, ``test_bigram_dict_error`` (a
 request of bigram lanes alone) and ``test_bigram_saturation``.
 
+Virtual hosts at the top level
+------------------------------
+
+``test_tjw_vhost``, ``test_tjw_vhost_control`` and ``test_tjw_vhost_covers``
+drive virtual hosts through the whole block and compare every verdict, its
+vhost report (bits 46:37) and flags 11 to 13 included, with the model. At the
+end of most tests they compare the counters with the model's, ``HOST_MATCHED``,
+``HOST_UNMATCHED``, ``BINDINGS`` and the three flag counters among them.
+Most tests start from an image that holds all 16 vhosts, write 16 aliases
+for the sites listed in ``dv/tb/tjw_vhost.py`` (several sites share a vhost)
+and set ``VHOST_CTRL.ENABLE``. A ``FLOW_BIND`` write is handed to the model
+when the block answers it. The directed tests also hold both the block's and
+the model's verdicts to the vhost of each request as worked out by hand from
+the specification, so a case that the model gets wrong fails as well.
+
+Bindings:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_tjw_vhost.test_binding_behind_held_verdicts``
+     - Connection A on flow 0x2A1 is accepted while the verdict port is held and 80 verdicts of another flow wait ahead of it. The binding for the next connection B is then written and answered, and B's open is sent. A must stay unbound, and both of B's requests must use vhost 7 with VHOST_MISMATCH. ``BINDINGS`` reads 1
+   * - ``test_tjw_vhost.test_binding_writes``
+     - A binding written while its flow is open waits for the flow's next open. A cancel removes a binding and a second bind replaces the first. An open on an open flow (its request in progress ends TRUNCATED) and an implicit open after a close or an abort take the binding, and a close or an abort leaves it pending. Random backpressure, and ``BINDINGS`` reads 5
+   * - ``test_tjw_vhost.test_bound_flows``
+     - A flow bound to each of the 16 vhosts sends six requests whose Host names other sites, an unknown name, a mixed-case name with a port or nothing. Every request uses its binding, so the flow bound to vhost 0 learns nothing either
+   * - ``test_tjw_vhost_covers.test_bindings_at_full_rate``
+     - 40 bindings written eight at a time beside register reads, some with unused bits set, while another flow streams, so that writes can queue behind a waiting binding and meet the consumption of earlier ones. Each connection is queued after its binding is answered
+   * - ``test_tjw_vhost_covers.test_binding_write_against_its_open``
+     - A flow holds a binding to vhost 3 when a second binding, to vhost 9, is written between eight cycles before its connection's open and eight after, one offset per flow. The connection and the next one must use 3 and 9, or 9 and 0, and the outcomes are logged
+   * - ``test_tjw_vhost_covers.test_reset_with_binding_in_flight``
+     - Reset one cycle after a ``FLOW_BIND`` write is issued, and again after one was answered. The flow opens unbound, learns from its Host, and ``BINDINGS`` reads 0
+   * - ``test_tjw_vhost_control.test_bindings_against_repair_and_reset``
+     - A framing repair that only closes a segment leaves a pending binding, and a segment without ``first`` on a closed flow or an open on a beat without ``first`` takes it. Then a reset in the middle of traffic removes eight pending bindings, and the beat taken in the first cycle after reset opens one of those flows, which is unbound and learns
+
+Keys and learning:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_tjw_vhost.test_keep_alive_learning``
+     - The specification's keep-alive example on flow 0x2A1 (vhosts 0, 1 and 1, the first with VHOST_MISMATCH and the report 0, seen, matched, 1), and a flow of ten requests that walks through several sites, an unknown name, requests without a Host, mixed case and escaped host names (``wiki%2Eexample.org``, ``%42log.test``)
+   * - ``test_tjw_vhost.test_host_split``
+     - A Host value cut at every byte, across two segments with another flow between and across two beats of one segment. The key is whole either way, so the second request uses vhost 4
+   * - ``test_tjw_vhost.test_host_lines``
+     - Host first, between and after other fields, in any case, in the trailers only or in both header and trailers (trailer lines teach nothing), an empty value followed by a second Host line (its first token is the key), a blank value, two and three Host lines (the first key stands, HOST_DUPLICATE), ``Host :``, ``Hostname`` and ``X-Host`` (no key), bare LF endings, no space after the colon and a port alone. Each request is followed by one without a Host, which shows what the flow learned
+   * - ``test_tjw_vhost.test_ipv6_literal``
+     - The specification's IPv6 example. With the reset column the key ``[2001`` names nothing, and with ``DELIM_CLASS[0x3A]`` = 0x1F the whole value is the key and its alias names vhost 9
+   * - ``test_tjw_vhost.test_key_only_slot_pipelined``
+     - With HDR out of ``SECTION_MASK``, so every key is key-only, four pipelined requests are sent at each of the 32 alignments to the beat. One alignment gives the beat ``Host: api.example.com\r\n\r\nGET /v1`` of the review row, and every alignment must give vhosts 0, 1, 2 and 3 and four tokens per verdict (the keys not counted)
+   * - ``test_tjw_vhost.test_key_only_slot_in_full_beats``
+     - Form posts with a one-character Host, bare LF endings and bodies of one-character tokens, HDR masked, at every alignment. Where the beat starts at the Host line's LF it holds the key-only slot and 15 token ends, and the other alignments place the key elsewhere among 16 or more slots. ``SLOW_TOKENIZER`` is logged
+   * - ``test_tjw_vhost_covers.test_key_places``
+     - A key whose token ends at position 0 of a beat, a second Host line's token in the beat of a key already taken, and a key taken in one segment with more HOST tokens in the flow's next segment
+   * - ``test_tjw_vhost_covers.test_keys_in_one_beat``
+     - Requests of a few bytes with one-character Hosts, so that a beat holds up to four keys and their request ends, at every alignment. Each request must use the vhost its predecessor named. ``SLOW_TOKENIZER`` is logged, not checked
+   * - ``test_tjw_vhost.test_expiry_before_host``
+     - Request 1 of an unbound flow that learned vhost 1, and of a flow bound to vhost 4, has sent only its request line when a commit and a release sweep expire it. Its Host line is muted, so request 2 uses vhost 1 or 4 and is flagged VHOST_MISMATCH, because its own Host names vhost 2
+   * - ``test_tjw_vhost_control.test_early_verdicts_and_host``
+     - On an image in which any token fires class 2, checks before the Host line, inside its value, after the first Host line and after a second. The early verdict reports the Host result as far as it was seen, the end sends nothing and counts in ``EARLY_ENDED``, and the key still teaches the unbound flows, whose next request uses vhost 2. A bound flow keeps vhost 11
+
+HOST column and bigrams:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_tjw_vhost.test_attack_strings_in_host``
+     - An attack string of each class as a Host value, each followed by a request for ``shop.example.com``, with bigrams in every section, first with the feature on and then off. Verdicts, token counts and ``BIGRAMS`` follow the model, and with the feature off every vhost field and flags 11 to 13 are zero
+   * - ``test_tjw_vhost.test_host_column_reset_and_width``
+     - ``DELIM_CLASS`` of all 256 bytes read after reset against the testbench's copy of the specification's table, then five writes, two of them with bits above bit 5 set, each read back as its low six bits
+   * - ``test_tjw_vhost.test_no_pair_across_field_name``
+     - With bigrams in every section, ``Host: admin panel``, ``Host:admin``, ``host:union select`` and ``X-Host: admin panel``, then the same lines with ``:`` cleared from the HDR column so that the name touches the value. ``BIGRAMS`` must step by 2, 1 and 2 for the first three lines (the request line's pair and the value's pair, none from ``host`` to the value)
+   * - ``test_tjw_vhost_control.test_bigrams_with_vhosts``
+     - The requests of the bigram tests with their Host replaced by a site, ``union select``, ``etc passwd`` or ``x<script>alert(1)``, on 12 bound and 12 unbound flows with bigrams in every section. At least one bigram must form
+
+Settings, images and limits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_tjw_vhost_control.test_registers``
+     - The ID 0x544A5706, ``VHOST_CTRL`` (reset 0, bit 0 only), ``FLOW_BIND`` reading 0, the 32 alias entries after reset and read back (``ALIAS_VHOST`` keeps VALID and bits 3:0), SLVERR for the unmapped words around them and past the last counter, counters 44 to 49 at zero, and bursts at the end of each image range (0x18050 alone, 0x18048 and 0x18040 up to 0x18057 accepted, a burst at 0x18058 or crossing it refused)
+   * - ``test_tjw_vhost_control.test_enable_between_requests``
+     - ``ENABLE`` set and cleared between requests in seven steps, for a flow bound while the feature was off (vhost 5) and an unbound one. With it clear a verdict's vhost fields and flags are zero and Host values teach nothing, the binding is still consumed and used once the feature is on, and the unbound flow keeps what it learned across a period with the feature off
+   * - ``test_tjw_vhost_control.test_enable_mid_request``
+     - ``ENABLE`` toggled 12 times while 32 bound keep-alive flows and 16 unbound single-request connections stream and the verdict port stalls. A request in flight at a toggle may use vhost 0 or its binding, every request gets one verdict in order, and the others match the model. The test fails if no toggle met a request in flight
+   * - ``test_tjw_vhost_control.test_alias_writes_mid_traffic``
+     - Eight alias writes while 40 unbound keep-alive flows stream requests for their sites: an entry moved to another vhost, invalidated and made valid again, and a lower entry that takes over the same key. A request in flight may name the old or the new vhost, and its flow's later requests up to the first with a key may use either
+   * - ``test_tjw_vhost.test_absent_vhost``
+     - The specification's absent vhost example with the mask 0x000E: a flow bound to 5 uses vhost 0 with VHOST_ABSENT, one bound to 2 uses 2, and an unbound flow that learns vhost 4 uses 0 with VHOST_ABSENT and later vhost 3 without
+   * - ``test_tjw_vhost_control.test_commit_between_masks_with_all_flows_open``
+     - All 4,096 flows hold request 1 open on image 0 (vhosts 1 to 7 present) when image 1 (vhosts 8 to 15) is committed. Half the flows are bound to vhosts 0 to 15 and the others learned a vhost from request 0. Requests 0 and 1 hold image 0 and request 2 holds image 1, and VHOST_ABSENT must occur
+   * - ``test_tjw_vhost_control.test_release_14_reload``
+     - Image 0 with vhosts 1 to 15 is used, made inactive, reloaded from a file that ends at 0x1804F and committed again. A flow bound to vhost 6 and one that learned vhost 1 then use vhost 0 with VHOST_ABSENT. A second option word written alone (vhost 6) before the next commit makes the bound flow use 6 again
+   * - ``test_tjw_vhost_control.test_ecc_on_salted_words``
+     - With the scrubber off, a flow bound to vhost 6 looks up one URI token per request: clean, with one bit flipped in every lane at the salted index of partition 0 or 2, with two bits flipped in partition 1, and with bits flipped only at the token's vhost 0 index, which the request never reads. ``ECC_CORRECTED`` must read 2 and ``ECC_UNCORR`` 1
+   * - ``test_tjw_vhost_control.test_stalled_verdict_port``
+     - 64 flows, half of them bound, with keep-alive and single-request connections, and the verdict port stalled for 200 to 1,500 cycles at a time, so the stall reaches the input (``INPUT_STALLS``) while keys, ends and bindings are in flight
+
+The tests that change a setting under traffic check the requests in flight
+with a predicate (``SettingWindow`` in ``dv/tb/tjw_vhost.py``). A request
+whose verdict had not left when the write was issued, or whose bytes were
+accepted up to 64 cycles after the write was answered, may take either
+setting. It must still get exactly one verdict, in order, with its flow,
+request number, image and framer flags, and with a vhost and named vhost
+from the allowed sets. Requests outside the window are compared exactly.
+
+``test_tjw_vhost_random`` sends random connections over all 4,096 flows and
+checks them verdict by verdict. 40% of the connections are bound before
+they are queued (and 5% of the others cancel a binding), 60% are keep-alive
+with 2 to 5 requests, and 10% are left open, so that the flow's next
+connection opens on an open flow. A new connection is queued only when its
+flow's earlier beats have all been accepted, so the order of a binding
+against its segments is never free. The Host values are sites with random
+case, ports and an escaped dot, unknown names, none, empty or blank values,
+an attack string and an IPv6 literal, and 5% of the requests carry a second
+Host line. Requests come from the random and the malformed request
+generators, in segments of 24 to 600 bytes with 5% holes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_random_mix``
+     - 700 connections with random backpressure. Bound flows, VHOST_MISMATCH and more than eight vhosts must occur
+   * - ``test_random_mix_bigrams_and_stalls``
+     - 500 connections with bigrams in every section, stalls of 100 to 800 cycles and the mask 0xBDFF, which leaves out vhosts 9 and 14, so VHOST_ABSENT must also occur
+
+Each example of the specification's Virtual hosts section is run at the top
+level as follows. The model's own tests type every example as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 38 32
+
+   * - Example
+     - Test
+     - Cover point
+   * - Keep-alive learning
+     - ``test_tjw_vhost.test_keep_alive_learning``, the example itself
+     - ``tjw_waf_cover.c_flag_vhost_mismatch``, ``c_host_matched``
+   * - Key, end and next request in one beat
+     - ``test_tjw_vhost.test_key_only_slot_pipelined`` (the example's beat among its 32 alignments, with HDR masked), ``test_tjw_vhost_covers.test_keys_in_one_beat`` (HDR kept, one-character hosts)
+     - ``tjw_lane_sched_cover.c_null_before_marker``
+   * - Bound flow
+     - ``test_tjw_vhost.test_bound_flows``, ``test_binding_behind_held_verdicts``
+     - ``tjw_framer_cover.c_bound_start``, ``tjw_waf_cover.c_flag_vhost_mismatch``
+   * - HDR masked
+     - ``test_tjw_vhost.test_key_only_slot_pipelined``, ``test_key_only_slot_in_full_beats``
+     - ``tjw_tokenizer_cover.c_key_only_slot``, ``c_key_only_in_full_piece``
+   * - IPv6 literal
+     - ``test_tjw_vhost.test_ipv6_literal``
+     - ``tjw_waf_cover.c_host_unmatched``
+   * - Attack string
+     - ``test_tjw_vhost.test_attack_strings_in_host``, ``test_no_pair_across_field_name``
+     - ``tjw_framer_cover.cg_section_change.cp_change.hdr_to_host``
+   * - Expiry before the Host line
+     - ``test_tjw_vhost.test_expiry_before_host``
+     - ``tjw_waf_cover.c_flag_expired``
+   * - Absent vhost
+     - ``test_tjw_vhost.test_absent_vhost``
+     - ``tjw_waf_cover.c_flag_vhost_absent``
+
+``test_tjw_vhost_targets`` measures the targets with the feature on. Its
+image is built with bigrams in all five sections from a training set per
+site (three sites, vhosts 1 to 3, 150 requests per class each) and one for
+vhost 0, with ``NORM_CTRL`` = 7. The image's words go into every lane's copy
+through the testbench's back door, its codebook and both option words
+through ``s_axi_dict``, and the sites' aliases are written. About half the
+flows are bound to their site before they open, and the others learn it
+from their Host. Each flow sends keep-alive requests of one site, topped up
+during the window. The accept rate and latency are measured over 20,000
+cycles and one-character tokens (form posts with a site's Host) over 8,000,
+both at the default scrub interval only. Label agreement is measured on 960
+held-out requests in connections, half of them bound, against the cosine
+reference of the vhost each request was scored with. The same connections
+are then run unbound on one shared dictionary built from all the training
+sets, against its own reference.
+
+Figures from one run of ``test_tjw_vhost_targets`` at seed 1:
+
+=========================================== ============== ===========
+Figure                                      INTERVAL 4096  Target
+=========================================== ============== ===========
+Beats accepted over 20,000 cycles           99.92%         99% or more
+Worst verdict latency, 1,733 verdicts       48 cycles      48 cycles
+One-character tokens, share of line rate    56.52%         50% or more
+Label agreement, 960 held-out requests      94.69%         95% or more
+=========================================== ============== ===========
+
+The label agreement misses its target, and ``test_accuracy`` is listed in
+``dv/known_failures.txt``. Every verdict of that run equals the model's, so
+the gap lies between the per-vhost image and its cosine reference, not in
+the RTL. The agreement is 94.26% on the 470 requests of bound connections
+and 95.10% on the 490 of learned ones, with 51 misses listed in the log.
+The shared dictionary agrees with its own reference on 97.71%. Against the
+corpus labels the block scores 91.98% with vhosts and 94.79% with the shared
+dictionary. In the accept-rate run 2,066 of the 4,096 flows were bound, no
+scrub hold fell in the window, and the verdicts used vhosts 0 to 3.
+
+The model's own tests (``dv/model/test_vhost.py``, ``make model-test``) type
+each example of the Virtual hosts section and check the salt table against
+the specification's, the example keys against ``zlib.crc32``, the reset HOST
+column, the HOST section rules, the alias table, the binding rules, the
+mask word rules, a release 1.4 file, the builder's per-vhost images and the
+site corpus.
+
+Some cases are left to the unit testbenches. A NO_DICT request that keeps a
+nonzero vhost missing from the mask is run only by unit/hash
+``test_vhost_random`` and the model's tests. The input hold of a binding write that loses the RAM
+port (``SLOW_INGRESS``) is timed only by unit/ingress
+``test_write_against_reads``. Beats with three to five keys, which take the
+tokenizer's extra cycle, are checked cycle by cycle only by unit/tokenizer,
+because the top-level tests log ``SLOW_TOKENIZER`` without checking it.
+
 Scrubber
 --------
 
