@@ -501,6 +501,24 @@ Features
    * - Image option word: its range, bits 63:16 ignored, minimum length below 2, clearing by the first burst after a commit, reset, the ID
      - ``test_tjw_bigram_control.test_id_range_and_counter``, ``test_tjw_bigram_control.test_option_word_clearing``, ``test_tjw_bigram.test_option_minimum_length``
      - ``tjw_ctrl_cover.g_option[i].c_option_written_nonzero``, ``c_option_cleared_by_burst``
+   * - Virtual hosts: salted indices, the vhost mask word, VHOST_ABSENT, a request's vhost fixed at its start
+     - ``test_tjw_vhost.test_absent_vhost``, ``test_tjw_vhost_control.test_ecc_on_salted_words``, ``test_tjw_vhost_control.test_release_14_reload``, unit/dict_lookup ``test_salted_indices``
+     - ``tjw_waf_cover.c_flag_vhost_absent``, ``c_vhost_fifteen``, ``tjw_ctrl_cover.c_vhost_mask0_written``, ``c_vhost_mask_full``
+   * - HOST section and its column of ``DELIM_CLASS``, HOST tokens kept, counted and paired under the HDR bits
+     - ``test_tjw_vhost.test_attack_strings_in_host``, ``test_host_column_reset_and_width``, ``test_no_pair_across_field_name``, unit/framer ``test_host_lines``, unit/normalizer ``test_host_runs``, unit/tokenizer ``test_host_column_reset``
+     - ``tjw_framer_cover.cg_section_change.cp_change.hdr_to_host``, ``host_to_sep``, ``sep_to_host``
+   * - Host key, HOST_DUPLICATE, the alias table and learning
+     - ``test_tjw_vhost.test_keep_alive_learning``, ``test_host_lines``, ``test_host_split``, unit/hash ``test_vhost_random``
+     - ``tjw_waf_cover.c_host_matched``, ``c_host_unmatched``, ``c_flag_host_duplicate``, ``tjw_framer_cover.c_host_duplicate_end``
+   * - Flow bindings, ``FLOW_BIND`` answered once stored, ``BINDINGS``
+     - ``test_tjw_vhost.test_binding_writes``, ``test_bound_flows``, ``test_tjw_vhost_covers.test_bindings_at_full_rate``, unit/ingress (every test)
+     - ``tjw_ctrl_cover.c_bind_set``, ``c_bind_cancel``, ``c_bind_consumed``, ``tjw_framer_cover.c_bound_start``
+   * - ``VHOST_CTRL`` and the alias registers, the ID, counters 44 to 49, ``ENABLE`` clear as release 1.4
+     - ``test_tjw_vhost_control.test_registers``, ``test_enable_between_requests``, ``test_tjw_vhost.test_attack_strings_in_host``
+     - ``tjw_ctrl_cover.c_count_host_matched``, ``c_count_host_unmatched``, ``c_count_vhost_flags_together``, ``c_count_vhost_absent``
+   * - Verdict report in bits 46:37 and VHOST_MISMATCH, also on early verdicts
+     - ``test_tjw_vhost.test_keep_alive_learning``, ``test_bound_flows``, ``test_tjw_vhost_control.test_early_verdicts_and_host``, unit/score ``test_vhost_fields``
+     - ``tjw_waf_cover.c_flag_vhost_mismatch``, ``c_flag_early_host_seen``
 
 Error table
 -----------
@@ -619,6 +637,42 @@ Where operations meet
    * - An option word write while a request holds its image
      - ``test_tjw_bigram.test_chain_breaks``, ``test_tjw_bigram_control.test_option_word_clearing``
      - ``tjw_ctrl_cover.c_dict_burst_refused``
+   * - ``FLOW_BIND`` answered while an earlier segment of the flow is still in the pipeline
+     - ``test_tjw_vhost.test_binding_behind_held_verdicts``, unit/ingress ``test_write_while_in_flight``, ``formal/ingress_bind``
+     - ``tjw_ingress_cover.c_binding_stale_beat``
+   * - ``FLOW_BIND`` for a flow that is open, taken by an open, an implicit open after a close or an open on the open flow
+     - ``test_tjw_vhost.test_binding_writes``, unit/ingress ``test_open_flow_and_reopen``
+     - ``tjw_ingress_cover.c_bind_open_flow``, ``c_binding_implicit_open``, ``c_binding_reopen``
+   * - Two ``FLOW_BIND`` writes for one flow, a replacement and a cancel
+     - ``test_tjw_vhost.test_binding_writes``, unit/ingress ``test_bind_cancel_replace``
+     - ``tjw_ingress_cover.c_bind_replace``, ``c_bind_cancel``
+   * - A ``FLOW_BIND`` write and the segment that starts the flow accepted between the write and its answer (either binding accepted)
+     - ``test_tjw_vhost_covers.test_binding_write_against_its_open``
+     - ``tjw_ingress_cover.c_binding_stale_beat``, ``c_binding_link_cleared``
+   * - A close, an abort or a framing repair with a binding pending
+     - ``test_tjw_vhost.test_binding_writes``, ``test_tjw_vhost_control.test_bindings_against_repair_and_reset``
+     - none
+   * - Reset with bindings pending, and with a ``FLOW_BIND`` write waiting for its answer
+     - ``test_tjw_vhost_control.test_bindings_against_repair_and_reset``, ``test_tjw_vhost_covers.test_reset_with_binding_in_flight``, unit/ingress ``test_reset_removes_bindings``
+     - ``tjw_ctrl_cover.c_reset_mid_bind``
+   * - A commit between two requests of one flow, switching between images with different vhost masks
+     - ``test_tjw_vhost_control.test_commit_between_masks_with_all_flows_open``
+     - ``tjw_ctrl_cover.c_commit_with_every_flow_open``, ``tjw_waf_cover.c_flag_vhost_absent``
+   * - A release 1.4 file loaded into an image that held vhosts, then committed
+     - ``test_tjw_vhost_control.test_release_14_reload``
+     - ``tjw_ctrl_cover.c_vhost_mask0_cleared_by_burst``
+   * - ``ALIAS_KEY``, ``ALIAS_VHOST`` or ``VHOST_CTRL`` written while requests are in flight (checked loosely, see Virtual hosts at the top level)
+     - ``test_tjw_vhost_control.test_alias_writes_mid_traffic``, ``test_enable_mid_request``
+     - none
+   * - A key, its request's end and the next request's first token in one beat (unbound flow)
+     - ``test_tjw_vhost.test_key_only_slot_pipelined``, ``test_tjw_vhost_covers.test_keys_in_one_beat``, unit/hash ``test_vhost_learning_in_beat``, unit/tokenizer ``test_key_between_requests``, unit/lane_sched ``test_null_slot_at_request_end``
+     - ``tjw_lane_sched_cover.c_null_before_marker``
+   * - A release sweep that expires a request before its Host line
+     - ``test_tjw_vhost.test_expiry_before_host``, unit/framer ``test_host_muted``
+     - ``tjw_waf_cover.c_flag_expired``
+   * - A check before the request's Host line
+     - ``test_tjw_vhost_control.test_early_verdicts_and_host``
+     - ``tjw_waf_cover.c_flag_early``
 
 Corner cases
 ------------
