@@ -791,6 +791,18 @@ cover point.
    * - A release 1.3 file reloaded over a bigram image clears the option word
      - ``test_tjw_bigram.test_release_13_reload``, ``test_tjw_bigram_control.test_option_word_clearing``, ``tjw_ctrl_checker`` assertions ``a_option_cleared_after_commit``, ``a_option_changed_by_loader``
      - ``tjw_ctrl_cover.g_option[i].c_option_legacy_load_after_bigrams``
+   * - A binding for the next connection written and answered while the previous connection waits in the pipeline behind held verdicts, so bindings are taken in acceptance order at the ingress
+     - ``test_tjw_vhost.test_binding_behind_held_verdicts``, ``test_binding_writes``, ``formal/ingress_bind``, unit/ingress ``test_write_while_in_flight``
+     - ``tjw_ingress_cover.c_binding_stale_beat``, ``tjw_ctrl_cover.c_bind_consumed``
+   * - With HDR masked, a key-only Host key, its request's end and the next request in one beat, so the key takes a null slot ahead of the end
+     - ``test_tjw_vhost.test_key_only_slot_pipelined``, ``test_key_only_slot_in_full_beats``, ``formal/lane_sched`` with the null bit, unit/tokenizer ``test_key_only``
+     - ``tjw_tokenizer_cover.c_key_only_slot``, ``c_key_only_in_full_piece``, ``tjw_lane_sched_cover.c_null_before_marker``
+   * - An attack string in a Host value with the feature on, split into words by the HOST column, and HOST tokens kept and paired under the HDR bits
+     - ``test_tjw_vhost.test_attack_strings_in_host``, ``test_host_column_reset_and_width``, ``test_no_pair_across_field_name``
+     - ``tjw_framer_cover.cg_section_change.cp_change.hdr_to_host``, ``tjw_waf_cover.cg_attack_class``
+   * - A release sweep expires a request before its Host line, so the request teaches nothing
+     - ``test_tjw_vhost.test_expiry_before_host``
+     - ``tjw_waf_cover.c_flag_expired``, ``c_flag_vhost_mismatch``
 
 Load, reset and boundary tests
 ------------------------------
