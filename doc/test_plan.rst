@@ -863,6 +863,33 @@ therefore opens its window of either image 11 accepted beats before it
 issues the ``DICT_COMMIT`` write, and every request that starts earlier must
 hold the old image.
 
+Ingress unit testbench
+----------------------
+
+unit/ingress drives ``tjw_ingress`` with segments of one or two beats and
+binding requests on its ``bind_*`` ports, the way the control unit holds a
+request until ``bind_done``, and records the vhost and bound bit of every
+init beat that leaves. Each test gives its outcome written out by hand, and
+every test checks that a bound beat is an init first beat and that an
+unbound beat carries vhost 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_bind_cancel_replace``
+     - A bind taken by the open after it and by no later open, a bind cancelled before the open, and a bind replaced by a second one. ``ev_binding`` counts two
+   * - ``test_open_flow_and_reopen``
+     - A bind written while the flow is open waits for the flow's next start, an implicit open after a close, or an open on the open flow, whose injected close beat stays unbound
+   * - ``test_write_while_in_flight``
+     - Connection A's open waits inside the ingress with the output held while the binding for connection B is written and answered within two cycles. A stays unbound and B's open takes the binding (design review, row 26)
+   * - ``test_write_against_reads``
+     - One-beat opens of 16 bound flows arrive every cycle, so that every beat reads the binding RAM, while four more bindings are written. A write that loses the port is answered by its third cycle and holds the input (``ev_slow``), and every beat takes its own binding
+   * - ``test_reset_removes_bindings``
+     - A reset removes a pending binding
+
 Normalizer unit testbench
 -------------------------
 
@@ -921,6 +948,14 @@ cannot change), and the test logs how often it did.
      - The input idle for 30 cycles before a segment's last beat, at settings 0 and 7. Every byte already decided must have left by then, because a request's bytes never wait for later traffic
    * - ``test_stall_count``
      - Segments of two full beats, every other one carrying ``&#0000065`` into the next, at full rate. The beats out beyond the beats in must cost as many input cycles, counted on ``ev_norm_stall``, and the same traffic without the tail counts none
+   * - ``test_host_runs``
+     - Host values with escapes, references and overlong forms decoded and folded as HDR runs are (checked against the standard library's one-level decoding where that applies), whole and split inside a beat, at a beat end and across segments, at settings 0 and 7. An escape cut by a change between HDR and HOST, in either order, inside a beat, at a beat boundary or between segments, must not join
+
+Every test of unit/normalizer and unit/normalizer_back also drives a random
+vhost and bound bit with each init segment and random values with every
+other beat, and checks that the binding leaves on the segment's first
+output beat, in segment order, and that every other beat carries zeros.
+HOST is one of the text sections of their random runs.
 
 Normalizer back half unit testbench
 -----------------------------------
@@ -1433,6 +1468,60 @@ port (``SLOW_INGRESS``) is timed only by unit/ingress
 tokenizer's extra cycle, are checked cycle by cycle only by unit/tokenizer,
 because the top-level tests log ``SLOW_TOKENIZER`` without checking it.
 
+The unit testbenches of the ingress, normalizer, tokenizer and lookup list
+their virtual host cases in their own sections. The framer's testbench
+tags Host lines with a model of its own (``dv/unit/framer/framer_host.py``)
+in every test run with ``ENABLE`` set, and every test checks that each init
+beat carries the binding sent with its segment and that no other beat
+carries one. The hash engine's testbench follows each flow's vhost with a
+model written from the specification (``VhostModel`` in its test file). The
+new cases of these four units are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Case
+   * - unit/framer ``test_host_lines``
+     - Host values tagged HOST with ``ENABLE`` set and untagged with it clear: a plain value, a late ``hOsT:`` line with bare LF endings, an empty value, ``Host :`` and ``Hosts:``, a stray CR in the value (SEP), a Host line in the chunk data and in the trailers, and one in a body
+   * - unit/framer ``test_host_splits``
+     - A Host line cut at every byte, across beats of one segment and across segments with another flow between
+   * - unit/framer ``test_host_duplicate``
+     - HOST_DUPLICATE from the second Host line's colon on, on checks after it and on the end, with two empty values and three lines, and no flag with ``ENABLE`` clear
+   * - unit/framer ``test_host_muted``
+     - A MALFORMED_LINE cut before the Host line (a long target or header) and inside a long Host value, and a release sweep that expires a request before its Host line, so the muted bytes are not HOST
+   * - unit/framer ``test_host_bindings``
+     - Random vhosts and bound bits on starting segments: the binding leaves with ``byte_init`` and only there
+   * - unit/framer ``test_host_random``
+     - Host-heavy traffic with malformed requests and damaged bytes, cut anywhere, with checks, repairs, closes, aborts and expiries
+   * - unit/framer ``test_host_full_rate``
+     - With Host lines tagged a beat is still taken every cycle, but for the counted exceptions
+   * - unit/framer ``test_host_duplicate_splits``
+     - Two Host lines with the beat cut at every byte and segments cut at three random places
+   * - unit/framer ``test_host_enable_changes``
+     - ``ENABLE`` changed between two segments of a request: a Host line counts only in beats that saw it set
+   * - unit/hash ``test_vhost_random``
+     - Keys among tokens of 1 to 300 bytes, matched against an alias table with repeated and invalid entries, bound and unbound flows, masks on both images, NO_DICT requests, checks and backpressure. Each of the model's cases must occur, a NO_DICT request with a vhost outside the mask among them
+   * - unit/hash ``test_vhost_learning_in_beat``
+     - Short tokens and up to four markers a beat, so that a key, its request's end and the next request's first token often share a beat, and the next request must use the vhost the key named
+   * - unit/hash ``test_vhost_back_to_back``
+     - One-beat segments of two flows on one bank at full rate, so that a flow's vhost often comes from the working registers rather than the slice
+   * - unit/hash ``test_vhost_enable_clear``
+     - With the feature disabled every slot and marker uses vhost 0, while bindings and keys are still taken and the Host result is still reported
+   * - unit/hash ``test_vhost_bigrams``
+     - Bigram slots carry their request's vhost, and key-only slots between paired tokens neither form nor break a pair
+   * - unit/lane_sched ``test_null_slots``
+     - Null slots mixed with tokens, bigrams and markers under input stalls, sparse credits and scrub holds: every slot leaves once, in order, with its null bit, and the events leave null lanes out
+   * - unit/lane_sched ``test_null_slot_at_request_end``
+     - Seven beats of 16 slots as with HDR masked, each with a key-only slot, a request end at the same slot count and the next request's first token. The null lane leaves ahead of the marker and is not counted
+   * - unit/score ``test_null_lanes``
+     - Null lanes among tokens, bigrams, request ends and checks, their hit records carrying random hits and error bits: they add no score, no token and no DICT_ERROR
+   * - unit/score ``test_null_only_request``
+     - A request of null lanes alone with error bits set ends with zero scores, no tokens and no DICT_ERROR, and the flow's next request counts from zero
+   * - unit/score ``test_vhost_fields``
+     - Every end and check record carries its marker's vhost report and flags 11 to 13, early verdicts included
+
 Scrubber
 --------
 
@@ -1605,6 +1694,44 @@ of the piece before.
      - Random option words, delimiter tables, section masks and minimum
        lengths over random streams of interleaved flows with checks, closes
        and stalls
+   * - ``test_host_column_reset``
+     - The reset HOST column splits an attack string in a Host value into
+       its words and ends a host name at its port, and the first HOST token
+       of each request is marked KEY
+   * - ``test_key_only``
+     - With HDR masked the key still takes a slot with KEY and without
+       KEEP, and so it does with ``MIN_TOKEN_LEN`` above its length. A
+       second Host line gives no key
+   * - ``test_key_between_requests``
+     - Two pipelined requests in one beat: the first one's key-only slot,
+       its end marker and the second one's first token, then the second
+       one's own key
+   * - ``test_key_slot_counts``
+     - With HDR masked, a beat of 16 slots with one key-only slot (the key
+       first, seventh or last) leaves whole, and one of 17 takes the extra
+       cycle, with the key ahead of its request end in both
+   * - ``test_host_bigram_breaks``
+     - HOST tokens pair under the HDR bit of the bigram mask, and a change
+       between HDR and HOST breaks the chain
+   * - ``test_host_split``
+     - A key token split across beats and across segments with another flow
+       between, ending inside a later beat, at its position 0 by a delimiter
+       or by a request end, with HDR kept and masked
+   * - ``test_host_random``
+     - 16 rounds of random streams rich in HDR and HOST bytes, with HDR
+       masked in some rounds, minimum lengths around the key lengths and
+       random delimiter tables in some, over interleaved flows with checks,
+       closes and stalls. Key-only slots must occur
+   * - ``test_three_keys_in_beat``, ``test_four_keys_in_beat``, ``test_five_keys_in_beat``
+     - Tiny requests with one-byte Host values, so that a beat holds three,
+       four or five keys, the first request begun in the beat before and
+       its key inside the beat or at position 0, also after a piece of 16
+       slots. The beat must take one extra cycle for each piece that the
+       key cut rule gives beyond the first
+   * - ``test_two_keys_no_extra_cycle``
+     - Realistic requests give at most two keys a beat and no extra cycle:
+       the end of one request and the next one up to its key, also with the
+       first key ended at position 0 by a port that is a later HOST token
 
 Dictionary lookup unit testbench
 --------------------------------
@@ -1642,6 +1769,16 @@ test takes the cycle before each read enable as the slot.
      - Groups on back-to-back cycles with token and bigram lanes of both
        images, NO_DICT lanes and empty lanes: each hit record carries its
        own lane's bigram bit, and NO_DICT and empty lanes stay all zero
+   * - ``test_salted_indices``
+     - Two lookups for each of the 16 vhosts in all eight lanes: each
+       partition's memory is read at the index XOR the vhost's salt, from
+       the test's own salt table, and the hit record decodes the words
+       planted only there
+   * - ``test_null_lanes``
+     - 200 groups mixing null lanes with token, bigram and NO_DICT lanes of
+       every vhost, over words with corrected and uncorrectable errors. A
+       null lane carries random indices, enables no memory, counts no error
+       and leaves with a hit record that is zero but for the null bit
 
 Bound checkers
 --------------
