@@ -1790,33 +1790,33 @@ Bound checkers
    * - Checker
      - Checks
    * - ``tjw_ingress_checker``
-     - Reset values, held handshakes, segment framing of the output, abort closes the flow, expire beats alone and between segments, sweep start
+     - Reset values, held handshakes, segment framing of the output, abort closes the flow, expire beats alone and between segments, sweep start. A binding request answered once, within two cycles of waiting (``a_bind_done_answers``, ``a_bind_done_once``, ``a_bind_done_soon``), a bound beat only as an init first beat and vhost 0 on an unbound one (``a_bound_on_init``, ``a_unbound_vhost_zero``, ``a_consumed_on_init``), ``ev_binding`` in step with the bound beats (``a_binding_counted``), the binding RAM read only where it was written since reset (``a_read_written``), and each init segment taking the binding of the last answer for its flow before it was accepted, unless an earlier init segment took it (``a_binding_taken``, with ``a_snapshot_queue`` on the input buffer)
    * - ``tjw_framer_checker``
-     - Held output, one first and one last per segment, markers dense, sorted and within the beat, sections of kept bytes, the state step against the byte walk, a check marker only on a segment's last beat, last of its beat at position 32, with the open request's number
+     - Held output, one first and one last per segment, markers dense, sorted and within the beat, sections of kept bytes, the state step against the byte walk, a check marker only on a segment's last beat, last of its beat at position 32, with the open request's number. A binding only with init (``a_binding_on_init``) and the marker's vhost fields left clear (``a_vh_clear``). The output bytes of each flow are parsed again, so HOST bytes lie only after the colon of a Host line in a header block and HOST_DUPLICATE comes only after two such colons, no HOST byte or HOST_DUPLICATE comes from a beat that never saw ``ENABLE`` set, and the state step's Host line count matches the walk's
    * - ``tjw_normalizer_checker``
-     - Held output, thermometer keep, markers dense and placed, segment framing, no invented segment, marker order, the front tail at most 8 bytes, the chunk's format and that it is held while not taken
+     - Held output, thermometer keep, markers dense and placed, segment framing, no invented segment, marker order, the front tail at most 8 bytes, the chunk's format and that it is held while not taken. Each init segment's vhost and bound bit leave on its first beat in segment order, and no other beat carries them (``a_binding_on_init``, ``a_binding_kept``, ``a_binding_queue``)
    * - ``tjw_normalizer_back_checker``
      - The back tail at most 9 bytes and starting a sequence, bytes conserved per chunk and per segment, the repacker's residual under 32 bytes, a stall only for a third beat or a full FIFO with surplus beats
    * - ``tjw_tokenizer_checker``
-     - Held output, token beat format, ends and markers in order, one flow per segment, markers passed unchanged, a check ends no token and sits after its segment's last byte. A bigram slot comes right after its token's slot with the token's place, image and NO_DICT, or opens a piece after a token in slot 15, a kept bigram follows a kept token and never pairs the first kept token after a request end, and a beat has at most 16 slots
+     - Held output, token beat format, ends and markers in order, one flow per segment, markers passed unchanged, a check ends no token and sits after its segment's last byte. A bigram slot comes right after its token's slot with the token's place, image and NO_DICT, or opens a piece after a token in slot 15, a kept bigram follows a kept token and never pairs the first kept token after a request end, and a beat has at most 16 slots. KEY only on a HOST token and never on a bigram (``a_key_on_host_token``), one key per request and two per beat at most (``a_one_key_per_request``, ``a_two_keys_per_beat``), and a beat split only when a piece is full or before a key (``a_split_only_when_full``)
    * - ``tjw_hash_checker``
-     - Held output, keep and starts, ends dense, buffer bounds, slice lookup and store order. A kept bigram slot at the input, and a bigram record at the output, comes right after a token of its segment, and the second slice's lookups and stores move with the beat
+     - Held output, keep and starts, ends dense, buffer bounds, slice lookup and store order. A kept bigram slot at the input, and a bigram record at the output, comes right after a token of its segment, and the second slice's lookups and stores move with the beat. Markers leave unchanged but for their vhost fields, every slot carries vhost 0 or one in its image's mask unless it is NO_DICT (``a_slot_vhost_in_mask``), one key per request and two per beat (``a_one_key_per_request``, ``a_two_keys_per_beat``), a key-only slot leaves as a null record in its own slot and no other record is null (``a_key_only_null``), and a flow's vhost is its binding at ``ctx_init`` and changes only in a beat with a request end (``a_vhost_at_init``, ``a_vhost_carried``, ``a_vhost_learned_at_end``)
    * - ``tjw_lane_sched_checker``
-     - Group shape, segment spacing, credits (exact against markers issued and up to three returned a cycle), items conserved, queue bounds, progress. ``ev_tokens`` and ``ev_bigrams`` count each group's token and bigram lanes, and token and bigram lookups are conserved apart: never more out than in, and equal whenever the scheduler is empty
+     - Group shape, segment spacing, credits (exact against markers issued and up to three returned a cycle), items conserved, queue bounds, progress. ``ev_tokens`` and ``ev_bigrams`` count each group's token and bigram lanes, and token and bigram lookups are conserved apart: never more out than in, and equal whenever the scheduler is empty. Null lanes are counted as neither (``a_null_not_counted``) and are conserved apart in the same way
    * - ``tjw_ctx_slice_checker``
      - Write buffer order and retirement, ``lookup_ready`` and ``wait_event``, the newest stored value is read
    * - ``tjw_dict_lookup_checker``
-     - No read and write of one memory in a cycle, ``dict_wr_wait`` never high in two cycles in a row, group delay, idle lanes zero, each hit record's bigram bit that of its lane's token record (zero for a NO_DICT lane)
+     - No read and write of one memory in a cycle, ``dict_wr_wait`` never high in two cycles in a row, group delay, idle lanes zero, each hit record's bigram bit that of its lane's token record (zero for a NO_DICT lane). A null lane enables no memory (``a_null_no_read``) and leaves with the null hit and no error counted (``a_null_hit``), and a null hit comes only from a null lane (``a_null_only_from_null``)
    * - ``tjw_score_checker``
-     - Segment start spacing, group shape, score records dense, delayed and known, exactly one verdict per request followed per flow, a skipped end only after an early verdict, EARLY only on a check that sends a verdict, no end flags on an early verdict
+     - Segment start spacing, group shape, score records dense, delayed and known, exactly one verdict per request followed per flow, a skipped end only after an early verdict, EARLY only on a check that sends a verdict, no end flags on an early verdict. A null lane adds neither a token nor a score (``a_null_not_token``)
    * - ``tjw_early_checker``
      - EARLY_SENT against the records at segment starts, in the working registers and in stores (all but the older store of a back-to-back segment), one verdict per request, the records behind a check kept to its request, and every segment start that reads the slice finding its flow's newest stored EARLY_SENT while no newer state of the flow waits in the working registers
    * - ``tjw_decision_checker``
-     - FIFO room, no skipped record written into the FIFO, credits returned equal to records taken plus records skipped, the exact credit count, a fall-through only into an empty FIFO, held verdicts, reserved bits zero, releases of skipped ends and none for an early verdict, the early-ended count, events, verdict order against the records. ``tjw_decision_credit_checker`` adds that credits held, markers in flight, FIFO entries and credits on their way back make ``TJW_CREDITS``
+     - FIFO room, no skipped record written into the FIFO, credits returned equal to records taken plus records skipped, the exact credit count, a fall-through only into an empty FIFO, held verdicts, reserved bits zero, releases of skipped ends and none for an early verdict, the early-ended count, events, verdict order against the records, ``ev_verdict_vh`` equal to the verdict's vhost report (``a_event_vh``). ``tjw_decision_credit_checker`` adds that credits held, markers in flight, FIFO entries and credits on their way back make ``TJW_CREDITS``
    * - ``tjw_ctrl_checker``
-     - AXI rules on both slaves, reference counts never below zero with up to three releases a cycle, no write to a referenced or active image, ``EARLY_CTRL`` bit 0 never set and changed only by a write, the steps of counters 41 and 42, no codebook write past vector 8. Option words are zero after reset, cleared by the first accepted burst after their image's commit, changed only by an option beat or that clear, and never changed while their image is active or referenced (``a_option_cleared_after_commit``, ``a_option_changed_by_loader``, ``a_option_stable_in_use``), with acceptance judged from the bus and the image state apart from the loader
+     - AXI rules on both slaves, reference counts never below zero with up to three releases a cycle, no write to a referenced or active image, ``EARLY_CTRL`` bit 0 never set and changed only by a write, the steps of counters 41 and 42, no codebook write past vector 8. Option words are zero after reset, cleared by the first accepted burst after their image's commit, changed only by an option beat or that clear, and never changed while their image is active or referenced (``a_option_cleared_after_commit``, ``a_option_changed_by_loader``, ``a_option_stable_in_use``), with acceptance judged from the bus and the image state apart from the loader. The vhost masks follow the same rules with vhost 0 always present (``a_vhost_mask_default_set``, and per image ``a_vhost_mask<i>_cleared_after_commit``, ``_written``, ``_stable_in_use``, ``_changed_by_loader``). A ``FLOW_BIND`` write reaches the ingress with its fields and is held until ``bind_done``, and its B response comes after ``bind_done`` with OKAY (``a_bind_taken``, ``a_bind_held_until_done``, ``a_bind_released``, ``a_bind_only_from_write``, ``a_bind_done_requested``, ``a_bind_answer_after_done``, ``a_bind_answer_okay``). Counters 44 to 49 step with their events (``a_vhost_steps``)
    * - ``tjw_waf_checker``
-     - Ports quiet in reset, known handshakes, held verdicts and responses, verdict fields (an early verdict has ATTACK and no end flag), per flow the request numbers of the verdicts consecutive with none twice (``verdict_request_order``, where a request 0 needs a life of the flow, an open or a beat of a closed flow, that carried a byte and has had no request 0 yet), responses only for taken transfers
+     - Ports quiet in reset, known handshakes, held verdicts and responses, verdict fields (an early verdict has ATTACK and no end flag), per flow the request numbers of the verdicts consecutive with none twice (``verdict_request_order``, where a request 0 needs a life of the flow, an open or a beat of a closed flow, that carried a byte and has had no request 0 yet), responses only for taken transfers. Bits 47 and 127:78 reserved, a named vhost only with a match and a match only with a key, VHOST_MISMATCH exactly when a key named another vhost than the one used, and VHOST_ABSENT only with vhost 0 and never with NO_DICT (``verdict_host_named``, ``verdict_host_match_seen``, ``verdict_vhost_mismatch``, ``verdict_vhost_absent``)
    * - ``tjw_*_cover``
      - The cover points of this plan, no assertions
 
