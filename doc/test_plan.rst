@@ -1834,7 +1834,7 @@ Formal proofs
      - The slice returns the newest value stored for the flow, through the bypass and with a full write buffer, and spaced lookups never wait
      - abc pdr, unbounded, four flows
    * - ``formal/lane_sched``
-     - Nothing created or lost, credits never negative, segment starts two cycles apart, waiting items leave, a group without a start keeps its flow. Items leave in order with their payload, the free bigram bit of a token record included, so bigram lookups are conserved and kept in order like any other. In both tasks ``ev_tokens`` and ``ev_bigrams`` equal each group's token and bigram lanes. The cover task reaches a watched bigram leaving beside a marker and a group with both kinds. With the bigram bit, all three tasks passed (``make formal``)
+     - Nothing created or lost, credits never negative, segment starts two cycles apart, waiting items leave, a group without a start keeps its flow. Items leave in order with their payload, the free bigram bit of a token record included, so bigram lookups are conserved and kept in order like any other. In both tasks ``ev_tokens`` and ``ev_bigrams`` equal each group's token and bigram lanes. The cover task reaches a watched bigram leaving beside a marker and a group with both kinds. With the bigram bit, all three tasks passed (``make formal``). Token records also carry a free null bit, so null key slots are conserved and kept in order ahead of the marker behind them, and both tasks check that the events leave null lanes out. The cover task also reaches a watched null slot leaving beside a marker and groups with null and token lanes and with null and bigram lanes. With the null bit all three tasks passed again, ``counts`` in 3 minutes and ``order`` in 11
      - ``counts``: induction at depth 4, unbounded. ``order``: induction at depth 2, unbounded. Four flows, two lanes
    * - ``formal/decision``
      - Verdicts leave in record order through the FIFO, its fall-through and the output path, no skipped record enters the FIFO, and the credits upstream, in the FIFO and on their way back (up to three a cycle) always add up to the FIFO depth. The cover task reaches a fall-through beside a written second record
@@ -1847,10 +1847,13 @@ Formal proofs
      - abc pdr, unbounded, four flows
    * - ``formal/normalizer_front``
      - The front half's held tail never exceeds eight bytes, going into the decoder or coming out of it, with every data input and the back half free. Segments are framed, and a flow's first segment after reset has ``init``. PDR did not finish in 25 minutes
-     - smtbmc, bounded at depth 16 (a tail through the slice's write buffer and memory and back), four flows. A beat of check markers alone is also compared with a second decoder that gets the same beat without markers, so a check never flushes
+     - smtbmc, bounded at depth 16 (a tail through the slice's write buffer and memory and back), four flows. A beat of check markers alone is also compared with a second decoder that gets the same beat without markers, so a check never flushes. The binding inputs of the front half and the back-half stand-in are free, and with them both tasks passed
    * - ``formal/normalizer_back``
      - The back half's held tail never exceeds nine bytes (task ``tail``), assuming that a tail read back from the slice keeps the bound that every stored tail keeps, and each chunk's and each segment's bytes out, held and removed add up to its bytes in (task ``conserve``)
      - ``tail``: abc pdr, unbounded, 40-lane chunks. ``conserve``: abc bmc3, bounded at 6 cycles from reset, 8-lane chunks. Four flows
+   * - ``formal/ingress_bind``
+     - A binding answered before a beat is accepted is taken by the flow's next init segment accepted after the answer and by no other, a cancel or a reset leaves that segment unbound, the binding RAM is never read where it was not written since reset, a bound beat is an init first beat and an unbound one carries vhost 0, and each request is answered once after at most two cycles of waiting. The control unit's hold of a request is assumed, and the watched flow and binding are picked freely. The cover task reaches a binding taken behind a stale beat, a shared snapshot cleared, a write held by a RAM read, and a bound init segment leaving the input buffer
+     - ``prove``: abc pdr, unbounded, in under a minute. ``cover``: smtbmc, four covers reached. Four flows, payload tied off
    * - ``formal/dict_scrub``
      - No memory gets a scrub access together with a lookup read or a loader write, no memory is read and written in one cycle, no write-back reaches an image after a loader write to it within the same visit, and ``dict_wr_wait`` is never high two cycles running. The cover task reaches a write-back, a held loader write and a dropped visit
      - abc pdr, unbounded, two lanes, four words per partition, memory contents free
@@ -1860,6 +1863,12 @@ and escape widths in one header (``rtl/tjw_normalizer.vh``), with the byte
 class test in its own module. The equivalence checker proved the rewritten
 normalizer equal to release 1.3's at layout size (``make release-eq``), and
 ``formal/normalizer_front`` reads the header and the new module.
+
+The framer checker's ``a_acquire_count`` runs in simulation only. It
+compares the requests that the state step counts as image references with
+the requests that the byte walk starts, and no proof covers it. The netlist
+test of ``make pnr`` sends one request with no dictionary and accesses the
+registers, because a dictionary load takes hours on the gate netlist.
 
 Planted faults
 --------------
