@@ -4,8 +4,8 @@ Tejat-WAF test plan
 We check the block against the Python reference model (``dv/model``). The
 cocotb tests in ``dv/tests`` drive the top level, compare every verdict and
 register read with the model, and run on the simulator (``make test``) and
-on Verilator for coverage (``make coverage``). The framer, normalizer and
-its back half, tokenizer, hash engine, lane scheduler, dictionary lookup and
+on Verilator for coverage (``make coverage``). The ingress, framer,
+normalizer and its back half, tokenizer, hash engine, lane scheduler, dictionary lookup and
 scoring unit also have unit testbenches in ``dv/unit``. Bound
 checkers in ``dv/checkers`` hold the assertions on the streams between units
 and the cover points of this plan. Several properties are proved with SymbiYosys
@@ -20,8 +20,8 @@ a file of ``dv/checkers`` without ``.sv``, and a covergroup bin is
 ``checker.group.coverpoint.bin``. The tests were matched to the rows by their names and
 descriptions, and checked against the test modules that hit each cover point
 in the last coverage run (coverage is counted per module, not per test).
-The term bigram rows were matched by name and description only, because no
-coverage run has yet been checked against them. Whether a test really
+The term bigram and virtual host rows were matched by name and description
+only, because no coverage run has yet been checked against them. Whether a test really
 reaches its case is shown by the cover point in ``make coverage``, which
 fails when any cover point or bin was never hit.
 
@@ -61,7 +61,7 @@ in, with a full beat among them, samples the ``over_four`` or
    * - ``tjw_framer_cover.cg_request_ends.cp_ends.over_four``
      - A segment leaves the framer in more beats than it came in, with a beat of four markers (a beat split because it held more than four ends)
    * - ``tjw_framer_cover.cg_section_change.cp_change.*``
-     - Neighbouring kept bytes of one request change section, one bin for each of the 14 changes listed below, within a beat or across beat and segment ends
+     - Neighbouring kept bytes of one request change section, one bin for each of the 17 changes listed below, within a beat or across beat and segment ends
    * - ``tjw_framer_cover.c_request_end_at_beat_end``
      - A request ends right after a kept byte in lane 31 (marker position 32)
    * - ``tjw_framer_cover.c_request_number_wrap``
@@ -302,12 +302,63 @@ in, with a full beat among them, samples the ``over_four`` or
      - Image i's option word drops to zero without an option beat, which only the first accepted burst after a commit does
    * - ``tjw_ctrl_cover.g_option[i].c_option_legacy_load_after_bigrams``
      - Image i is committed with its option word at zero, after a commit with bigrams on and no option beat since (a release 1.3 file loaded over a bigram image)
+   * - ``tjw_ingress_cover.c_bind_open_flow``, ``c_bind_replace``, ``c_bind_cancel``
+     - A binding is stored for an open flow, over a pending binding, or a pending binding is cancelled
+   * - ``tjw_ingress_cover.c_binding_implicit_open``, ``c_binding_reopen``
+     - A binding is consumed by an implicit open, or by an open on an open flow
+   * - ``tjw_ingress_cover.c_bind_waits_for_read``
+     - A binding write that lost the RAM port to a read holds the input while a payload beat is offered
+   * - ``tjw_ingress_cover.c_binding_stale_beat``
+     - A buffered beat accepted before a later write to its flow starts the flow, so the pending binding stays for the later write
+   * - ``tjw_ingress_cover.c_binding_link_cleared``
+     - Two buffered beats of one flow share a binding, and the first takes it
+   * - ``tjw_framer_cover.c_bound_start``
+     - A starting segment leaves the framer bound to a nonzero vhost
+   * - ``tjw_framer_cover.c_host_value_across_segments``
+     - A Host value continues across a segment end
+   * - ``tjw_framer_cover.c_host_duplicate_end``, ``c_host_duplicate_check``
+     - A request end, or a check, leaves with HOST_DUPLICATE
+   * - ``tjw_tokenizer_cover.c_key_only_slot``, ``c_key_only_in_full_piece``
+     - A token beat leaves with a key-only slot (KEY without KEEP), also in a piece of 16 slots
+   * - ``tjw_tokenizer_cover.c_key_at_position_zero``, ``c_key_candidate_already_taken``, ``c_key_taken_across_segment``
+     - A key ends at position 0 of a beat, a HOST token follows a key already taken in its request, and a key was taken in the flow's previous segment
+   * - ``tjw_tokenizer_cover.c_key_cut``, ``c_key_cut_after_full_piece``, ``c_second_key_cut``, ``c_full_piece_after_key_cut``
+     - A piece is cut before a key, after a full piece, for the second time in a beat, and a full piece follows a key cut
+   * - ``tjw_lane_sched_cover.c_group_with_null``
+     - A lane group holds null, token and bigram lanes
+   * - ``tjw_lane_sched_cover.c_null_before_marker``
+     - A null lane sits ahead of the group's first marker
+   * - ``tjw_dict_lookup_checker.c_null_lane``, ``tjw_score_checker.c_null_lane``
+     - A null lane reaches the lookup's output and the scoring unit
+   * - ``tjw_waf_cover.c_flag_vhost_mismatch``, ``c_flag_host_duplicate``, ``c_flag_vhost_absent``
+     - A verdict leaves with that flag
+   * - ``tjw_waf_cover.c_flag_early_host_seen``
+     - An early verdict reports a key
+   * - ``tjw_waf_cover.c_host_matched``, ``c_host_unmatched``
+     - A verdict's key matched an alias, or matched none
+   * - ``tjw_waf_cover.c_vhost_fifteen``
+     - A verdict used vhost 15
+   * - ``tjw_ctrl_cover.c_vhost_mask0_written``, ``c_vhost_mask1_written``, ``c_vhost_mask0_cleared_by_burst``, ``c_vhost_mask1_cleared_by_burst``, ``c_vhost_mask_full``
+     - A vhost mask beat sets a mask other than vhost 0 alone, the first burst after a commit clears a mask, and image 0 holds all 16 vhosts
+   * - ``tjw_ctrl_cover.c_bind_set``, ``c_bind_cancel``, ``c_bind_ignored_bits``
+     - A ``FLOW_BIND`` write binds, cancels, or has unused or ignored bits set
+   * - ``tjw_ctrl_cover.c_bind_done_first_cycle``, ``c_bind_long_wait``
+     - A binding is stored in its first cycle, or after eight or more
+   * - ``tjw_ctrl_cover.c_bind_write_queued_behind``, ``c_bind_read_while_waiting``, ``c_bind_back_to_back``
+     - A register write is accepted, or a read answered, while a binding waits, and a second ``FLOW_BIND`` write follows within eight cycles of an answer
+   * - ``tjw_ctrl_cover.c_bind_consumed``, ``c_bind_consumed_while_writing``, ``c_reset_mid_bind``
+     - A binding is consumed, also while another is being stored, and reset is asserted while a binding waits
+   * - ``tjw_ctrl_cover.c_count_host_matched``, ``c_count_host_unmatched``, ``c_count_vhost_flags_together``, ``c_count_vhost_absent``
+     - ``HOST_MATCHED``, ``HOST_UNMATCHED`` and ``FLAG_VHOST_ABSENT`` step, and ``FLAG_VHOST_MISMATCH`` and ``FLAG_HOST_DUPLICATE`` step in one cycle
 
-The 14 section changes are LINE to SEP and back, SEP to URI and back, SEP to
+The first 14 section changes are LINE to SEP and back, SEP to URI and back, SEP to
 QUERY and back, SEP to HDR and back, SEP to BODY, SEP to DROP (a chunk-size
 line after the blank line), DROP to BODY, BODY to DROP, DROP to HDR (a
-trailer) and DROP to SEP (the blank line after the last chunk). No other
-change can happen between two bytes of one request.
+trailer) and DROP to SEP (the blank line after the last chunk). With
+``VHOST_CTRL.ENABLE`` set there are three more: HDR to HOST after a Host
+line's colon, HOST to SEP at its line ending, and SEP to HOST after a CR
+inside the value. No other change can happen between two bytes of one
+request.
 
 Letters and digits stand for token bytes in the framer's points, and SEP and
 the reset ``DELIM_CLASS`` delimiters for delimiters, because the framer's
