@@ -945,31 +945,40 @@ Timing
 ------
 
 The layout estimate of ``make synth`` has met 2.604 ns at every release:
-2 ps to spare at release 1.0, 11 ps at 1.1, 9 ps at 1.2, 40 ps at 1.3 and
-34 ps at 1.4. Before any repair, with ideal clocks and wire loads estimated
+2 ps to spare at release 1.0, 11 ps at 1.1, 9 ps at 1.2, 40 ps at 1.3,
+34 ps at 1.4 and 30 ps at 1.5 (759,573 cells, 107,380 of them registers,
+190 macros). Before any repair, with ideal clocks and wire loads estimated
 from the whole chip, several units show negative slack. These figures move
 by a few hundred picoseconds from run to run for logic that did not change,
 so only large moves mean much.
 
-================= ============== ============== =====================================
-Unit              1.4 (ps)       1.3 (ps)       Worst path in the 1.4 run
-================= ============== ============== =====================================
-framer            -683           -870           Line tables into the table stage
-normalizer        -406           -782           Back slice's result into stage M's
-                                                distances
-lane scheduler    -337           -161           Hash engine's record register into
-                                                the flattened items
-tokenizer         -289           -350           Link flags through the slot prefix
-                                                count in stage D
-hash engine       -36            -61            Chain stage into a slot register
-scoring           -32            -14            Lookup result into a piece sum
-control           -15            +288           ``s_axi_dict_wvalid`` into the
-                                                loader's burst address
-ingress           +139           -167           Release sweep's flow counter
-decision          +163           -107           Judge stage from the scoring unit's
-                                                record registers into the FIFO
-dictionary lookup +175           +93            Error log selection
-================= ============== ============== =====================================
+================= ======== ======== ============================================
+Unit              1.5 (ps) 1.4 (ps) Worst path in the 1.5 run
+================= ======== ======== ============================================
+framer            -788     -683     Walk side registers into the next walk's
+                                    ranks
+normalizer        -592     -406     Back slice's flow into stage M's distances
+lane scheduler    -433     -337     Credit counter into itself
+ingress           -320     +139     ``s_axis_seg_tuser`` flow ID through the
+                                    pending-bit select into a pending bit
+control           -184     -15      ``rst_n`` into the loader's queue head
+tokenizer         -112     -289     ``rst_n`` into a prefix register
+hash engine       -38      -36      A live flag into a slot register
+decision          +50      +163     Scoring unit's record register into the
+                                    FIFO
+scoring           +109     -32      Stage 3 switch flag into a record register
+dictionary lookup +157     +175     A lane's image read flag into the error log
+================= ======== ======== ============================================
+
+The ingress moved most, and its worst path is new logic. Its binding
+read and the pending bit's clear are decided in the cycle a beat is
+accepted, from the flow ID on the port through a 4,096-way select of the
+pending bits, with the port's 800 ps input budget in front. The layout
+estimate meets the clock with it, and at layout size (256 flows) the
+ingress routes with 712 ps to spare. If a whole-chip layout misses there,
+the pending bits can be read from the input register instead, which moves
+the RAM read one cycle later and needs the vhost to be joined to the beat in
+the framer's first cycle.
 
 The judge stage of the early verdict has no register of its own: the two
 ``tjw_winner`` instances work from the scoring unit's record registers
