@@ -1,0 +1,243 @@
+"""Virtual host examples of the specification, SECTION_MASK under traffic and pending bindings."""
+
+import copy
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+import tjw_http as http
+import tjw_regs as regs
+import tjw_traffic as traffic
+import tjw_vhost as vh
+from test_tjw_vhost import (API, SHOP, STATIC, WIKI, conclude, expect_counter, finish, model_verdicts, quiet,
+                            segment)
+from tjw_env import TjwEnv
+from tjw_model import Verdict
+
+BEAT = traffic.BEAT_BYTES
+NO_HDR = regs.SECTION_ALL & ~regs.SECTION_HDR
+MISMATCH = vh.VHOST_MISMATCH
+REPORT_FLAGS = (regs.TRUNCATED | regs.ABORTED | regs.EXPIRED | regs.NO_DICT | vh.VHOST_MISMATCH | vh.HOST_DUPLICATE
+                | vh.VHOST_ABSENT)
+
+# Example settings
+EXAMPLE_MASK = 0x000E
+SHOP_KEY = 0xC6040A0E
+API_KEY = 0xBD2F2613
+ATTACK_HOST = b"x<script>alert(1)"
+
+
+async def start_examples(env, seed=61, second=None):
+    """Reset, the examples' image (vhosts 1 to 3) committed as image 0, the two aliases at the
+    keys the specification gives, and ENABLE. With second, image 1 is loaded from that seed."""
+    env.scoreboard.expected_log = []
+    await env.start()
+    await env.load_and_commit(0, vh.vhost_image(seed, env.dict_addr_width, EXAMPLE_MASK))
+    if second is not None:
+        await env.load_image(1, vh.vhost_image(second, env.dict_addr_width, EXAMPLE_MASK))
+    await env.reg_write(vh.alias_key(0), SHOP_KEY)
+    await env.reg_write(vh.alias_vhost(0), vh.ALIAS_VALID | 1)
+    await env.reg_write(vh.alias_key(1), API_KEY)
+    await env.reg_write(vh.alias_vhost(1), vh.ALIAS_VALID | 2)
+    await vh.enable(env)
+    wrong = []
+    for name, key in ((SHOP, SHOP_KEY), (API, API_KEY)):
+        if vh.key_of(name) != key:
+            wrong.append(f"testbench key of {name!r} is {vh.key_of(name):#010x}, the specification gives {key:#010x}")
+    return wrong
+
+
+def report(verdict):
+    return tuple(vh.vh_of(verdict)) + (vh.flags_of(verdict) & REPORT_FLAGS,)
+
+
+def expect_reports(env, flow, wanted, what):
+    """Per request: vhost, host_seen, host_match, host_vhost and the flags of REPORT_FLAGS, held
+    for the model and the block alike."""
+    wrong = []
+    for side, verdicts in (("model", model_verdicts(env, flow)), ("block", env.verdicts(flow))):
+        seen = [report(verdict) for verdict in verdicts]
+        if seen != list(wanted):
+            wrong.append(f"{what} (flow {flow:#x}), {side}: {[describe(item) for item in seen]}, "
+                         f"expected {[describe(item) for item in wanted]}")
+    return wrong
+
+
+def describe(item):
+    vhost, seen, match, named, flags = item
+    return f"({vhost} {seen}{match} {named} {flags:#06x})"
+
+
+def expect_tokens(env, flow, wanted, what):
+    seen = [verdict.tokens for verdict in env.verdicts(flow)]
+    return [] if seen == list(wanted) else [f"{what} (flow {flow:#x}): tokens {seen}, expected {list(wanted)}"]
+
+
+def same_scores(first, second, what):
+    if first is None or second is None:
+        return [f"{what}: verdict missing"]
+    if (first.scores, first.tokens) != (second.scores, second.tokens):
+        return [f"{what}: tokens {first.tokens} scores {first.scores} against tokens {second.tokens} "
+                f"scores {second.scores}"]
+    return []
+
+
+def nth(env, flow, number):
+    verdicts = env.verdicts(flow)
+    return verdicts[number] if number < len(verdicts) else None
+
+
+def chunks(count):
+    """Beat sizes that carry count bytes in full beats and one short beat."""
+    return [BEAT] * (count // BEAT) + ([count % BEAT] if count % BEAT else [])
+
+
+# Key, end and next request in one beat
+
+@cocotb.test()
+async def test_same_beat_example(dut):
+    """The request that ends in the beat ple.com\\r\\n\\r\\nGET /v1 HTTP/1.1 started at vhost 1 and
+    names vhost 2, so it uses 1 with VHOST_MISMATCH and the next request uses 2. The beat is sent
+    as those 27 bytes, as a full beat from ple.com on and as a full beat ending at HTTP/1.1."""
+    env = TjwEnv(dut, seed=6101)
+    wrong = await start_examples(env)
+    env.set_backpressure(0.2)
+    ending = b"GET /cart HTTP/1.1\r\nHost: api.example.com\r\n\r\n"
+    following = b"GET /v1 HTTP/1.1\r\n\r\n"
+    stream = vh.site_get(SHOP, b"/") + ending + following + vh.site_get(SHOP, b"/s")
+    example = b"ple.com\r\n\r\nGET /v1 HTTP/1.1"
+    at = stream.index(example)
+    layouts = {0x2B0: chunks(at) + [len(example)], 0x2B1: chunks(at) + [BEAT],
+               0x2B2: chunks(at + len(example) - BEAT) + [BEAT]}
+    for flow, sizes in layouts.items():
+        beats = segment(flow, stream, open=True, close=True, beat_sizes=sizes + [BEAT] * 8)
+        if not any(example in beat.data for beat in beats):
+            wrong.append(f"flow {flow:#x}: no beat holds the example")
+        if flow == 0x2B0 and example not in [beat.data for beat in beats]:
+            wrong.append("flow 0x2b0: no beat is exactly the example")
+        env.send(beats)
+
+    # The same requests on flows bound to the vhost each should use
+    await vh.bind(env, 0x2B8, 1)
+    await vh.bind(env, 0x2B9, 2)
+    await vh.bind(env, 0x2BA, 1)
+    env.send(segment(0x2B8, ending, open=True, close=True))
+    env.send(segment(0x2B9, following, open=True, close=True))
+    env.send(segment(0x2BA, following, open=True, close=True))
+    await finish(env)
+
+    wanted = [(0, 1, 1, 1, MISMATCH), (1, 1, 1, 2, MISMATCH), (2, 0, 0, 0, 0), (2, 1, 1, 1, MISMATCH)]
+    for flow in layouts:
+        wrong += expect_reports(env, flow, wanted, "key, end and next request in one beat")
+        wrong += same_scores(nth(env, flow, 1), nth(env, 0x2B8, 0), f"flow {flow:#x} request 1 against vhost 1")
+        wrong += same_scores(nth(env, flow, 2), nth(env, 0x2B9, 0), f"flow {flow:#x} request 2 against vhost 2")
+    under_one, under_two = nth(env, 0x2BA, 0), nth(env, 0x2B9, 0)
+    if under_one is not None and under_two is not None and under_one.scores == under_two.scores:
+        dut._log.warning("GET /v1 scores the same under vhosts 1 and 2, so the score check tells them apart by "
+                         "its vhost field only")
+    wrong += await expect_counter(env, vh.CNT_BINDINGS, 3, "BINDINGS")
+    conclude(env, wrong)
+
+
+# The other examples, under one set-up
+
+@cocotb.test()
+async def test_other_examples(dut):
+    """Bound flow, HDR masked, attack string and expiry before the Host line, as the
+    specification's examples give them."""
+    env = TjwEnv(dut, seed=6102)
+    wrong = await start_examples(env, second=62)
+    plain = lambda target: http.get(target, headers=())
+
+    # Bound flow
+    await vh.bind(env, 0x010, 3)
+    data = b"".join(vh.site_get(SHOP, b"/%d" % number) for number in range(3)) + plain(b"/none")
+    env.send(segment(0x010, data, open=True, close=True))
+
+    # Attack string, on a fresh flow and on one that learned vhost 1
+    env.send(segment(0x013, vh.site_get(ATTACK_HOST) + plain(b"/n"), open=True, close=True))
+    env.send(segment(0x014, vh.site_get(SHOP, b"/s") + vh.site_get(ATTACK_HOST) + plain(b"/n"), open=True, close=True))
+
+    # Expiry: requests 0 to 3 name shop, request 4 sends its request line only
+    data = b"".join(vh.site_get(SHOP, b"/r%d" % number) for number in range(4))
+    env.send(segment(0x016, data, open=True))
+    env.send(segment(0x016, b"GET /slow HTTP/1.1\r\n"))
+    await quiet(env)
+
+    # HDR masked
+    await env.reg_write(regs.SECTION_MASK, NO_HDR)
+    env.send(segment(0x011, b"GET /a HTTP/1.1\r\nHost: shop.example.com\r\n\r\nGET /b HTTP/1.1\r\n\r\n",
+                     open=True, close=True))
+    env.send(segment(0x012, b"GET /a HTTP/1.1\r\n\r\n", open=True, close=True))
+    env.send(segment(0x015, vh.site_get(ATTACK_HOST) + plain(b"/n"), open=True, close=True))
+    await quiet(env)
+    await env.reg_write(regs.SECTION_MASK, regs.SECTION_ALL)
+
+    # The sweep expires request 4, whose Host line is then muted
+    await env.commit(1)
+    await env.release()
+    await quiet(env)
+    env.send(segment(0x016, b"Host: api.example.com\r\n\r\n" + vh.site_get(API, b"/r5") + plain(b"/r6"), close=True))
+    await finish(env)
+
+    wrong += expect_reports(env, 0x010, [(3, 1, 1, 1, MISMATCH)] * 3 + [(3, 0, 0, 0, 0)], "bound flow")
+    wrong += await expect_counter(env, vh.CNT_BINDINGS, 1, "BINDINGS")
+
+    wrong += expect_reports(env, 0x011, [(0, 1, 1, 1, MISMATCH), (1, 0, 0, 0, 0)], "HDR masked")
+    wrong += expect_tokens(env, 0x011, [4, 4], "HDR masked, the key not counted")
+    wrong += same_scores(nth(env, 0x011, 0), nth(env, 0x012, 0), "HDR masked, the key looked up in no dictionary")
+
+    # get, http, 1.1, host, then x, script, alert and 1 in HOST
+    wrong += expect_reports(env, 0x013, [(0, 1, 0, 0, 0), (0, 0, 0, 0, 0)], "attack string")
+    wrong += expect_tokens(env, 0x013, [8, 4], "attack string")
+    wrong += expect_reports(env, 0x014, [(0, 1, 1, 1, MISMATCH), (1, 1, 0, 0, MISMATCH), (0, 0, 0, 0, 0)],
+                            "attack string after vhost 1")
+    wrong += expect_reports(env, 0x015, [(0, 1, 0, 0, 0), (0, 0, 0, 0, 0)], "attack string, HDR masked")
+    wrong += expect_tokens(env, 0x015, [3, 4], "attack string, HDR masked")
+
+    expired = regs.TRUNCATED | regs.EXPIRED
+    wrong += expect_reports(env, 0x016, [(0, 1, 1, 1, MISMATCH)] + [(1, 1, 1, 1, 0)] * 3 +
+                            [(1, 0, 0, 0, expired), (1, 1, 1, 2, MISMATCH), (2, 0, 0, 0, 0)], "expiry before Host")
+    images = [verdict.image for verdict in env.verdicts(0x016)]
+    if images != [0] * 5 + [1, 1]:
+        wrong.append(f"expiry before Host: images {images}, expected five on 0 then two on 1")
+    conclude(env, wrong)
+
+
+# NO_DICT keeps the flow's vhost
+
+@cocotb.test()
+async def test_no_dict_keeps_vhost(dut):
+    """Image 0 (vhosts 1 to 3) is loaded but not committed, so no image is valid. A flow bound to
+    vhost 5 and one that learns vhost 4 send NO_DICT requests, which report those vhosts and are
+    never VHOST_ABSENT. Once image 0 is committed their next requests use vhost 0 with
+    VHOST_ABSENT."""
+    env = TjwEnv(dut, seed=6103)
+    env.scoreboard.expected_log = []
+    await env.start()
+    await env.load_image(0, vh.vhost_image(63, env.dict_addr_width, EXAMPLE_MASK))
+    await vh.write_aliases(env)
+    await vh.enable(env)
+    await env.reg_read(regs.DICT_ACTIVE, expect=regs.NO_IMAGE)
+    await env.reg_read(regs.DICT_VALID, expect=0)
+    bound, learner = 0x3D0, 0x3D1
+    plain = lambda target: http.get(target, headers=())
+    await vh.bind(env, bound, 5)
+    env.send(segment(bound, vh.site_get(SHOP, b"/b0") + plain(b"/b1"), open=True))
+    env.send(segment(learner, vh.site_get(STATIC, b"/l0") + plain(b"/l1"), open=True))
+    await quiet(env)
+
+    await env.commit(0)
+    env.send(segment(bound, plain(b"/b2") + vh.site_get(SHOP, b"/b3"), close=True))
+    env.send(segment(learner, plain(b"/l2") + vh.site_get(API, b"/l3") + plain(b"/l4"), close=True))
+    await finish(env)
+
+    no_dict, absent = regs.NO_DICT, vh.VHOST_ABSENT
+    wrong = expect_reports(env, bound, [(5, 1, 1, 1, no_dict | MISMATCH), (5, 0, 0, 0, no_dict),
+                                        (0, 0, 0, 0, absent), (0, 1, 1, 1, absent | MISMATCH)], "bound to 5")
+    wrong += expect_reports(env, learner, [(0, 1, 1, 4, no_dict | MISMATCH), (4, 0, 0, 0, no_dict),
+                                           (0, 0, 0, 0, absent), (0, 1, 1, 2, absent | MISMATCH),
+                                           (2, 0, 0, 0, 0)], "learned 4")
+    wrong += await expect_counter(env, vh.CNT_BINDINGS, 1, "BINDINGS")
+    conclude(env, wrong)
+
