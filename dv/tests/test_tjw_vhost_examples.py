@@ -241,3 +241,232 @@ async def test_no_dict_keeps_vhost(dut):
     wrong += await expect_counter(env, vh.CNT_BINDINGS, 1, "BINDINGS")
     conclude(env, wrong)
 
+
+# SECTION_MASK under traffic
+
+MASK_SITES = vh.SITES + [(b"k", 8), (b"z", 11)]
+NAMED = {site: vhost for site, vhost in MASK_SITES}
+MASK_HOSTS = [site for site, _ in MASK_SITES] + [b"unknown.example.com", b"localhost", b"admin panel", b"k", b"z"]
+REQUEST_LINES = [b"GET /%s?id=%s HTTP/1.1", b"POST /%s/%s HTTP/1.1", b"G / H", b"a"]
+EXTRA_HEADERS = [b"X: y", b"Accept: */*", b"If-Match: ab"]
+SATURATED_FLAG = regs.CNT_FLAG + 7
+# Counters that depend on which setting a request took, checked against the verdicts seen
+MASK_DEPENDENT = set(range(regs.CNT_VERDICTS, regs.CNT_VERDICTS + 8)) | {SATURATED_FLAG, regs.CNT_TOKENS,
+                                                                          regs.CNT_ATTACKS, regs.CNT_BIGRAMS}
+
+
+def mask_request(rng):
+    """A request whose header block, from its first header line to its blank line, is at most a
+    beat long, and the (match, vhost) its key names, or None without a key."""
+    words = (http.random_word(rng, 2, 6), http.random_word(rng, 2, 6))
+    line = rng.choice(REQUEST_LINES)
+    line = line % words if b"%s" in line else line
+    end = rng.choice((b"\r\n", b"\n"))
+    lines = []
+    named = None
+    roll = rng.random()
+    if roll < 0.85:
+        host = rng.choice(MASK_HOSTS)
+        key = host.split(b" ")[0]
+        named = (1, NAMED[key]) if key in NAMED else (0, 0)
+        if rng.random() < 0.3:
+            host = host.upper()
+        if rng.random() < 0.2 and len(host) < 14:
+            host += b":%d" % rng.choice((80, 8080))
+        lines.append(rng.choice((b"Host: ", b"host:", b"HOST: ")) + host)
+    if rng.random() < 0.4:
+        lines.insert(rng.randrange(len(lines) + 1), rng.choice(EXTRA_HEADERS))
+    block = b"".join(item + end for item in lines) + end
+    if len(block) > BEAT:
+        block = b"".join(item + end for item in lines if item not in EXTRA_HEADERS) + end
+    assert len(block) <= BEAT
+    return line + end, block, named
+
+
+def mask_beat_sizes(rng, length, blocks):
+    """Beat sizes for a flow's bytes that never cut a header block."""
+    sizes = []
+    position = 0
+    while position < length:
+        size = BEAT if rng.random() < 0.5 else rng.randint(1, BEAT)
+        size = min(size, length - position)
+        for start, end in blocks:
+            if start < position + size < end:
+                size = start - position if start > position else end - position
+                break
+        sizes.append(size)
+        position += size
+    return sizes
+
+
+class MaskWindow:
+    """SECTION_MASK written under traffic, checked as SettingWindow checks VHOST_CTRL. Two copies
+    of the model see every beat, one with HDR kept and one without. A request whose verdict had
+    not left when a write was issued, or which ended in a beat accepted up to margin cycles after
+    the write was answered, must equal one of the two; every other request follows the model.
+    The copies must agree on everything SECTION_MASK leaves alone."""
+
+    def __init__(self, env, margin=64):
+        self.env = env
+        self.margin = margin
+        self.copies = []
+        for mask in (regs.SECTION_ALL, NO_HDR):
+            model = copy.deepcopy(env.model)
+            model.reg_write(regs.SECTION_MASK, mask)
+            self.copies.append(model)
+        self.outcomes = {}
+        self.loose = set()
+        self.active = False
+        self.differing = 0
+        self.wrong = []
+        env.beat_hooks.append(self.hook)
+
+    def hook(self, flow, beat, verdicts):
+        outcomes = [model.beat(flow, *beat[:3], **beat[3]) for model in self.copies]
+        if not len(verdicts) == len(outcomes[0]) == len(outcomes[1]):
+            self.wrong.append(f"model copies give {[len(item) for item in outcomes]} verdicts for a beat of flow "
+                              f"{flow:#x}, the model {len(verdicts)}")
+            return
+        for verdict, kept, masked in zip(verdicts, *outcomes):
+            fixed = [(item.flow, item.request, item.image, vh.vh_of(item), item.flags & ~regs.SATURATED)
+                     for item in (verdict, kept, masked)]
+            if fixed[0] != fixed[1] or fixed[0] != fixed[2]:
+                self.wrong.append(f"SECTION_MASK changed more than tokens and scores in the model: {fixed}")
+            if verdict.pack() not in (kept.pack(), masked.pack()):
+                self.wrong.append(f"flow {flow:#x} request {verdict.request}: the model's verdict is neither copy's")
+            self.outcomes[id(verdict)] = (verdict, kept.pack(), masked.pack())
+            if self.active:
+                self.loosen(verdict)
+
+    def loosen(self, verdict):
+        if id(verdict) in self.loose:
+            return
+        self.loose.add(id(verdict))
+        self.env.scoreboard.loose[(verdict.flow, verdict.request)] = self.predicate
+        _, kept, masked = self.outcomes[id(verdict)]
+        self.differing += kept != masked
+
+    def predicate(self, expected, seen):
+        if id(expected) not in self.loose:
+            return False
+        _, kept, masked = self.outcomes[id(expected)]
+        return seen.pack() in (kept, masked)
+
+    async def write(self, mask):
+        env = self.env
+        for queue in env.scoreboard.pending.values():
+            for entry in queue:
+                self.loosen(entry.verdict)
+        self.active = True
+        await env.reg_write(regs.SECTION_MASK, mask)
+        await env.wait_cycles(self.margin)
+        self.active = False
+
+
+async def watch_reserved(env, wrong):
+    """Reserved verdict bits, which the predicate's comparison of unpacked fields cannot see."""
+    dut = env.dut
+    while True:
+        await RisingEdge(dut.clk)
+        if dut.rst_n.value and dut.m_axis_verdict_tvalid.value and dut.m_axis_verdict_tready.value:
+            value = dut.m_axis_verdict_tdata.value
+            if value.is_resolvable and Verdict.reserved(int(value)):
+                wrong.append(f"cycle {env.cycle}: verdict with reserved bits set, {int(value):#x}")
+
+
+def learning_errors(verdicts, plan, bound, what):
+    """Each request against the vhost that its connection's start or its flow's last key gave,
+    and its own key as the test built it."""
+    if len(verdicts) != len(plan):
+        return [f"{what}: {len(verdicts)} verdicts for {len(plan)} requests"]
+    wrong = []
+    current = number = 0
+    for verdict, (fresh, named) in zip(verdicts, plan):
+        if fresh:
+            current, number = (0 if bound is None else bound), 0
+        want = (current, 0, 0, 0) if named is None else (current, 1) + named
+        if tuple(vh.vh_of(verdict)) != want or verdict.request != number:
+            wrong.append(f"{what}: {vh.describe(verdict)}, expected request {number} with {want}")
+        if named is not None and bound is None:
+            current = named[1]
+        number += 1
+    return wrong
+
+
+@cocotb.test()
+async def test_section_mask_under_traffic(dut):
+    """SECTION_MASK toggled between 0x1F and 0x17 while bound and unbound keep-alive flows send
+    requests with Host keys, many of them several to a beat, with HDR bigrams in the image. Each
+    request in flight at a write takes one setting or the other, every request gets one verdict
+    in order, and every key teaches its flow whichever setting its request took."""
+    env = TjwEnv(dut, seed=6104)
+    option = traffic.option_word(regs.SECTION_HDR | regs.SECTION_QUERY, 2)
+    await vh.start_vhosts(env, option=option, sites=MASK_SITES)
+    rng = env.rng
+    flows = rng.sample(range(env.flows), 40)
+    bound = {flow: rng.randrange(vh.VHOSTS) for flow in flows[:8]}
+    for flow, vhost in bound.items():
+        await vh.bind(env, flow, vhost)
+    wrong = []
+    cocotb.start_soon(watch_reserved(env, wrong))
+    window = MaskWindow(env)
+    env.set_backpressure(0.3)
+    env.set_input_gaps(0.05)
+
+    plans = {flow: [] for flow in flows}
+    opened = set()
+    mask = regs.SECTION_ALL
+    for _ in range(12):
+        streams = {}
+        for flow in flows:
+            data = b""
+            blocks = []
+            for _ in range(rng.randint(1, 4)):
+                line, block, named = mask_request(rng)
+                data += line
+                blocks.append((len(data), len(data) + len(block)))
+                data += block
+                plans[flow].append((flow not in opened and not blocks[1:], named))
+            sizes = mask_beat_sizes(rng, len(data), blocks)
+            segments = []
+            position = 0
+            while sizes:
+                count = rng.randint(1, 6)
+                group, sizes = sizes[:count], sizes[count:]
+                piece = data[position:position + sum(group)]
+                position += len(piece)
+                segments.append(segment(flow, piece, open=flow not in opened and not segments, beat_sizes=group))
+            streams[flow] = segments
+            opened.add(flow)
+            # Some unbound flows close between rounds, so their next request starts a connection
+            if flow not in bound and rng.random() < 0.25:
+                streams[flow].append(segment(flow, b"", close=True))
+                opened.discard(flow)
+        env.send(traffic.interleave(streams, rng))
+        await env.wait_cycles(rng.randint(20, 400))
+        mask = NO_HDR if mask == regs.SECTION_ALL else regs.SECTION_ALL
+        await window.write(mask)
+    env.send([beat for flow in flows if flow in opened for beat in segment(flow, b"", close=True)])
+
+    exact = [index for index in vh.CHECKED_COUNTERS if index not in MASK_DEPENDENT]
+    await finish(env, counters=exact)
+    received = [verdict for _, verdict in env.scoreboard.received]
+    for index, value in [(regs.CNT_VERDICTS + cls, sum(verdict.cls == cls for verdict in received))
+                         for cls in range(8)] + [
+            (SATURATED_FLAG, sum(bool(verdict.flags & regs.SATURATED) for verdict in received)),
+            (regs.CNT_TOKENS, sum(verdict.tokens for verdict in received)),
+            (regs.CNT_ATTACKS, sum(verdict.attack for verdict in received))]:
+        seen = await env.read_counter(index, check=False)
+        if seen != value:
+            wrong.append(f"counter {index} reads {seen}, the verdicts seen give {value}")
+
+    for flow in flows:
+        for side, verdicts in (("model", model_verdicts(env, flow)), ("block", env.verdicts(flow))):
+            wrong += learning_errors(verdicts, plans[flow], bound.get(flow), f"flow {flow:#x}, {side}")
+    dut._log.info("%d verdicts, %d in flight at a write, %d of those with two outcomes, %d took the other setting",
+                  env.scoreboard.matched, len(window.loose), window.differing, env.scoreboard.loosened)
+    wrong += window.wrong
+    if not window.differing:
+        wrong.append("no write met a request in flight whose two outcomes differ")
+    conclude(env, wrong)
+
