@@ -470,3 +470,80 @@ async def test_section_mask_under_traffic(dut):
         wrong.append("no write met a request in flight whose two outcomes differ")
     conclude(env, wrong)
 
+
+# A binding pending across a close, an abort and framing repairs
+
+@cocotb.test()
+async def test_binding_pending_across_close_abort_repair(dut):
+    """Five open flows are bound while request 1 is open on each. One is closed, one aborted, and
+    the others go through a repair by another flow's first beat, by a first beat inside their own
+    segment and by a beat without first, none of which starts the flow. The binding stays pending
+    through each and BINDINGS reads 0, until the next segment that starts the flow takes it: an
+    implicit open, an open, or an open on the open flow. The connection after that is unbound."""
+    env = TjwEnv(dut, seed=6105)
+    await vh.start_vhosts(env)
+    closed, aborted, other_cut, first_cut, no_first = 0x0A0, 0x0A1, 0x0A2, 0x0A3, 0x0A4
+    bindings = {closed: 6, aborted: 7, other_cut: 9, first_cut: 10, no_first: 11}
+    head = vh.site_get(SHOP, b"/a") + b"GET /b HTTP/1.1\r\n"
+    middle = b"Host: api.example.com\r\n\r\n" + vh.site_get(WIKI, b"/c")
+    split = 9
+    cut = b"GET /d HTTP/1.1\r\n"
+    after = vh.site_get(SHOP, b"/e") + vh.site_get(API, b"/f")
+    again = vh.site_get(SHOP, b"/g") * 2
+    wrong = []
+
+    for flow in bindings:
+        env.send(segment(flow, head, open=True))
+    await quiet(env)
+    for flow, vhost in bindings.items():
+        await vh.bind(env, flow, vhost)
+
+    # Close and abort with request 3 open
+    env.send(segment(closed, middle))
+    env.send(segment(closed, cut, close=True))
+    env.send(segment(aborted, middle))
+    env.send(segment(aborted, cut, abort=True))
+
+    # Another flow's first beat ends the open segment
+    env.send([traffic.Beat(other_cut, middle[:split], first=True)])
+    env.send(segment(0x0AF, b"GET /o HTTP/1.1\r\n\r\n", open=True, close=True))
+    env.send(segment(other_cut, middle[split:]))
+    env.send(segment(other_cut, cut))
+
+    # A first beat inside the flow's own segment
+    env.send([traffic.Beat(first_cut, middle[:split], first=True)])
+    env.send(segment(first_cut, middle[split:]))
+    env.send(segment(first_cut, cut, close=True))
+
+    # A beat without first while no segment is open
+    env.send(segment(no_first, middle[:split]))
+    rest = segment(no_first, middle[split:])
+    rest[0].first = False
+    env.send(rest)
+    env.send(segment(no_first, cut, close=True))
+    await quiet(env)
+    wrong += await expect_counter(env, regs.CNT_FRAMING_REPAIRS, 3, "FRAMING_REPAIRS")
+    wrong += await expect_counter(env, vh.CNT_BINDINGS, 0, "BINDINGS before any start")
+
+    # Starts: implicit open, open, open on the open flow, implicit open, open
+    env.send(segment(closed, after, close=True))
+    env.send(segment(aborted, after, open=True, close=True))
+    env.send(segment(other_cut, after, open=True, close=True))
+    env.send(segment(first_cut, after, close=True))
+    env.send(segment(no_first, after, open=True, close=True))
+    await quiet(env)
+    wrong += await expect_counter(env, vh.CNT_BINDINGS, 5, "BINDINGS after the starts")
+
+    env.set_backpressure(0.2)
+    for flow in bindings:
+        env.send(segment(flow, again, open=True, close=True))
+    await finish(env)
+    wrong += await expect_counter(env, vh.CNT_BINDINGS, 5, "BINDINGS after the next connections")
+
+    truncated = {closed: regs.TRUNCATED, aborted: regs.TRUNCATED | regs.ABORTED}
+    for flow, vhost in bindings.items():
+        wanted = [(0, 1, 1, 1, MISMATCH), (1, 1, 1, 2, MISMATCH), (2, 1, 1, 3, MISMATCH),
+                  (3, 0, 0, 0, truncated.get(flow, regs.TRUNCATED)), (vhost, 1, 1, 1, MISMATCH),
+                  (vhost, 1, 1, 2, MISMATCH), (0, 1, 1, 1, MISMATCH), (1, 1, 1, 1, 0)]
+        wrong += expect_reports(env, flow, wanted, f"bound to {vhost} while open")
+    conclude(env, wrong)
