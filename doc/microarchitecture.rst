@@ -1019,23 +1019,22 @@ a sign-off figure.
 ================= ======= ====== ====== === ======== ======= ======== ======= ====== =======
 Unit              Cells   Macros Routed DRC Setup WC Hold WC Setup BC Hold BC Proved Release
 ================= ======= ====== ====== === ======== ======= ======== ======= ====== =======
-ingress           5,429   0      yes    0   894      28      950      22      yes    1.0
-framer            162,310 6      yes    0   173      56      646      13      yes    1.3
-normalizer        90,312  8      yes    0   161      50      658      25      yes    1.4
-tokenizer         75,144  0      yes    0   780      67      907      32      yes    1.4
-hash engine       147,076 2      yes    0   382      57      717      12      yes    1.4
-lane scheduler    67,794  0      yes    0   174      67      851      30      yes    1.4
-dictionary lookup 29,015  96     yes    0   326      47      1147     15      yes    1.4
-scoring           51,556  10     yes    0   455      47      1127     9       yes    1.4
-decision          74,278  0      yes    0   640      74      832      34      yes    1.3
-control           24,423  0      yes    0   706      65      881      31      yes    1.4
+ingress           11,562  0      yes    0   712      32      860      26      yes    1.5
+framer            168,856 6      yes    0   169      60      619      8       yes    1.5
+normalizer        92,302  8      yes    0   329      55      729      23      yes    1.5
+tokenizer         92,261  0      yes    0   226      72      754      32      yes    1.5
+hash engine       141,796 4      yes    0   293      60      676      15      yes    1.5
+lane scheduler    87,094  0      yes    0   135      69      835      31      yes    1.5
+dictionary lookup 29,864  96     yes    0   128      49      1064     20      yes    1.5
+scoring           51,946  10     yes    0   351      53      1082     13      yes    1.5
+decision          77,348  0      yes    0   704      65      860      28      yes    1.5
+control           31,945  0      yes    0   727      52      864      20      yes    1.5
 ================= ======= ====== ====== === ======== ======= ======== ======= ====== =======
 
-A row's release is the one whose RTL it was laid out from. The ingress,
-framer and decision unit did not change after that release. The hash
-engine's second context slice holds 2,816 bits at layout size, below the
-4,096 bits at which the RAM wrapper uses a macro, so it is built of flops
-there.
+Every unit changed in release 1.5 and was laid out again from its 1.5 RTL.
+The hash engine's second context slice grew with the vhost state to 128 x 35
+bits per bank at layout size, past the 4,096 bits at which the RAM wrapper
+uses a macro, so it now takes two macros where release 1.4 had flops.
 
 RAMs
 ----
