@@ -1,6 +1,7 @@
 """Expected normalized byte streams and the beat-by-beat check of the normalizer's output."""
 
 import itertools
+import random
 
 from tjw_normalize import RunDecoder, Step3Stage, decode_step3, fold, normalize_run
 
@@ -570,3 +571,45 @@ def escape_piece(rng):
     if rng.random() < 0.15:
         piece = piece[:rng.randrange(1, len(piece) + 1)]
     return piece
+
+
+class Bindings:
+    """Vhost and bound bit of each init segment, which must leave on the segment's first output
+    beat and nowhere else. Other beats carry random values, which must not get through."""
+
+    def __init__(self, seed):
+        self.rng = random.Random(seed)
+        self.expected = []
+        self.noise = {}
+        self.errors = []
+
+    def add(self, segment):
+        if segment.init:
+            segment.binding = (self.rng.randrange(16), self.rng.getrandbits(1))
+            self.expected.append((segment.flow, segment.binding))
+
+    def drive(self, dut, prefix, segment, index):
+        if index == 0 and segment.init:
+            vhost, bound = segment.binding
+        else:
+            vhost, bound = self.noise.setdefault(
+                (id(segment), index), (self.rng.randrange(16), self.rng.getrandbits(1)))
+        getattr(dut, prefix + "vhost").value = vhost
+        getattr(dut, prefix + "bound").value = bound
+
+    def collect(self, dut):
+        seen = (int(dut.m_norm_vhost.value), int(dut.m_norm_bound.value))
+        flow = int(dut.m_norm_flow.value)
+        if int(dut.m_norm_init.value):
+            if not self.expected:
+                self.errors.append(f"flow {flow:#x}: init beat with no init segment left")
+                return
+            expected_flow, binding = self.expected.pop(0)
+            if (flow, seen) != (expected_flow, binding):
+                self.errors.append(f"flow {flow:#x}: init beat with vhost and bound {seen}, "
+                                   f"expected flow {expected_flow:#x} with {binding}")
+        elif seen != (0, 0):
+            self.errors.append(f"flow {flow:#x}: vhost and bound {seen} off an init beat")
+
+    def check(self):
+        assert not self.errors, f"{len(self.errors)} binding errors, first: {self.errors[0]}"

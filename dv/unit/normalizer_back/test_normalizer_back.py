@@ -24,48 +24,6 @@ SEQUENCES = NAMED + [b"&#65;", b"&#0000065;", b"&#0000065", b"&#x41;", b"&#X0000
                      b"&#x000041", b"&#255", b"\xC1\x81", b"\xE0\x81\x81", b"\xF0\x80\x81\x81"]
 
 
-class Bindings:
-    """Vhost and bound bit of each init segment, which must leave on the segment's first output
-    beat and nowhere else. Other beats carry random values, which must not get through."""
-
-    def __init__(self, seed):
-        self.rng = random.Random(seed)
-        self.expected = []
-        self.noise = {}
-        self.errors = []
-
-    def add(self, segment):
-        if segment.init:
-            segment.binding = (self.rng.randrange(16), self.rng.getrandbits(1))
-            self.expected.append((segment.flow, segment.binding))
-
-    def drive(self, dut, prefix, segment, index):
-        if index == 0 and segment.init:
-            vhost, bound = segment.binding
-        else:
-            vhost, bound = self.noise.setdefault(
-                (id(segment), index), (self.rng.randrange(16), self.rng.getrandbits(1)))
-        getattr(dut, prefix + "vhost").value = vhost
-        getattr(dut, prefix + "bound").value = bound
-
-    def collect(self, dut):
-        seen = (int(dut.m_norm_vhost.value), int(dut.m_norm_bound.value))
-        flow = int(dut.m_norm_flow.value)
-        if int(dut.m_norm_init.value):
-            if not self.expected:
-                self.errors.append(f"flow {flow:#x}: init beat with no init segment left")
-                return
-            expected_flow, binding = self.expected.pop(0)
-            if (flow, seen) != (expected_flow, binding):
-                self.errors.append(f"flow {flow:#x}: init beat with vhost and bound {seen}, "
-                                   f"expected flow {expected_flow:#x} with {binding}")
-        elif seen != (0, 0):
-            self.errors.append(f"flow {flow:#x}: vhost and bound {seen} off an init beat")
-
-    def check(self):
-        assert not self.errors, f"{len(self.errors)} binding errors, first: {self.errors[0]}"
-
-
 class Chunk:
     def __init__(self):
         self.lanes = []
@@ -171,7 +129,7 @@ class Harness:
         self.input_waits = 0
         self.wait_cycles = []
         self.stall_cycles = 0
-        self.bindings = Bindings(seed + 0x5A5)
+        self.bindings = tjw_norm_stream.Bindings(seed + 0x5A5)
         # The marker width follows the RTL's, which grew with the vhost fields
         tjw_norm_stream.MARK_BITS = len(dut.s_chunk_mark) // MARKERS
 
