@@ -8,10 +8,14 @@ module ingress_miter #(
     input wire [31:0] s_axis_seg_tkeep,
     input wire [FLOW_ID_WIDTH+4:0] s_axis_seg_tuser,
     input wire m_seg_ready,
+    input wire bind_valid,
+    input wire [FLOW_ID_WIDTH-1:0] bind_flow,
+    input wire [3:0] bind_vhost,
+    input wire bind_set,
     input wire release_start
 );
 
-  localparam OUT_W = 256 + 32 + FLOW_ID_WIDTH + 6;
+  localparam OUT_W = 256 + 32 + FLOW_ID_WIDTH + 11;
 
   wire [1:0] tready;
   wire [1:0] valid;
@@ -19,6 +23,8 @@ module ingress_miter #(
   wire [1:0] busy;
   wire [5:0] bytes[0:1];
   wire [3:0] events[0:1];
+  wire [1:0] done;
+  wire [1:0] binding;
 
   gold_ingress #(
       .FLOW_ID_WIDTH(FLOW_ID_WIDTH)
@@ -34,20 +40,28 @@ module ingress_miter #(
       .m_seg_ready      (m_seg_ready),
       .m_seg_data       (beat[0][OUT_W-1-:256]),
       .m_seg_keep       (beat[0][OUT_W-257-:32]),
-      .m_seg_flow       (beat[0][FLOW_ID_WIDTH+5:6]),
-      .m_seg_first      (beat[0][5]),
-      .m_seg_last       (beat[0][4]),
-      .m_seg_init       (beat[0][3]),
-      .m_seg_close      (beat[0][2]),
-      .m_seg_abort      (beat[0][1]),
-      .m_seg_expire     (beat[0][0]),
+      .m_seg_flow       (beat[0][FLOW_ID_WIDTH+10:11]),
+      .m_seg_first      (beat[0][10]),
+      .m_seg_last       (beat[0][9]),
+      .m_seg_init       (beat[0][8]),
+      .m_seg_close      (beat[0][7]),
+      .m_seg_abort      (beat[0][6]),
+      .m_seg_expire     (beat[0][5]),
+      .m_seg_vhost      (beat[0][4:1]),
+      .m_seg_bound      (beat[0][0]),
+      .bind_valid       (bind_valid),
+      .bind_flow        (bind_flow),
+      .bind_vhost       (bind_vhost),
+      .bind_set         (bind_set),
+      .bind_done        (done[0]),
       .release_start    (release_start),
       .release_busy     (busy[0]),
       .ev_bytes         (bytes[0]),
       .ev_implicit_open (events[0][0]),
       .ev_repair        (events[0][1]),
       .ev_input_stall   (events[0][2]),
-      .ev_slow          (events[0][3])
+      .ev_slow          (events[0][3]),
+      .ev_binding       (binding[0])
   );
 
   gate_ingress #(
@@ -64,20 +78,28 @@ module ingress_miter #(
       .m_seg_ready      (m_seg_ready),
       .m_seg_data       (beat[1][OUT_W-1-:256]),
       .m_seg_keep       (beat[1][OUT_W-257-:32]),
-      .m_seg_flow       (beat[1][FLOW_ID_WIDTH+5:6]),
-      .m_seg_first      (beat[1][5]),
-      .m_seg_last       (beat[1][4]),
-      .m_seg_init       (beat[1][3]),
-      .m_seg_close      (beat[1][2]),
-      .m_seg_abort      (beat[1][1]),
-      .m_seg_expire     (beat[1][0]),
+      .m_seg_flow       (beat[1][FLOW_ID_WIDTH+10:11]),
+      .m_seg_first      (beat[1][10]),
+      .m_seg_last       (beat[1][9]),
+      .m_seg_init       (beat[1][8]),
+      .m_seg_close      (beat[1][7]),
+      .m_seg_abort      (beat[1][6]),
+      .m_seg_expire     (beat[1][5]),
+      .m_seg_vhost      (beat[1][4:1]),
+      .m_seg_bound      (beat[1][0]),
+      .bind_valid       (bind_valid),
+      .bind_flow        (bind_flow),
+      .bind_vhost       (bind_vhost),
+      .bind_set         (bind_set),
+      .bind_done        (done[1]),
       .release_start    (release_start),
       .release_busy     (busy[1]),
       .ev_bytes         (bytes[1]),
       .ev_implicit_open (events[1][0]),
       .ev_repair        (events[1][1]),
       .ev_input_stall   (events[1][2]),
-      .ev_slow          (events[1][3])
+      .ev_slow          (events[1][3]),
+      .ev_binding       (binding[1])
   );
 
   // Reset in the first cycle, then anything
@@ -92,6 +114,8 @@ module ingress_miter #(
       assert (busy[0] == busy[1]);
       assert (bytes[0] == bytes[1]);
       assert (events[0] == events[1]);
+      assert (done[0] == done[1]);
+      assert (binding[0] == binding[1]);
       if (valid[0]) assert (beat[0] == beat[1]);
     end
   end

@@ -7,7 +7,7 @@ mode prove
 abc pdr
 
 [script]
-read_verilog -I . tjw_skid.v gold_ingress.v
+read_verilog -I . tjw_skid.v tjw_ram_sp.v gold_ingress.v
 rename tjw_ingress gold_ingress
 read_verilog -I . gate_ingress.v
 rename tjw_ingress gate_ingress
@@ -17,6 +17,7 @@ prep -top ingress_miter
 [files]
 tjw_defs.vh @GOLD@/tjw_defs.vh
 tjw_skid.v @GOLD@/tjw_skid.v
+tjw_ram_sp.v @GOLD@/tjw_ram_sp.v
 gold_ingress.v @GOLD@/tjw_ingress.v
 gate_ingress.v @GATE@/tjw_ingress.v
 ingress_miter.sv @PROOF@/ingress_miter.sv

@@ -56,6 +56,7 @@ module loader_miter #(
   wire [                    3:0] cb_vector    [0:1];
   wire [          `TJW_CB_W-1:0] cb_data      [0:1];
   wire [2*`TJW_BIGRAM_OPT_W-1:0] options      [0:1];
+  wire [2*`TJW_VHOST_MASK_W-1:0] vhost_masks  [0:1];
 
   gold_loader u_gold (
       .*,
@@ -78,7 +79,8 @@ module loader_miter #(
       .cb_wr_image       (cb_image[0]),
       .cb_wr_vector      (cb_vector[0]),
       .cb_wr_data        (cb_data[0]),
-      .options           (options[0])
+      .options           (options[0]),
+      .vhost_masks       (vhost_masks[0])
   );
 
   gate_loader u_gate (
@@ -102,7 +104,8 @@ module loader_miter #(
       .cb_wr_image       (cb_image[1]),
       .cb_wr_vector      (cb_vector[1]),
       .cb_wr_data        (cb_data[1]),
-      .options           (options[1])
+      .options           (options[1]),
+      .vhost_masks       (vhost_masks[1])
   );
 
   // Reset in the first cycle, then anything but a wait in two cycles in a row
@@ -162,6 +165,7 @@ module loader_miter #(
       assume (u_gold.cb_wr_data_reg == u_gate.cb_wr_data_reg);
       assume (u_gold.committed_reg == u_gate.committed_reg);
       assume (u_gold.options_reg == u_gate.options_reg);
+      assume (u_gold.vhost_masks_reg == u_gate.vhost_masks_reg);
       for (entry = 0; entry < 4; entry = entry + 1) begin
         assume (u_gold.resp_entry_reg[entry] == u_gate.resp_entry_reg[entry]);
       end
@@ -191,6 +195,7 @@ module loader_miter #(
       assert (cb_vector[0] == cb_vector[1]);
       assert (cb_data[0] == cb_data[1]);
       assert (options[0] == options[1]);
+      assert (vhost_masks[0] == vhost_masks[1]);
     end
   end
 
