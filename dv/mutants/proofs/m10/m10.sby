@@ -1,10 +1,11 @@
 # The tokenizer with the fault against the original, from reset, at four flows. Both start
 # from the same state, with every register that reset leaves alone and every context word at
 # zero, and take the same input. Every output must agree, the beat only while valid.
-# Markers keep their position, check bit and bit 6 (request number bit 0) free, and bits 32:7
-# are held at zero in both copies. The tokenizer reads none of bits 32:6 and moves them as one
-# field, so a free bit per marker shows any marker leaving with another's payload, and every
-# further bit would only repeat that logic. Carrying all of them kept the proof past its budget.
+# Markers keep their position, check bit and bit 6 (request number bit 0) free, and every other
+# bit is held at zero in both copies. The tokenizer reads no marker bit above the position but
+# the check bit, and moves them all as one field, so a free bit per marker shows any marker
+# leaving with another's payload, and every further bit would only repeat that logic. Carrying
+# all of them kept the proof past its budget.
 [options]
 mode prove
 
@@ -39,6 +40,7 @@ setundef -zero -init
 
 [files]
 tjw_defs.vh @GOLD@/tjw_defs.vh
+tjw_tokenizer.vh @GOLD@/tjw_tokenizer.vh
 tjw_skid.v @GOLD@/tjw_skid.v
 tjw_ram_sp.v @GOLD@/tjw_ram_sp.v
 tjw_ctx_slice.v @GOLD@/tjw_ctx_slice.v

@@ -20,6 +20,8 @@ module tokenizer_miter #(
     input wire                                  s_norm_last,
     input wire                                  s_norm_init,
     input wire                                  s_norm_close,
+    input wire [              `TJW_VHOST_W-1:0] s_norm_vhost,
+    input wire                                  s_norm_bound,
     input wire [        `TJW_DELIM_TABLE_W-1:0] cfg_delim,
     input wire [               `TJW_MASK_W-1:0] cfg_section_mask,
     input wire [          `TJW_TOKEN_LEN_W-1:0] cfg_min_len,
@@ -29,7 +31,13 @@ module tokenizer_miter #(
 
   // Markers with one payload bit
   localparam MK_W = `TJW_MK_W;
-  localparam [MK_W-1:0] KEPT = {1'b1, {(MK_W - `TJW_POS_W - 2) {1'b0}}, 1'b1, {`TJW_POS_W{1'b1}}};
+  localparam [MK_W-1:0] KEPT = {
+    {(MK_W - `TJW_MK_CHECK - 1) {1'b0}},
+    1'b1,
+    {(`TJW_MK_CHECK - `TJW_POS_W - 1) {1'b0}},
+    1'b1,
+    {`TJW_POS_W{1'b1}}
+  };
 
   wire [`TJW_MARKERS*MK_W-1:0] mark_in;
 
@@ -49,6 +57,8 @@ module tokenizer_miter #(
   wire [   `TJW_MARKERS*`TJW_MK_W-1:0] mark       [0:1];
   wire [            FLOW_ID_WIDTH-1:0] flow       [0:1];
   wire [                          3:0] flags      [0:1];
+  wire [             `TJW_VHOST_W-1:0] vhost      [0:1];
+  wire [                          1:0] bound;
 
   gold_tokenizer #(
       .FLOW_ID_WIDTH(FLOW_ID_WIDTH)
@@ -70,6 +80,8 @@ module tokenizer_miter #(
       .m_tok_last      (flags[0][2]),
       .m_tok_init      (flags[0][1]),
       .m_tok_close     (flags[0][0]),
+      .m_tok_vhost     (vhost[0]),
+      .m_tok_bound     (bound[0]),
       .ev_slow         (slow[0]),
       .ev_slice_wait   (slice_wait[0])
   );
@@ -94,6 +106,8 @@ module tokenizer_miter #(
       .m_tok_last      (flags[1][2]),
       .m_tok_init      (flags[1][1]),
       .m_tok_close     (flags[1][0]),
+      .m_tok_vhost     (vhost[1]),
+      .m_tok_bound     (bound[1]),
       .ev_slow         (slow[1]),
       .ev_slice_wait   (slice_wait[1])
   );
@@ -120,6 +134,8 @@ module tokenizer_miter #(
         assert (mark[0] == mark[1]);
         assert (flow[0] == flow[1]);
         assert (flags[0] == flags[1]);
+        assert (vhost[0] == vhost[1]);
+        assert (bound[0] == bound[1]);
       end
     end
   end
