@@ -4,8 +4,8 @@ Tejat-WAF test plan
 We check the block against the Python reference model (``dv/model``). The
 cocotb tests in ``dv/tests`` drive the top level, compare every verdict and
 register read with the model, and run on the simulator (``make test``) and
-on Verilator for coverage (``make coverage``). The framer, normalizer and
-its back half, tokenizer, hash engine, lane scheduler, dictionary lookup and
+on Verilator for coverage (``make coverage``). The ingress, framer,
+normalizer and its back half, tokenizer, hash engine, lane scheduler, dictionary lookup and
 scoring unit also have unit testbenches in ``dv/unit``. Bound
 checkers in ``dv/checkers`` hold the assertions on the streams between units
 and the cover points of this plan. Several properties are proved with SymbiYosys
@@ -20,8 +20,8 @@ a file of ``dv/checkers`` without ``.sv``, and a covergroup bin is
 ``checker.group.coverpoint.bin``. The tests were matched to the rows by their names and
 descriptions, and checked against the test modules that hit each cover point
 in the last coverage run (coverage is counted per module, not per test).
-The term bigram rows were matched by name and description only, because no
-coverage run has yet been checked against them. Whether a test really
+The term bigram and virtual host rows were matched by name and description
+only, because no coverage run has yet been checked against them. Whether a test really
 reaches its case is shown by the cover point in ``make coverage``, which
 fails when any cover point or bin was never hit.
 
@@ -61,7 +61,7 @@ in, with a full beat among them, samples the ``over_four`` or
    * - ``tjw_framer_cover.cg_request_ends.cp_ends.over_four``
      - A segment leaves the framer in more beats than it came in, with a beat of four markers (a beat split because it held more than four ends)
    * - ``tjw_framer_cover.cg_section_change.cp_change.*``
-     - Neighbouring kept bytes of one request change section, one bin for each of the 14 changes listed below, within a beat or across beat and segment ends
+     - Neighbouring kept bytes of one request change section, one bin for each of the 17 changes listed below, within a beat or across beat and segment ends
    * - ``tjw_framer_cover.c_request_end_at_beat_end``
      - A request ends right after a kept byte in lane 31 (marker position 32)
    * - ``tjw_framer_cover.c_request_number_wrap``
@@ -302,12 +302,63 @@ in, with a full beat among them, samples the ``over_four`` or
      - Image i's option word drops to zero without an option beat, which only the first accepted burst after a commit does
    * - ``tjw_ctrl_cover.g_option[i].c_option_legacy_load_after_bigrams``
      - Image i is committed with its option word at zero, after a commit with bigrams on and no option beat since (a release 1.3 file loaded over a bigram image)
+   * - ``tjw_ingress_cover.c_bind_open_flow``, ``c_bind_replace``, ``c_bind_cancel``
+     - A binding is stored for an open flow, over a pending binding, or a pending binding is cancelled
+   * - ``tjw_ingress_cover.c_binding_implicit_open``, ``c_binding_reopen``
+     - A binding is consumed by an implicit open, or by an open on an open flow
+   * - ``tjw_ingress_cover.c_bind_waits_for_read``
+     - A binding write that lost the RAM port to a read holds the input while a payload beat is offered
+   * - ``tjw_ingress_cover.c_binding_stale_beat``
+     - A buffered beat accepted before a later write to its flow starts the flow, so the pending binding stays for the later write
+   * - ``tjw_ingress_cover.c_binding_link_cleared``
+     - Two buffered beats of one flow share a binding, and the first takes it
+   * - ``tjw_framer_cover.c_bound_start``
+     - A starting segment leaves the framer bound to a nonzero vhost
+   * - ``tjw_framer_cover.c_host_value_across_segments``
+     - A Host value continues across a segment end
+   * - ``tjw_framer_cover.c_host_duplicate_end``, ``c_host_duplicate_check``
+     - A request end, or a check, leaves with HOST_DUPLICATE
+   * - ``tjw_tokenizer_cover.c_key_only_slot``, ``c_key_only_in_full_piece``
+     - A token beat leaves with a key-only slot (KEY without KEEP), also in a piece of 16 slots
+   * - ``tjw_tokenizer_cover.c_key_at_position_zero``, ``c_key_candidate_already_taken``, ``c_key_taken_across_segment``
+     - A key ends at position 0 of a beat, a HOST token follows a key already taken in its request, and a key was taken in the flow's previous segment
+   * - ``tjw_tokenizer_cover.c_key_cut``, ``c_key_cut_after_full_piece``, ``c_second_key_cut``, ``c_full_piece_after_key_cut``
+     - A piece is cut before a key, after a full piece, for the second time in a beat, and a full piece follows a key cut
+   * - ``tjw_lane_sched_cover.c_group_with_null``
+     - A lane group holds null, token and bigram lanes
+   * - ``tjw_lane_sched_cover.c_null_before_marker``
+     - A null lane sits ahead of the group's first marker
+   * - ``tjw_dict_lookup_checker.c_null_lane``, ``tjw_score_checker.c_null_lane``
+     - A null lane reaches the lookup's output and the scoring unit
+   * - ``tjw_waf_cover.c_flag_vhost_mismatch``, ``c_flag_host_duplicate``, ``c_flag_vhost_absent``
+     - A verdict leaves with that flag
+   * - ``tjw_waf_cover.c_flag_early_host_seen``
+     - An early verdict reports a key
+   * - ``tjw_waf_cover.c_host_matched``, ``c_host_unmatched``
+     - A verdict's key matched an alias, or matched none
+   * - ``tjw_waf_cover.c_vhost_fifteen``
+     - A verdict used vhost 15
+   * - ``tjw_ctrl_cover.c_vhost_mask0_written``, ``c_vhost_mask1_written``, ``c_vhost_mask0_cleared_by_burst``, ``c_vhost_mask1_cleared_by_burst``, ``c_vhost_mask_full``
+     - A vhost mask beat sets a mask other than vhost 0 alone, the first burst after a commit clears a mask, and image 0 holds all 16 vhosts
+   * - ``tjw_ctrl_cover.c_bind_set``, ``c_bind_cancel``, ``c_bind_ignored_bits``
+     - A ``FLOW_BIND`` write binds, cancels, or has unused or ignored bits set
+   * - ``tjw_ctrl_cover.c_bind_done_first_cycle``, ``c_bind_long_wait``
+     - A binding is stored in its first cycle, or after eight or more
+   * - ``tjw_ctrl_cover.c_bind_write_queued_behind``, ``c_bind_read_while_waiting``, ``c_bind_back_to_back``
+     - A register write is accepted, or a read answered, while a binding waits, and a second ``FLOW_BIND`` write follows within eight cycles of an answer
+   * - ``tjw_ctrl_cover.c_bind_consumed``, ``c_bind_consumed_while_writing``, ``c_reset_mid_bind``
+     - A binding is consumed, also while another is being stored, and reset is asserted while a binding waits
+   * - ``tjw_ctrl_cover.c_count_host_matched``, ``c_count_host_unmatched``, ``c_count_vhost_flags_together``, ``c_count_vhost_absent``
+     - ``HOST_MATCHED``, ``HOST_UNMATCHED`` and ``FLAG_VHOST_ABSENT`` step, and ``FLAG_VHOST_MISMATCH`` and ``FLAG_HOST_DUPLICATE`` step in one cycle
 
-The 14 section changes are LINE to SEP and back, SEP to URI and back, SEP to
+The first 14 section changes are LINE to SEP and back, SEP to URI and back, SEP to
 QUERY and back, SEP to HDR and back, SEP to BODY, SEP to DROP (a chunk-size
 line after the blank line), DROP to BODY, BODY to DROP, DROP to HDR (a
-trailer) and DROP to SEP (the blank line after the last chunk). No other
-change can happen between two bytes of one request.
+trailer) and DROP to SEP (the blank line after the last chunk). With
+``VHOST_CTRL.ENABLE`` set there are three more: HDR to HOST after a Host
+line's colon, HOST to SEP at its line ending, and SEP to HOST after a CR
+inside the value. No other change can happen between two bytes of one
+request.
 
 Letters and digits stand for token bytes in the framer's points, and SEP and
 the reset ``DELIM_CLASS`` delimiters for delimiters, because the framer's
@@ -501,6 +552,24 @@ Features
    * - Image option word: its range, bits 63:16 ignored, minimum length below 2, clearing by the first burst after a commit, reset, the ID
      - ``test_tjw_bigram_control.test_id_range_and_counter``, ``test_tjw_bigram_control.test_option_word_clearing``, ``test_tjw_bigram.test_option_minimum_length``
      - ``tjw_ctrl_cover.g_option[i].c_option_written_nonzero``, ``c_option_cleared_by_burst``
+   * - Virtual hosts: salted indices, the vhost mask word, VHOST_ABSENT, a request's vhost fixed at its start
+     - ``test_tjw_vhost.test_absent_vhost``, ``test_tjw_vhost_control.test_ecc_on_salted_words``, ``test_tjw_vhost_control.test_release_14_reload``, unit/dict_lookup ``test_salted_indices``
+     - ``tjw_waf_cover.c_flag_vhost_absent``, ``c_vhost_fifteen``, ``tjw_ctrl_cover.c_vhost_mask0_written``, ``c_vhost_mask_full``
+   * - HOST section and its column of ``DELIM_CLASS``, HOST tokens kept, counted and paired under the HDR bits
+     - ``test_tjw_vhost.test_attack_strings_in_host``, ``test_host_column_reset_and_width``, ``test_no_pair_across_field_name``, unit/framer ``test_host_lines``, unit/normalizer ``test_host_runs``, unit/tokenizer ``test_host_column_reset``
+     - ``tjw_framer_cover.cg_section_change.cp_change.hdr_to_host``, ``host_to_sep``, ``sep_to_host``
+   * - Host key, HOST_DUPLICATE, the alias table and learning
+     - ``test_tjw_vhost.test_keep_alive_learning``, ``test_host_lines``, ``test_host_split``, unit/hash ``test_vhost_random``
+     - ``tjw_waf_cover.c_host_matched``, ``c_host_unmatched``, ``c_flag_host_duplicate``, ``tjw_framer_cover.c_host_duplicate_end``
+   * - Flow bindings, ``FLOW_BIND`` answered once stored, ``BINDINGS``
+     - ``test_tjw_vhost.test_binding_writes``, ``test_bound_flows``, ``test_tjw_vhost_covers.test_bindings_at_full_rate``, unit/ingress (every test)
+     - ``tjw_ctrl_cover.c_bind_set``, ``c_bind_cancel``, ``c_bind_consumed``, ``tjw_framer_cover.c_bound_start``
+   * - ``VHOST_CTRL`` and the alias registers, the ID, counters 44 to 49, ``ENABLE`` clear as release 1.4
+     - ``test_tjw_vhost_control.test_registers``, ``test_enable_between_requests``, ``test_tjw_vhost.test_attack_strings_in_host``
+     - ``tjw_ctrl_cover.c_count_host_matched``, ``c_count_host_unmatched``, ``c_count_vhost_flags_together``, ``c_count_vhost_absent``
+   * - Verdict report in bits 46:37 and VHOST_MISMATCH, also on early verdicts
+     - ``test_tjw_vhost.test_keep_alive_learning``, ``test_bound_flows``, ``test_tjw_vhost_control.test_early_verdicts_and_host``, unit/score ``test_vhost_fields``
+     - ``tjw_waf_cover.c_flag_vhost_mismatch``, ``c_flag_early_host_seen``
 
 Error table
 -----------
@@ -619,6 +688,42 @@ Where operations meet
    * - An option word write while a request holds its image
      - ``test_tjw_bigram.test_chain_breaks``, ``test_tjw_bigram_control.test_option_word_clearing``
      - ``tjw_ctrl_cover.c_dict_burst_refused``
+   * - ``FLOW_BIND`` answered while an earlier segment of the flow is still in the pipeline
+     - ``test_tjw_vhost.test_binding_behind_held_verdicts``, unit/ingress ``test_write_while_in_flight``, ``formal/ingress_bind``
+     - ``tjw_ingress_cover.c_binding_stale_beat``
+   * - ``FLOW_BIND`` for a flow that is open, taken by an open, an implicit open after a close or an open on the open flow
+     - ``test_tjw_vhost.test_binding_writes``, unit/ingress ``test_open_flow_and_reopen``
+     - ``tjw_ingress_cover.c_bind_open_flow``, ``c_binding_implicit_open``, ``c_binding_reopen``
+   * - Two ``FLOW_BIND`` writes for one flow, a replacement and a cancel
+     - ``test_tjw_vhost.test_binding_writes``, unit/ingress ``test_bind_cancel_replace``
+     - ``tjw_ingress_cover.c_bind_replace``, ``c_bind_cancel``
+   * - A ``FLOW_BIND`` write and the segment that starts the flow accepted between the write and its answer (either binding accepted)
+     - ``test_tjw_vhost_covers.test_binding_write_against_its_open``
+     - ``tjw_ingress_cover.c_binding_stale_beat``, ``c_binding_link_cleared``
+   * - A close, an abort or a framing repair with a binding pending
+     - ``test_tjw_vhost.test_binding_writes``, ``test_tjw_vhost_control.test_bindings_against_repair_and_reset``
+     - none
+   * - Reset with bindings pending, and with a ``FLOW_BIND`` write waiting for its answer
+     - ``test_tjw_vhost_control.test_bindings_against_repair_and_reset``, ``test_tjw_vhost_covers.test_reset_with_binding_in_flight``, unit/ingress ``test_reset_removes_bindings``
+     - ``tjw_ctrl_cover.c_reset_mid_bind``
+   * - A commit between two requests of one flow, switching between images with different vhost masks
+     - ``test_tjw_vhost_control.test_commit_between_masks_with_all_flows_open``
+     - ``tjw_ctrl_cover.c_commit_with_every_flow_open``, ``tjw_waf_cover.c_flag_vhost_absent``
+   * - A release 1.4 file loaded into an image that held vhosts, then committed
+     - ``test_tjw_vhost_control.test_release_14_reload``
+     - ``tjw_ctrl_cover.c_vhost_mask0_cleared_by_burst``
+   * - ``ALIAS_KEY``, ``ALIAS_VHOST`` or ``VHOST_CTRL`` written while requests are in flight (checked loosely, see Virtual hosts at the top level)
+     - ``test_tjw_vhost_control.test_alias_writes_mid_traffic``, ``test_enable_mid_request``
+     - none
+   * - A key, its request's end and the next request's first token in one beat (unbound flow)
+     - ``test_tjw_vhost.test_key_only_slot_pipelined``, ``test_tjw_vhost_covers.test_keys_in_one_beat``, unit/hash ``test_vhost_learning_in_beat``, unit/tokenizer ``test_key_between_requests``, unit/lane_sched ``test_null_slot_at_request_end``
+     - ``tjw_lane_sched_cover.c_null_before_marker``
+   * - A release sweep that expires a request before its Host line
+     - ``test_tjw_vhost.test_expiry_before_host``, unit/framer ``test_host_muted``
+     - ``tjw_waf_cover.c_flag_expired``
+   * - A check before the request's Host line
+     - ``test_tjw_vhost_control.test_early_verdicts_and_host``
+     - ``tjw_waf_cover.c_flag_early``
 
 Corner cases
 ------------
@@ -737,6 +842,18 @@ cover point.
    * - A release 1.3 file reloaded over a bigram image clears the option word
      - ``test_tjw_bigram.test_release_13_reload``, ``test_tjw_bigram_control.test_option_word_clearing``, ``tjw_ctrl_checker`` assertions ``a_option_cleared_after_commit``, ``a_option_changed_by_loader``
      - ``tjw_ctrl_cover.g_option[i].c_option_legacy_load_after_bigrams``
+   * - A binding for the next connection written and answered while the previous connection waits in the pipeline behind held verdicts, so bindings are taken in acceptance order at the ingress
+     - ``test_tjw_vhost.test_binding_behind_held_verdicts``, ``test_binding_writes``, ``formal/ingress_bind``, unit/ingress ``test_write_while_in_flight``
+     - ``tjw_ingress_cover.c_binding_stale_beat``, ``tjw_ctrl_cover.c_bind_consumed``
+   * - With HDR masked, a key-only Host key, its request's end and the next request in one beat, so the key takes a null slot ahead of the end
+     - ``test_tjw_vhost.test_key_only_slot_pipelined``, ``test_key_only_slot_in_full_beats``, ``formal/lane_sched`` with the null bit, unit/tokenizer ``test_key_only``
+     - ``tjw_tokenizer_cover.c_key_only_slot``, ``c_key_only_in_full_piece``, ``tjw_lane_sched_cover.c_null_before_marker``
+   * - An attack string in a Host value with the feature on, split into words by the HOST column, and HOST tokens kept and paired under the HDR bits
+     - ``test_tjw_vhost.test_attack_strings_in_host``, ``test_host_column_reset_and_width``, ``test_no_pair_across_field_name``
+     - ``tjw_framer_cover.cg_section_change.cp_change.hdr_to_host``, ``tjw_waf_cover.cg_attack_class``
+   * - A release sweep expires a request before its Host line, so the request teaches nothing
+     - ``test_tjw_vhost.test_expiry_before_host``
+     - ``tjw_waf_cover.c_flag_expired``, ``c_flag_vhost_mismatch``
 
 Load, reset and boundary tests
 ------------------------------
@@ -797,6 +914,33 @@ therefore opens its window of either image 11 accepted beats before it
 issues the ``DICT_COMMIT`` write, and every request that starts earlier must
 hold the old image.
 
+Ingress unit testbench
+----------------------
+
+unit/ingress drives ``tjw_ingress`` with segments of one or two beats and
+binding requests on its ``bind_*`` ports, the way the control unit holds a
+request until ``bind_done``, and records the vhost and bound bit of every
+init beat that leaves. Each test gives its outcome written out by hand, and
+every test checks that a bound beat is an init first beat and that an
+unbound beat carries vhost 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_bind_cancel_replace``
+     - A bind taken by the open after it and by no later open, a bind cancelled before the open, and a bind replaced by a second one. ``ev_binding`` counts two
+   * - ``test_open_flow_and_reopen``
+     - A bind written while the flow is open waits for the flow's next start, an implicit open after a close, or an open on the open flow, whose injected close beat stays unbound
+   * - ``test_write_while_in_flight``
+     - Connection A's open waits inside the ingress with the output held while the binding for connection B is written and answered within two cycles. A stays unbound and B's open takes the binding (design review, row 26)
+   * - ``test_write_against_reads``
+     - One-beat opens of 16 bound flows arrive every cycle, so that every beat reads the binding RAM, while four more bindings are written. A write that loses the port is answered by its third cycle and holds the input (``ev_slow``), and every beat takes its own binding
+   * - ``test_reset_removes_bindings``
+     - A reset removes a pending binding
+
 Normalizer unit testbench
 -------------------------
 
@@ -855,6 +999,14 @@ cannot change), and the test logs how often it did.
      - The input idle for 30 cycles before a segment's last beat, at settings 0 and 7. Every byte already decided must have left by then, because a request's bytes never wait for later traffic
    * - ``test_stall_count``
      - Segments of two full beats, every other one carrying ``&#0000065`` into the next, at full rate. The beats out beyond the beats in must cost as many input cycles, counted on ``ev_norm_stall``, and the same traffic without the tail counts none
+   * - ``test_host_runs``
+     - Host values with escapes, references and overlong forms decoded and folded as HDR runs are (checked against the standard library's one-level decoding where that applies), whole and split inside a beat, at a beat end and across segments, at settings 0 and 7. An escape cut by a change between HDR and HOST, in either order, inside a beat, at a beat boundary or between segments, must not join
+
+Every test of unit/normalizer and unit/normalizer_back also drives a random
+vhost and bound bit with each init segment and random values with every
+other beat, and checks that the binding leaves on the segment's first
+output beat, in segment order, and that every other beat carries zeros.
+HOST is one of the text sections of their random runs.
 
 Normalizer back half unit testbench
 -----------------------------------
@@ -1138,6 +1290,289 @@ stalls, sparse credits and scrub holds), ``test_bigram_full_beats`` and
 the scoring unit's ``test_bigram_groups``, ``test_bigram_dict_error`` (a
 request of bigram lanes alone) and ``test_bigram_saturation``.
 
+Virtual hosts at the top level
+------------------------------
+
+``test_tjw_vhost``, ``test_tjw_vhost_control`` and ``test_tjw_vhost_covers``
+drive virtual hosts through the whole block and compare every verdict, its
+vhost report (bits 46:37) and flags 11 to 13 included, with the model. At the
+end of most tests they compare the counters with the model's, ``HOST_MATCHED``,
+``HOST_UNMATCHED``, ``BINDINGS`` and the three flag counters among them.
+Most tests start from an image that holds all 16 vhosts, write 16 aliases
+for the sites listed in ``dv/tb/tjw_vhost.py`` (several sites share a vhost)
+and set ``VHOST_CTRL.ENABLE``. A ``FLOW_BIND`` write is handed to the model
+when the block answers it. The directed tests also hold both the block's and
+the model's verdicts to the vhost of each request as worked out by hand from
+the specification, so a case that the model gets wrong fails as well.
+
+Bindings:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_tjw_vhost.test_binding_behind_held_verdicts``
+     - Connection A on flow 0x2A1 is accepted while the verdict port is held and 80 verdicts of another flow wait ahead of it. The binding for the next connection B is then written and answered, and B's open is sent. A must stay unbound, and both of B's requests must use vhost 7 with VHOST_MISMATCH. ``BINDINGS`` reads 1
+   * - ``test_tjw_vhost.test_binding_writes``
+     - A binding written while its flow is open waits for the flow's next open. A cancel removes a binding and a second bind replaces the first. An open on an open flow (its request in progress ends TRUNCATED) and an implicit open after a close or an abort take the binding, and a close or an abort leaves it pending. Random backpressure, and ``BINDINGS`` reads 5
+   * - ``test_tjw_vhost.test_bound_flows``
+     - A flow bound to each of the 16 vhosts sends six requests whose Host names other sites, an unknown name, a mixed-case name with a port or nothing. Every request uses its binding, so the flow bound to vhost 0 learns nothing either
+   * - ``test_tjw_vhost_covers.test_bindings_at_full_rate``
+     - 40 bindings written eight at a time beside register reads, some with unused bits set, while another flow streams, so that writes can queue behind a waiting binding and meet the consumption of earlier ones. Each connection is queued after its binding is answered
+   * - ``test_tjw_vhost_covers.test_binding_write_against_its_open``
+     - A flow holds a binding to vhost 3 when a second binding, to vhost 9, is written between eight cycles before its connection's open and eight after, one offset per flow. The connection and the next one must use 3 and 9, or 9 and 0, and the outcomes are logged
+   * - ``test_tjw_vhost_covers.test_reset_with_binding_in_flight``
+     - Reset one cycle after a ``FLOW_BIND`` write is issued, and again after one was answered. The flow opens unbound, learns from its Host, and ``BINDINGS`` reads 0
+   * - ``test_tjw_vhost_control.test_bindings_against_repair_and_reset``
+     - A framing repair that only closes a segment leaves a pending binding, and a segment without ``first`` on a closed flow or an open on a beat without ``first`` takes it. Then a reset in the middle of traffic removes eight pending bindings, and the beat taken in the first cycle after reset opens one of those flows, which is unbound and learns
+
+Keys and learning:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_tjw_vhost.test_keep_alive_learning``
+     - The specification's keep-alive example on flow 0x2A1 (vhosts 0, 1 and 1, the first with VHOST_MISMATCH and the report 0, seen, matched, 1), and a flow of ten requests that walks through several sites, an unknown name, requests without a Host, mixed case and escaped host names (``wiki%2Eexample.org``, ``%42log.test``)
+   * - ``test_tjw_vhost.test_host_split``
+     - A Host value cut at every byte, across two segments with another flow between and across two beats of one segment. The key is whole either way, so the second request uses vhost 4
+   * - ``test_tjw_vhost.test_host_lines``
+     - Host first, between and after other fields, in any case, in the trailers only or in both header and trailers (trailer lines teach nothing), an empty value followed by a second Host line (its first token is the key), a blank value, two and three Host lines (the first key stands, HOST_DUPLICATE), ``Host :``, ``Hostname`` and ``X-Host`` (no key), bare LF endings, no space after the colon and a port alone. Each request is followed by one without a Host, which shows what the flow learned
+   * - ``test_tjw_vhost.test_ipv6_literal``
+     - The specification's IPv6 example. With the reset column the key ``[2001`` names nothing, and with ``DELIM_CLASS[0x3A]`` = 0x1F the whole value is the key and its alias names vhost 9
+   * - ``test_tjw_vhost.test_key_only_slot_pipelined``
+     - With HDR out of ``SECTION_MASK``, so every key is key-only, four pipelined requests are sent at each of the 32 alignments to the beat. One alignment gives the beat ``Host: api.example.com\r\n\r\nGET /v1`` of the review row, and every alignment must give vhosts 0, 1, 2 and 3 and four tokens per verdict (the keys not counted)
+   * - ``test_tjw_vhost.test_key_only_slot_in_full_beats``
+     - Form posts with a one-character Host, bare LF endings and bodies of one-character tokens, HDR masked, at every alignment. Where the beat starts at the Host line's LF it holds the key-only slot and 15 token ends, and the other alignments place the key elsewhere among 16 or more slots. ``SLOW_TOKENIZER`` is logged
+   * - ``test_tjw_vhost_covers.test_key_places``
+     - A key whose token ends at position 0 of a beat, a second Host line's token in the beat of a key already taken, and a key taken in one segment with more HOST tokens in the flow's next segment
+   * - ``test_tjw_vhost_covers.test_keys_in_one_beat``
+     - Requests of a few bytes with one-character Hosts, so that a beat holds up to four keys and their request ends, at every alignment. Each request must use the vhost its predecessor named. ``SLOW_TOKENIZER`` is logged, not checked
+   * - ``test_tjw_vhost.test_expiry_before_host``
+     - Request 1 of an unbound flow that learned vhost 1, and of a flow bound to vhost 4, has sent only its request line when a commit and a release sweep expire it. Its Host line is muted, so request 2 uses vhost 1 or 4 and is flagged VHOST_MISMATCH, because its own Host names vhost 2
+   * - ``test_tjw_vhost_control.test_early_verdicts_and_host``
+     - On an image in which any token fires class 2, checks before the Host line, inside its value, after the first Host line and after a second. The early verdict reports the Host result as far as it was seen, the end sends nothing and counts in ``EARLY_ENDED``, and the key still teaches the unbound flows, whose next request uses vhost 2. A bound flow keeps vhost 11
+
+HOST column and bigrams:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_tjw_vhost.test_attack_strings_in_host``
+     - An attack string of each class as a Host value, each followed by a request for ``shop.example.com``, with bigrams in every section, first with the feature on and then off. Verdicts, token counts and ``BIGRAMS`` follow the model, and with the feature off every vhost field and flags 11 to 13 are zero
+   * - ``test_tjw_vhost.test_host_column_reset_and_width``
+     - ``DELIM_CLASS`` of all 256 bytes read after reset against the testbench's copy of the specification's table, then five writes, two of them with bits above bit 5 set, each read back as its low six bits
+   * - ``test_tjw_vhost.test_no_pair_across_field_name``
+     - With bigrams in every section, ``Host: admin panel``, ``Host:admin``, ``host:union select`` and ``X-Host: admin panel``, then the same lines with ``:`` cleared from the HDR column so that the name touches the value. ``BIGRAMS`` must step by 2, 1 and 2 for the first three lines (the request line's pair and the value's pair, none from ``host`` to the value)
+   * - ``test_tjw_vhost_control.test_bigrams_with_vhosts``
+     - The requests of the bigram tests with their Host replaced by a site, ``union select``, ``etc passwd`` or ``x<script>alert(1)``, on 12 bound and 12 unbound flows with bigrams in every section. At least one bigram must form
+
+Settings, images and limits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_tjw_vhost_control.test_registers``
+     - The ID 0x544A5706, ``VHOST_CTRL`` (reset 0, bit 0 only), ``FLOW_BIND`` reading 0, the 32 alias entries after reset and read back (``ALIAS_VHOST`` keeps VALID and bits 3:0), SLVERR for the unmapped words around them and past the last counter, counters 44 to 49 at zero, and bursts at the end of each image range (0x18050 alone, 0x18048 and 0x18040 up to 0x18057 accepted, a burst at 0x18058 or crossing it refused)
+   * - ``test_tjw_vhost_control.test_enable_between_requests``
+     - ``ENABLE`` set and cleared between requests in seven steps, for a flow bound while the feature was off (vhost 5) and an unbound one. With it clear a verdict's vhost fields and flags are zero and Host values teach nothing, the binding is still consumed and used once the feature is on, and the unbound flow keeps what it learned across a period with the feature off
+   * - ``test_tjw_vhost_control.test_enable_mid_request``
+     - ``ENABLE`` toggled 12 times while 32 bound keep-alive flows and 16 unbound single-request connections stream and the verdict port stalls. A request in flight at a toggle may use vhost 0 or its binding, every request gets one verdict in order, and the others match the model. The test fails if no toggle met a request in flight
+   * - ``test_tjw_vhost_control.test_alias_writes_mid_traffic``
+     - Eight alias writes while 40 unbound keep-alive flows stream requests for their sites: an entry moved to another vhost, invalidated and made valid again, and a lower entry that takes over the same key. A request in flight may name the old or the new vhost, and its flow's later requests up to the first with a key may use either
+   * - ``test_tjw_vhost.test_absent_vhost``
+     - The specification's absent vhost example with the mask 0x000E: a flow bound to 5 uses vhost 0 with VHOST_ABSENT, one bound to 2 uses 2, and an unbound flow that learns vhost 4 uses 0 with VHOST_ABSENT and later vhost 3 without
+   * - ``test_tjw_vhost_control.test_commit_between_masks_with_all_flows_open``
+     - All 4,096 flows hold request 1 open on image 0 (vhosts 1 to 7 present) when image 1 (vhosts 8 to 15) is committed. Half the flows are bound to vhosts 0 to 15 and the others learned a vhost from request 0. Requests 0 and 1 hold image 0 and request 2 holds image 1, and VHOST_ABSENT must occur
+   * - ``test_tjw_vhost_control.test_release_14_reload``
+     - Image 0 with vhosts 1 to 15 is used, made inactive, reloaded from a file that ends at 0x1804F and committed again. A flow bound to vhost 6 and one that learned vhost 1 then use vhost 0 with VHOST_ABSENT. A second option word written alone (vhost 6) before the next commit makes the bound flow use 6 again
+   * - ``test_tjw_vhost_control.test_ecc_on_salted_words``
+     - With the scrubber off, a flow bound to vhost 6 looks up one URI token per request: clean, with one bit flipped in every lane at the salted index of partition 0 or 2, with two bits flipped in partition 1, and with bits flipped only at the token's vhost 0 index, which the request never reads. ``ECC_CORRECTED`` must read 2 and ``ECC_UNCORR`` 1
+   * - ``test_tjw_vhost_control.test_stalled_verdict_port``
+     - 64 flows, half of them bound, with keep-alive and single-request connections, and the verdict port stalled for 200 to 1,500 cycles at a time, so the stall reaches the input (``INPUT_STALLS``) while keys, ends and bindings are in flight
+
+The tests that change a setting under traffic check the requests in flight
+with a predicate (``SettingWindow`` in ``dv/tb/tjw_vhost.py``). A request
+whose verdict had not left when the write was issued, or whose bytes were
+accepted up to 64 cycles after the write was answered, may take either
+setting. It must still get exactly one verdict, in order, with its flow,
+request number, image and framer flags, and with a vhost and named vhost
+from the allowed sets. Requests outside the window are compared exactly.
+
+``test_tjw_vhost_random`` sends random connections over all 4,096 flows and
+checks them verdict by verdict. 40% of the connections are bound before
+they are queued (and 5% of the others cancel a binding), 60% are keep-alive
+with 2 to 5 requests, and 10% are left open, so that the flow's next
+connection opens on an open flow. A new connection is queued only when its
+flow's earlier beats have all been accepted, so the order of a binding
+against its segments is never free. The Host values are sites with random
+case, ports and an escaped dot, unknown names, none, empty or blank values,
+an attack string and an IPv6 literal, and 5% of the requests carry a second
+Host line. Requests come from the random and the malformed request
+generators, in segments of 24 to 600 bytes with 5% holes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``test_random_mix``
+     - 700 connections with random backpressure. Bound flows, VHOST_MISMATCH and more than eight vhosts must occur
+   * - ``test_random_mix_bigrams_and_stalls``
+     - 500 connections with bigrams in every section, stalls of 100 to 800 cycles and the mask 0xBDFF, which leaves out vhosts 9 and 14, so VHOST_ABSENT must also occur
+
+Each example of the specification's Virtual hosts section is run at the top
+level as follows. The model's own tests type every example as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 38 32
+
+   * - Example
+     - Test
+     - Cover point
+   * - Keep-alive learning
+     - ``test_tjw_vhost.test_keep_alive_learning``, the example itself
+     - ``tjw_waf_cover.c_flag_vhost_mismatch``, ``c_host_matched``
+   * - Key, end and next request in one beat
+     - ``test_tjw_vhost.test_key_only_slot_pipelined`` (the example's beat among its 32 alignments, with HDR masked), ``test_tjw_vhost_covers.test_keys_in_one_beat`` (HDR kept, one-character hosts)
+     - ``tjw_lane_sched_cover.c_null_before_marker``
+   * - Bound flow
+     - ``test_tjw_vhost.test_bound_flows``, ``test_binding_behind_held_verdicts``
+     - ``tjw_framer_cover.c_bound_start``, ``tjw_waf_cover.c_flag_vhost_mismatch``
+   * - HDR masked
+     - ``test_tjw_vhost.test_key_only_slot_pipelined``, ``test_key_only_slot_in_full_beats``
+     - ``tjw_tokenizer_cover.c_key_only_slot``, ``c_key_only_in_full_piece``
+   * - IPv6 literal
+     - ``test_tjw_vhost.test_ipv6_literal``
+     - ``tjw_waf_cover.c_host_unmatched``
+   * - Attack string
+     - ``test_tjw_vhost.test_attack_strings_in_host``, ``test_no_pair_across_field_name``
+     - ``tjw_framer_cover.cg_section_change.cp_change.hdr_to_host``
+   * - Expiry before the Host line
+     - ``test_tjw_vhost.test_expiry_before_host``
+     - ``tjw_waf_cover.c_flag_expired``
+   * - Absent vhost
+     - ``test_tjw_vhost.test_absent_vhost``
+     - ``tjw_waf_cover.c_flag_vhost_absent``
+
+``test_tjw_vhost_targets`` measures the targets with the feature on. Its
+image is built with bigrams in all five sections from a training set per
+site (three sites, vhosts 1 to 3, 150 requests per class each) and one for
+vhost 0, with ``NORM_CTRL`` = 7. The image's words go into every lane's copy
+through the testbench's back door, its codebook and both option words
+through ``s_axi_dict``, and the sites' aliases are written. About half the
+flows are bound to their site before they open, and the others learn it
+from their Host. Each flow sends keep-alive requests of one site, topped up
+during the window. The accept rate and latency are measured over 20,000
+cycles and one-character tokens (form posts with a site's Host) over 8,000,
+both at the default scrub interval only. Label agreement is measured on 960
+held-out requests in connections, half of them bound, against the cosine
+reference of the vhost each request was scored with. The same connections
+are then run unbound on one shared dictionary built from all the training
+sets, against its own reference.
+
+Figures from one run of ``test_tjw_vhost_targets`` at seed 1:
+
+=========================================== ============== ===========
+Figure                                      INTERVAL 4096  Target
+=========================================== ============== ===========
+Beats accepted over 20,000 cycles           99.92%         99% or more
+Worst verdict latency, 1,733 verdicts       48 cycles      48 cycles
+One-character tokens, share of line rate    56.52%         50% or more
+Label agreement, 960 held-out requests      94.69%         95% or more
+=========================================== ============== ===========
+
+The label agreement misses its target, and ``test_accuracy`` is listed in
+``dv/known_failures.txt``. Every verdict of that run equals the model's, so
+the gap lies between the per-vhost image and its cosine reference, not in
+the RTL. The agreement is 94.26% on the 470 requests of bound connections
+and 95.10% on the 490 of learned ones, with 51 misses listed in the log.
+The shared dictionary agrees with its own reference on 97.71%. Against the
+corpus labels the block scores 91.98% with vhosts and 94.79% with the shared
+dictionary. In the accept-rate run 2,066 of the 4,096 flows were bound, no
+scrub hold fell in the window, and the verdicts used vhosts 0 to 3.
+
+The model's own tests (``dv/model/test_vhost.py``, ``make model-test``) type
+each example of the Virtual hosts section and check the salt table against
+the specification's, the example keys against ``zlib.crc32``, the reset HOST
+column, the HOST section rules, the alias table, the binding rules, the
+mask word rules, a release 1.4 file, the builder's per-vhost images and the
+site corpus.
+
+Some cases are left to the unit testbenches. A NO_DICT request that keeps a
+nonzero vhost missing from the mask is run only by unit/hash
+``test_vhost_random`` and the model's tests. The input hold of a binding write that loses the RAM
+port (``SLOW_INGRESS``) is timed only by unit/ingress
+``test_write_against_reads``. Beats with three to five keys, which take the
+tokenizer's extra cycle, are checked cycle by cycle only by unit/tokenizer,
+because the top-level tests log ``SLOW_TOKENIZER`` without checking it.
+
+The unit testbenches of the ingress, normalizer, tokenizer and lookup list
+their virtual host cases in their own sections. The framer's testbench
+tags Host lines with a model of its own (``dv/unit/framer/framer_host.py``)
+in every test run with ``ENABLE`` set, and every test checks that each init
+beat carries the binding sent with its segment and that no other beat
+carries one. The hash engine's testbench follows each flow's vhost with a
+model written from the specification (``VhostModel`` in its test file). The
+new cases of these four units are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Case
+   * - unit/framer ``test_host_lines``
+     - Host values tagged HOST with ``ENABLE`` set and untagged with it clear: a plain value, a late ``hOsT:`` line with bare LF endings, an empty value, ``Host :`` and ``Hosts:``, a stray CR in the value (SEP), a Host line in the chunk data and in the trailers, and one in a body
+   * - unit/framer ``test_host_splits``
+     - A Host line cut at every byte, across beats of one segment and across segments with another flow between
+   * - unit/framer ``test_host_duplicate``
+     - HOST_DUPLICATE from the second Host line's colon on, on checks after it and on the end, with two empty values and three lines, and no flag with ``ENABLE`` clear
+   * - unit/framer ``test_host_muted``
+     - A MALFORMED_LINE cut before the Host line (a long target or header) and inside a long Host value, and a release sweep that expires a request before its Host line, so the muted bytes are not HOST
+   * - unit/framer ``test_host_bindings``
+     - Random vhosts and bound bits on starting segments: the binding leaves with ``byte_init`` and only there
+   * - unit/framer ``test_host_random``
+     - Host-heavy traffic with malformed requests and damaged bytes, cut anywhere, with checks, repairs, closes, aborts and expiries
+   * - unit/framer ``test_host_full_rate``
+     - With Host lines tagged a beat is still taken every cycle, but for the counted exceptions
+   * - unit/framer ``test_host_duplicate_splits``
+     - Two Host lines with the beat cut at every byte and segments cut at three random places
+   * - unit/framer ``test_host_enable_changes``
+     - ``ENABLE`` changed between two segments of a request: a Host line counts only in beats that saw it set
+   * - unit/hash ``test_vhost_random``
+     - Keys among tokens of 1 to 300 bytes, matched against an alias table with repeated and invalid entries, bound and unbound flows, masks on both images, NO_DICT requests, checks and backpressure. Each of the model's cases must occur, a NO_DICT request with a vhost outside the mask among them
+   * - unit/hash ``test_vhost_learning_in_beat``
+     - Short tokens and up to four markers a beat, so that a key, its request's end and the next request's first token often share a beat, and the next request must use the vhost the key named
+   * - unit/hash ``test_vhost_back_to_back``
+     - One-beat segments of two flows on one bank at full rate, so that a flow's vhost often comes from the working registers rather than the slice
+   * - unit/hash ``test_vhost_enable_clear``
+     - With the feature disabled every slot and marker uses vhost 0, while bindings and keys are still taken and the Host result is still reported
+   * - unit/hash ``test_vhost_bigrams``
+     - Bigram slots carry their request's vhost, and key-only slots between paired tokens neither form nor break a pair
+   * - unit/lane_sched ``test_null_slots``
+     - Null slots mixed with tokens, bigrams and markers under input stalls, sparse credits and scrub holds: every slot leaves once, in order, with its null bit, and the events leave null lanes out
+   * - unit/lane_sched ``test_null_slot_at_request_end``
+     - Seven beats of 16 slots as with HDR masked, each with a key-only slot, a request end at the same slot count and the next request's first token. The null lane leaves ahead of the marker and is not counted
+   * - unit/score ``test_null_lanes``
+     - Null lanes among tokens, bigrams, request ends and checks, their hit records carrying random hits and error bits: they add no score, no token and no DICT_ERROR
+   * - unit/score ``test_null_only_request``
+     - A request of null lanes alone with error bits set ends with zero scores, no tokens and no DICT_ERROR, and the flow's next request counts from zero
+   * - unit/score ``test_vhost_fields``
+     - Every end and check record carries its marker's vhost report and flags 11 to 13, early verdicts included
+
 Scrubber
 --------
 
@@ -1310,6 +1745,44 @@ of the piece before.
      - Random option words, delimiter tables, section masks and minimum
        lengths over random streams of interleaved flows with checks, closes
        and stalls
+   * - ``test_host_column_reset``
+     - The reset HOST column splits an attack string in a Host value into
+       its words and ends a host name at its port, and the first HOST token
+       of each request is marked KEY
+   * - ``test_key_only``
+     - With HDR masked the key still takes a slot with KEY and without
+       KEEP, and so it does with ``MIN_TOKEN_LEN`` above its length. A
+       second Host line gives no key
+   * - ``test_key_between_requests``
+     - Two pipelined requests in one beat: the first one's key-only slot,
+       its end marker and the second one's first token, then the second
+       one's own key
+   * - ``test_key_slot_counts``
+     - With HDR masked, a beat of 16 slots with one key-only slot (the key
+       first, seventh or last) leaves whole, and one of 17 takes the extra
+       cycle, with the key ahead of its request end in both
+   * - ``test_host_bigram_breaks``
+     - HOST tokens pair under the HDR bit of the bigram mask, and a change
+       between HDR and HOST breaks the chain
+   * - ``test_host_split``
+     - A key token split across beats and across segments with another flow
+       between, ending inside a later beat, at its position 0 by a delimiter
+       or by a request end, with HDR kept and masked
+   * - ``test_host_random``
+     - 16 rounds of random streams rich in HDR and HOST bytes, with HDR
+       masked in some rounds, minimum lengths around the key lengths and
+       random delimiter tables in some, over interleaved flows with checks,
+       closes and stalls. Key-only slots must occur
+   * - ``test_three_keys_in_beat``, ``test_four_keys_in_beat``, ``test_five_keys_in_beat``
+     - Tiny requests with one-byte Host values, so that a beat holds three,
+       four or five keys, the first request begun in the beat before and
+       its key inside the beat or at position 0, also after a piece of 16
+       slots. The beat must take one extra cycle for each piece that the
+       key cut rule gives beyond the first
+   * - ``test_two_keys_no_extra_cycle``
+     - Realistic requests give at most two keys a beat and no extra cycle:
+       the end of one request and the next one up to its key, also with the
+       first key ended at position 0 by a port that is a later HOST token
 
 Dictionary lookup unit testbench
 --------------------------------
@@ -1347,6 +1820,16 @@ test takes the cycle before each read enable as the slot.
      - Groups on back-to-back cycles with token and bigram lanes of both
        images, NO_DICT lanes and empty lanes: each hit record carries its
        own lane's bigram bit, and NO_DICT and empty lanes stay all zero
+   * - ``test_salted_indices``
+     - Two lookups for each of the 16 vhosts in all eight lanes: each
+       partition's memory is read at the index XOR the vhost's salt, from
+       the test's own salt table, and the hit record decodes the words
+       planted only there
+   * - ``test_null_lanes``
+     - 200 groups mixing null lanes with token, bigram and NO_DICT lanes of
+       every vhost, over words with corrected and uncorrectable errors. A
+       null lane carries random indices, enables no memory, counts no error
+       and leaves with a hit record that is zero but for the null bit
 
 Bound checkers
 --------------
@@ -1358,33 +1841,33 @@ Bound checkers
    * - Checker
      - Checks
    * - ``tjw_ingress_checker``
-     - Reset values, held handshakes, segment framing of the output, abort closes the flow, expire beats alone and between segments, sweep start
+     - Reset values, held handshakes, segment framing of the output, abort closes the flow, expire beats alone and between segments, sweep start. A binding request answered once, within two cycles of waiting (``a_bind_done_answers``, ``a_bind_done_once``, ``a_bind_done_soon``), a bound beat only as an init first beat and vhost 0 on an unbound one (``a_bound_on_init``, ``a_unbound_vhost_zero``, ``a_consumed_on_init``), ``ev_binding`` in step with the bound beats (``a_binding_counted``), the binding RAM read only where it was written since reset (``a_read_written``), and each init segment taking the binding of the last answer for its flow before it was accepted, unless an earlier init segment took it (``a_binding_taken``, with ``a_snapshot_queue`` on the input buffer)
    * - ``tjw_framer_checker``
-     - Held output, one first and one last per segment, markers dense, sorted and within the beat, sections of kept bytes, the state step against the byte walk, a check marker only on a segment's last beat, last of its beat at position 32, with the open request's number
+     - Held output, one first and one last per segment, markers dense, sorted and within the beat, sections of kept bytes, the state step against the byte walk, a check marker only on a segment's last beat, last of its beat at position 32, with the open request's number. A binding only with init (``a_binding_on_init``) and the marker's vhost fields left clear (``a_vh_clear``). The output bytes of each flow are parsed again, so HOST bytes lie only after the colon of a Host line in a header block and HOST_DUPLICATE comes only after two such colons, no HOST byte or HOST_DUPLICATE comes from a beat that never saw ``ENABLE`` set, and the state step's Host line count matches the walk's
    * - ``tjw_normalizer_checker``
-     - Held output, thermometer keep, markers dense and placed, segment framing, no invented segment, marker order, the front tail at most 8 bytes, the chunk's format and that it is held while not taken
+     - Held output, thermometer keep, markers dense and placed, segment framing, no invented segment, marker order, the front tail at most 8 bytes, the chunk's format and that it is held while not taken. Each init segment's vhost and bound bit leave on its first beat in segment order, and no other beat carries them (``a_binding_on_init``, ``a_binding_kept``, ``a_binding_queue``)
    * - ``tjw_normalizer_back_checker``
      - The back tail at most 9 bytes and starting a sequence, bytes conserved per chunk and per segment, the repacker's residual under 32 bytes, a stall only for a third beat or a full FIFO with surplus beats
    * - ``tjw_tokenizer_checker``
-     - Held output, token beat format, ends and markers in order, one flow per segment, markers passed unchanged, a check ends no token and sits after its segment's last byte. A bigram slot comes right after its token's slot with the token's place, image and NO_DICT, or opens a piece after a token in slot 15, a kept bigram follows a kept token and never pairs the first kept token after a request end, and a beat has at most 16 slots
+     - Held output, token beat format, ends and markers in order, one flow per segment, markers passed unchanged, a check ends no token and sits after its segment's last byte. A bigram slot comes right after its token's slot with the token's place, image and NO_DICT, or opens a piece after a token in slot 15, a kept bigram follows a kept token and never pairs the first kept token after a request end, and a beat has at most 16 slots. KEY only on a HOST token and never on a bigram (``a_key_on_host_token``), one key per request and two per beat at most (``a_one_key_per_request``, ``a_two_keys_per_beat``), and a beat split only when a piece is full or before a key (``a_split_only_when_full``)
    * - ``tjw_hash_checker``
-     - Held output, keep and starts, ends dense, buffer bounds, slice lookup and store order. A kept bigram slot at the input, and a bigram record at the output, comes right after a token of its segment, and the second slice's lookups and stores move with the beat
+     - Held output, keep and starts, ends dense, buffer bounds, slice lookup and store order. A kept bigram slot at the input, and a bigram record at the output, comes right after a token of its segment, and the second slice's lookups and stores move with the beat. Markers leave unchanged but for their vhost fields, every slot carries vhost 0 or one in its image's mask unless it is NO_DICT (``a_slot_vhost_in_mask``), one key per request and two per beat (``a_one_key_per_request``, ``a_two_keys_per_beat``), a key-only slot leaves as a null record in its own slot and no other record is null (``a_key_only_null``), and a flow's vhost is its binding at ``ctx_init`` and changes only in a beat with a request end (``a_vhost_at_init``, ``a_vhost_carried``, ``a_vhost_learned_at_end``)
    * - ``tjw_lane_sched_checker``
-     - Group shape, segment spacing, credits (exact against markers issued and up to three returned a cycle), items conserved, queue bounds, progress. ``ev_tokens`` and ``ev_bigrams`` count each group's token and bigram lanes, and token and bigram lookups are conserved apart: never more out than in, and equal whenever the scheduler is empty
+     - Group shape, segment spacing, credits (exact against markers issued and up to three returned a cycle), items conserved, queue bounds, progress. ``ev_tokens`` and ``ev_bigrams`` count each group's token and bigram lanes, and token and bigram lookups are conserved apart: never more out than in, and equal whenever the scheduler is empty. Null lanes are counted as neither (``a_null_not_counted``) and are conserved apart in the same way
    * - ``tjw_ctx_slice_checker``
      - Write buffer order and retirement, ``lookup_ready`` and ``wait_event``, the newest stored value is read
    * - ``tjw_dict_lookup_checker``
-     - No read and write of one memory in a cycle, ``dict_wr_wait`` never high in two cycles in a row, group delay, idle lanes zero, each hit record's bigram bit that of its lane's token record (zero for a NO_DICT lane)
+     - No read and write of one memory in a cycle, ``dict_wr_wait`` never high in two cycles in a row, group delay, idle lanes zero, each hit record's bigram bit that of its lane's token record (zero for a NO_DICT lane). A null lane enables no memory (``a_null_no_read``) and leaves with the null hit and no error counted (``a_null_hit``), and a null hit comes only from a null lane (``a_null_only_from_null``)
    * - ``tjw_score_checker``
-     - Segment start spacing, group shape, score records dense, delayed and known, exactly one verdict per request followed per flow, a skipped end only after an early verdict, EARLY only on a check that sends a verdict, no end flags on an early verdict
+     - Segment start spacing, group shape, score records dense, delayed and known, exactly one verdict per request followed per flow, a skipped end only after an early verdict, EARLY only on a check that sends a verdict, no end flags on an early verdict. A null lane adds neither a token nor a score (``a_null_not_token``)
    * - ``tjw_early_checker``
      - EARLY_SENT against the records at segment starts, in the working registers and in stores (all but the older store of a back-to-back segment), one verdict per request, the records behind a check kept to its request, and every segment start that reads the slice finding its flow's newest stored EARLY_SENT while no newer state of the flow waits in the working registers
    * - ``tjw_decision_checker``
-     - FIFO room, no skipped record written into the FIFO, credits returned equal to records taken plus records skipped, the exact credit count, a fall-through only into an empty FIFO, held verdicts, reserved bits zero, releases of skipped ends and none for an early verdict, the early-ended count, events, verdict order against the records. ``tjw_decision_credit_checker`` adds that credits held, markers in flight, FIFO entries and credits on their way back make ``TJW_CREDITS``
+     - FIFO room, no skipped record written into the FIFO, credits returned equal to records taken plus records skipped, the exact credit count, a fall-through only into an empty FIFO, held verdicts, reserved bits zero, releases of skipped ends and none for an early verdict, the early-ended count, events, verdict order against the records, ``ev_verdict_vh`` equal to the verdict's vhost report (``a_event_vh``). ``tjw_decision_credit_checker`` adds that credits held, markers in flight, FIFO entries and credits on their way back make ``TJW_CREDITS``
    * - ``tjw_ctrl_checker``
-     - AXI rules on both slaves, reference counts never below zero with up to three releases a cycle, no write to a referenced or active image, ``EARLY_CTRL`` bit 0 never set and changed only by a write, the steps of counters 41 and 42, no codebook write past vector 8. Option words are zero after reset, cleared by the first accepted burst after their image's commit, changed only by an option beat or that clear, and never changed while their image is active or referenced (``a_option_cleared_after_commit``, ``a_option_changed_by_loader``, ``a_option_stable_in_use``), with acceptance judged from the bus and the image state apart from the loader
+     - AXI rules on both slaves, reference counts never below zero with up to three releases a cycle, no write to a referenced or active image, ``EARLY_CTRL`` bit 0 never set and changed only by a write, the steps of counters 41 and 42, no codebook write past vector 8. Option words are zero after reset, cleared by the first accepted burst after their image's commit, changed only by an option beat or that clear, and never changed while their image is active or referenced (``a_option_cleared_after_commit``, ``a_option_changed_by_loader``, ``a_option_stable_in_use``), with acceptance judged from the bus and the image state apart from the loader. The vhost masks follow the same rules with vhost 0 always present (``a_vhost_mask_default_set``, and per image ``a_vhost_mask<i>_cleared_after_commit``, ``_written``, ``_stable_in_use``, ``_changed_by_loader``). A ``FLOW_BIND`` write reaches the ingress with its fields and is held until ``bind_done``, and its B response comes after ``bind_done`` with OKAY (``a_bind_taken``, ``a_bind_held_until_done``, ``a_bind_released``, ``a_bind_only_from_write``, ``a_bind_done_requested``, ``a_bind_answer_after_done``, ``a_bind_answer_okay``). Counters 44 to 49 step with their events (``a_vhost_steps``)
    * - ``tjw_waf_checker``
-     - Ports quiet in reset, known handshakes, held verdicts and responses, verdict fields (an early verdict has ATTACK and no end flag), per flow the request numbers of the verdicts consecutive with none twice (``verdict_request_order``, where a request 0 needs a life of the flow, an open or a beat of a closed flow, that carried a byte and has had no request 0 yet), responses only for taken transfers
+     - Ports quiet in reset, known handshakes, held verdicts and responses, verdict fields (an early verdict has ATTACK and no end flag), per flow the request numbers of the verdicts consecutive with none twice (``verdict_request_order``, where a request 0 needs a life of the flow, an open or a beat of a closed flow, that carried a byte and has had no request 0 yet), responses only for taken transfers. Bits 47 and 127:78 reserved, a named vhost only with a match and a match only with a key, VHOST_MISMATCH exactly when a key named another vhost than the one used, and VHOST_ABSENT only with vhost 0 and never with NO_DICT (``verdict_host_named``, ``verdict_host_match_seen``, ``verdict_vhost_mismatch``, ``verdict_vhost_absent``)
    * - ``tjw_*_cover``
      - The cover points of this plan, no assertions
 
@@ -1402,7 +1885,7 @@ Formal proofs
      - The slice returns the newest value stored for the flow, through the bypass and with a full write buffer, and spaced lookups never wait
      - abc pdr, unbounded, four flows
    * - ``formal/lane_sched``
-     - Nothing created or lost, credits never negative, segment starts two cycles apart, waiting items leave, a group without a start keeps its flow. Items leave in order with their payload, the free bigram bit of a token record included, so bigram lookups are conserved and kept in order like any other. In both tasks ``ev_tokens`` and ``ev_bigrams`` equal each group's token and bigram lanes. The cover task reaches a watched bigram leaving beside a marker and a group with both kinds. With the bigram bit, all three tasks passed (``make formal``)
+     - Nothing created or lost, credits never negative, segment starts two cycles apart, waiting items leave, a group without a start keeps its flow. Items leave in order with their payload, the free bigram bit of a token record included, so bigram lookups are conserved and kept in order like any other. In both tasks ``ev_tokens`` and ``ev_bigrams`` equal each group's token and bigram lanes. The cover task reaches a watched bigram leaving beside a marker and a group with both kinds. With the bigram bit, all three tasks passed (``make formal``). Token records also carry a free null bit, so null key slots are conserved and kept in order ahead of the marker behind them, and both tasks check that the events leave null lanes out. The cover task also reaches a watched null slot leaving beside a marker and groups with null and token lanes and with null and bigram lanes. With the null bit all three tasks passed again, ``counts`` in 3 minutes and ``order`` in 11
      - ``counts``: induction at depth 4, unbounded. ``order``: induction at depth 2, unbounded. Four flows, two lanes
    * - ``formal/decision``
      - Verdicts leave in record order through the FIFO, its fall-through and the output path, no skipped record enters the FIFO, and the credits upstream, in the FIFO and on their way back (up to three a cycle) always add up to the FIFO depth. The cover task reaches a fall-through beside a written second record
@@ -1415,10 +1898,13 @@ Formal proofs
      - abc pdr, unbounded, four flows
    * - ``formal/normalizer_front``
      - The front half's held tail never exceeds eight bytes, going into the decoder or coming out of it, with every data input and the back half free. Segments are framed, and a flow's first segment after reset has ``init``. PDR did not finish in 25 minutes
-     - smtbmc, bounded at depth 16 (a tail through the slice's write buffer and memory and back), four flows. A beat of check markers alone is also compared with a second decoder that gets the same beat without markers, so a check never flushes
+     - smtbmc, bounded at depth 16 (a tail through the slice's write buffer and memory and back), four flows. A beat of check markers alone is also compared with a second decoder that gets the same beat without markers, so a check never flushes. The binding inputs of the front half and the back-half stand-in are free, and with them both tasks passed
    * - ``formal/normalizer_back``
      - The back half's held tail never exceeds nine bytes (task ``tail``), assuming that a tail read back from the slice keeps the bound that every stored tail keeps, and each chunk's and each segment's bytes out, held and removed add up to its bytes in (task ``conserve``)
      - ``tail``: abc pdr, unbounded, 40-lane chunks. ``conserve``: abc bmc3, bounded at 6 cycles from reset, 8-lane chunks. Four flows
+   * - ``formal/ingress_bind``
+     - A binding answered before a beat is accepted is taken by the flow's next init segment accepted after the answer and by no other, a cancel or a reset leaves that segment unbound, the binding RAM is never read where it was not written since reset, a bound beat is an init first beat and an unbound one carries vhost 0, and each request is answered once after at most two cycles of waiting. The control unit's hold of a request is assumed, and the watched flow and binding are picked freely. The cover task reaches a binding taken behind a stale beat, a shared snapshot cleared, a write held by a RAM read, and a bound init segment leaving the input buffer
+     - ``prove``: abc pdr, unbounded, in under a minute. ``cover``: smtbmc, four covers reached. Four flows, payload tied off
    * - ``formal/dict_scrub``
      - No memory gets a scrub access together with a lookup read or a loader write, no memory is read and written in one cycle, no write-back reaches an image after a loader write to it within the same visit, and ``dict_wr_wait`` is never high two cycles running. The cover task reaches a write-back, a held loader write and a dropped visit
      - abc pdr, unbounded, two lanes, four words per partition, memory contents free
@@ -1428,6 +1914,12 @@ and escape widths in one header (``rtl/tjw_normalizer.vh``), with the byte
 class test in its own module. The equivalence checker proved the rewritten
 normalizer equal to release 1.3's at layout size (``make release-eq``), and
 ``formal/normalizer_front`` reads the header and the new module.
+
+The framer checker's ``a_acquire_count`` runs in simulation only. It
+compares the requests that the state step counts as image references with
+the requests that the byte walk starts, and no proof covers it. The netlist
+test of ``make pnr`` sends one request with no dictionary and accesses the
+registers, because a dictionary load takes hours on the gate netlist.
 
 Planted faults
 --------------
