@@ -1925,7 +1925,7 @@ Planted faults
 --------------
 
 ``dv/mutants/mutants.tsv`` is the source for the planted faults and their
-counts. It holds 51 planted faults, deliberate test bugs,
+counts. It holds 55 planted faults, deliberate test bugs,
 each a change of one RTL line, with the test that should catch it. The first
 30 were drawn over the whole design. m31 to m36 were drawn with the same
 script over the lines that the dictionary code and scrubber added
@@ -1970,6 +1970,20 @@ caught by ``test_min_len_at_beat_width``, written for it. m20, m43, m44 and
 m45 run on the unit testbenches of their units, and m26 on
 ``test_tjw_bigram_control``, whose cases reach the bus watchdog within the
 runner's time limit.
+
+The virtual host change moved lines in every unit, and the rows follow
+them. m15 and m51 left the table, because their lines (the hash engine's
+slot valid and the lane scheduler's count of token lanes ahead of a
+position) now also take key-only slots and null lanes, so neither reads as
+its row says. m55 to m60 were drawn over the lines that release 1.5 added
+(``mutate.py draw --count 6 --seed 15 --since`` release 1.4's last commit),
+after the tokenizer's two-key cap was on main, three of them in control
+logic. Each was given its own unit's testbench, which drives that unit's
+vhost logic, and the table was committed before any run. m59 (the
+marker's vhost sum started from a narrower zero) and m60 (one more pass of
+the hash engine's learned-key loop) are proved equal by the cone scripts in
+their folders. The m01 and m34 miters now drive the ingress binding ports
+and compare the loader's vhost masks.
 ``dv/mutants/proved.txt`` lists the faults proved equal to the design by
 the scripts in ``dv/mutants/proofs``, which ``make mutants`` runs in place
 of a simulation. ``dv/mutants/survivors.txt`` lists the faults that no test
@@ -1979,14 +1993,15 @@ group rules with its reason and proof, and m10, whose miter, now driving
 the option words, gets no answer within the runner's time, waived on the
 reasoning given there.
 
-Until this release the m10 proof cut the
-delimiter lookup, so that both copies take the same arbitrary token flag for
-every lane, and starts the registers that reset leaves alone at zero in
-both copies. Its markers carry the position, the check bit and request
-number bit 0 as free inputs and hold the rest of the payload at zero,
-because the tokenizer moves bits 32:6 as one field, and latch
-correspondence runs over two cycles. It finished in 222 to 339 s at
-release 1.3, and with the bigram logic it no longer finishes. The m34 proof assumes that ``dict_wr_wait`` is never high in
+The m10 proof cuts the delimiter lookup, so that both copies take the same
+arbitrary token flag for every lane, and starts the registers that reset
+leaves alone at zero in both copies. Its markers carry the position, the
+check bit (bit 33 of the 47-bit marker) and request number bit 0 as free
+inputs and hold every other bit at zero, because the tokenizer reads no
+other marker bit and moves them all as one field, and latch correspondence
+runs over two cycles. It finished in 222 to 339 s at release 1.3. With the
+bigram logic it no longer finishes, and with the vhost ports and the
+two-key cap it again ran out the runner's 900 s. The m34 proof assumes that ``dict_wr_wait`` is never high in
 two cycles in a row, which a second script in its folder proves of the
 lookup at the design's sizes, and starts both copies of the loader in the
 same arbitrary state. That script runs the ``formal/dict_scrub`` harness
@@ -2027,20 +2042,20 @@ duplicate, which only the scoreboard and the unit checkers reported.
      - Faults
      - Test that should catch them
    * - ingress
-     - m01 to m03
-     - ``test_tjw_flows``
+     - m01 to m03, m55
+     - ``test_tjw_flows`` (m02, m03), unit/ingress (m55), a proof (m01)
    * - framer
-     - m04 to m06, m29, m30
+     - m04 to m06, m29, m30, m57
      - unit/framer
    * - normalizer
      - m07, m08, m37, m38, m41, m42, m44, m45, m48
-     - ``test_tjw_flows`` (m07), ``test_tjw_early`` (m44, m45), unit/normalizer (the others)
+     - ``test_tjw_flows`` (m07), unit/normalizer (the others)
    * - tokenizer
-     - m10 to m12, m43
-     - unit/tokenizer (m11), ``test_tjw_targets`` (m12), ``test_tjw_early`` (m43), m10 a proof
+     - m10, m43, m49, m53, m54, m58
+     - unit/tokenizer (m10 waived)
    * - hash engine
-     - m13 to m15
-     - unit/hash
+     - m13, m14, m50, m56, m59, m60
+     - unit/hash (m13, m14, m50, m56), proofs (m59, m60)
    * - lane scheduler
      - m16 to m18
      - unit/lane_sched
@@ -2049,10 +2064,10 @@ duplicate, which only the scoreboard and the unit checkers reported.
      - ``test_tjw_edges`` (m19), ``test_tjw_scrub`` (m31, m32), unit/dict_lookup (m33)
    * - scoring and ``tjw_winner``
      - m20 to m23, m25, m39, m46, m47
-     - ``test_tjw_control`` (m20, m23, m25, m39), ``test_tjw_smoke`` (m21, m22 waived), unit/score (m46), a proof (m47)
+     - unit/score (m20, m46), ``test_tjw_control`` (m23, m25, m39), ``test_tjw_smoke`` (m21, m22 waived), a proof (m47)
    * - decision
      - m24
      - ``test_tjw_review``
    * - control
-     - m26 to m28, m34 to m36, m40
-     - ``test_tjw_control`` (m26), proofs (m27, m28, m34 to m36, m40)
+     - m26 to m28, m34 to m36, m40, m52
+     - ``test_tjw_bigram_control`` (m26), proofs (the others)
