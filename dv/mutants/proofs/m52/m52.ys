@@ -1,5 +1,5 @@
 # The fault adds a third pass of the option word loop. Its writes land on bit 2 of the commit
-# flags and on the third option word, neither of which exists, so they are dropped and the
+# flags, the third option word and the third vhost mask, none of which exists, so they are dropped and the
 # loader is the same circuit: both sides are read, mapped to the same cells, and proved equal
 # register by register.
 read_verilog -I @GOLD@ @GOLD@/tjw_ctrl_loader.v @GOLD@/tjw_ecc_encode.v
