@@ -1,7 +1,7 @@
 # The fault adds a third pass of the option word loop. Its writes land on bit 2 of the commit
-# flags, the third option word and the third vhost mask, none of which exists, so they are dropped and the
-# loader is the same circuit: both sides are read, mapped to the same cells, and proved equal
-# register by register.
+# flags, the third option word and the third vhost mask, none of which exists, so they are
+# dropped and the loader is the same circuit: both sides are read, mapped to the same cells,
+# and proved equal register by register.
 read_verilog -I @GOLD@ @GOLD@/tjw_ctrl_loader.v @GOLD@/tjw_ecc_encode.v
 hierarchy -top tjw_ctrl_loader
 proc
