@@ -3,10 +3,11 @@
 # Usage: run_verilator.sh [-b BUILD_DIR] [-j JOBS] [-s SEED] [-x KNOWN_FAILURES] [-G NAME=VALUE]...
 #        [-e MODULE_TO_SKIP]... [-R STATE_SEED] [-r] [MODULE...]
 # -R starts from a random register state, -r reuses the model already built in BUILD_DIR.
+# -j bounds the compile jobs and the test modules run at once, and defaults to $JOBS or every CPU.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-build=build/coverage jobs=$(nproc) seed=1 known=/dev/null
+build=build/coverage jobs=${JOBS:-$(nproc)} seed=1 known=/dev/null
 params=() skip=() reuse=0 state=()
 while getopts "b:j:s:x:G:e:R:r" opt; do
   case $opt in
@@ -60,7 +61,7 @@ else
   echo "coverage: built tjw_waf in $((SECONDS - start)) s"
 fi
 
-# Test modules in parallel, one folder and one data file each
+# Test modules, at most JOBS at a time, one folder and one data file each
 export PYGPI_PYTHON_BIN=$(python3 -m cocotb_tools.config --python-bin)
 export GPI_USERS="$(python3 -m cocotb_tools.config --libpython);$(python3 -m cocotb_tools.config --pygpi-entry-point)"
 export COCOTB_TOPLEVEL=tjw_waf COCOTB_RANDOM_SEED=$seed COCOTB_TRUST_INERTIAL_WRITES=1
@@ -76,6 +77,7 @@ run_module() {
 }
 start=$SECONDS
 for m in "${modules[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n || true; done
   run_module "$m" &
 done
 wait
