@@ -175,3 +175,76 @@ async def test_keys_in_one_beat(dut):
     for flow in flows:
         wrong += expect_vhosts(env, flow, [0, 8, 11, 0, 8, 11], "keys in one beat")
     conclude(env, wrong)
+
+
+@cocotb.test()
+async def test_reset_one_cycle_into_a_binding(dut):
+    """A FLOW_BIND write is issued and reset follows it after one to eight cycles, so that in some
+    of the tries reset comes while the binding is being stored. No binding survives any of them."""
+    env = TjwEnv(dut, seed=5006)
+    wrong = []
+    await vh.start_vhosts(env)
+    for wait in range(1, 9):
+        flow = 0x0E0 + wait
+        cocotb.start_soon(env.axil.write(vh.FLOW_BIND, vh.flow_bind(flow, 5).to_bytes(4, "little")))
+        await env.wait_cycles(wait)
+        await env.reset()
+        await env.load_and_commit(0, vh.vhost_image(7, env.dict_addr_width))
+        await vh.write_aliases(env)
+        await vh.enable(env)
+        env.send(segment(flow, vh.site_get(SHOP) + vh.site_get(API), open=True, close=True))
+        await quiet(env)
+        wrong += expect_vhosts(env, flow, [0, 1], f"reset {wait} cycles after the write")
+        wrong += await expect_counter(env, vh.CNT_BINDINGS, 0, "BINDINGS")
+    await finish(env)
+    conclude(env, wrong)
+
+
+@cocotb.test()
+async def test_binding_write_against_a_reopen(dut):
+    """As the write against an open, but the flow is open with a request in progress, so its open
+    beat waits a cycle in the input buffer while the ingress closes the old connection. A second
+    binding written in that cycle finds the beat already holding the first, which the beat takes
+    while the second stays pending. Every offset from eight cycles before the open to eight after
+    is tried, and each flow sees the held request unbound, then (3, 9) or (9, 0)."""
+    env = TjwEnv(dut, seed=5009)
+    await vh.start_vhosts(env)
+    allowed = {0, 3, 9}
+
+    def predicate(expected, seen):
+        return (seen.flow, seen.request) == (expected.flow, expected.request) and vh.vh_of(seen).vhost in allowed
+
+    flows = []
+    for offset in range(-8, 9):
+        flow = 0x9A0 + offset + 8
+        flows.append(flow)
+        env.send(segment(flow, b"GET /held HTTP/1.1\r\nHost: shop.example.com\r\n", open=True))
+        await quiet(env)
+        await vh.bind(env, flow, 3)
+        for request in range(4):
+            env.scoreboard.loose[(flow, request)] = predicate
+        reopen = segment(flow, vh.site_get(UNKNOWN, b"/first"), open=True, close=True)
+        if offset < 0:
+            write = cocotb.start_soon(bind_raw(env, vh.flow_bind(flow, 9)))
+            await env.wait_cycles(-offset)
+            env.send(reopen)
+        else:
+            env.send(reopen)
+            await env.wait_cycles(offset)
+            write = cocotb.start_soon(bind_raw(env, vh.flow_bind(flow, 9)))
+        await write
+        await quiet(env)
+        for request in range(4):
+            env.scoreboard.loose[(flow, request)] = predicate
+        env.send(segment(flow, vh.site_get(UNKNOWN, b"/second"), open=True, close=True))
+        await quiet(env)
+    await finish(env, counters=[regs.CNT_REQUESTS])
+    wrong = []
+    outcomes = []
+    for flow in flows:
+        seen = tuple(vh.vh_of(verdict).vhost for verdict in env.verdicts(flow))
+        outcomes.append(seen)
+        if seen not in ((0, 3, 9), (0, 9, 0)):
+            wrong.append(f"flow {flow:#x}: vhosts {seen}, expected (0, 3, 9) or (0, 9, 0)")
+    dut._log.info("outcomes from offset -8 to 8: %s", outcomes)
+    conclude(env, wrong)
