@@ -6,7 +6,8 @@ import tjw_http as http
 import tjw_regs as regs
 import tjw_traffic as traffic
 import tjw_vhost as vh
-from test_tjw_vhost import API, SHOP, WIKI, conclude, expect_counter, expect_vhosts, finish, quiet, segment
+from test_tjw_vhost import (API, BEAT, NO_HDR, SHOP, WIKI, conclude, expect_counter, expect_flags, expect_vhosts,
+                            finish, quiet, segment)
 from tjw_env import TjwEnv
 
 UNKNOWN = b"unknown.example.com"
@@ -247,4 +248,64 @@ async def test_binding_write_against_a_reopen(dut):
         if seen not in ((0, 3, 9), (0, 9, 0)):
             wrong.append(f"flow {flow:#x}: vhosts {seen}, expected (0, 3, 9) or (0, 9, 0)")
     dut._log.info("outcomes from offset -8 to 8: %s", outcomes)
+    conclude(env, wrong)
+
+
+@cocotb.test()
+async def test_second_mask_cleared_by_reload(dut):
+    """Image 1 is loaded with every vhost in its mask, committed, then left for image 0 and
+    reloaded from a release 1.4 file, whose first burst clears its mask to vhost 0 alone. After
+    the commit a flow bound to vhost 6 and a flow that learns vhost 1 both score as vhost 0."""
+    env = TjwEnv(dut, seed=5007)
+    await vh.start_vhosts(env)
+    await env.load_and_commit(1, vh.vhost_image(43, env.dict_addr_width, 0xFFFF))
+    await env.commit(0)
+    await env.load_image(1, vh.release_14_image(44, env.dict_addr_width))
+    await env.commit(1)
+    bound, learned = 0x130, 0x131
+    await vh.bind(env, bound, 6)
+    env.send(segment(bound, vh.site_get(SHOP) * 2, open=True, close=True))
+    env.send(segment(learned, vh.site_get(SHOP) * 2, open=True, close=True))
+    await finish(env)
+    wrong = expect_vhosts(env, bound, [0, 0], "bound after the reload")
+    wrong += expect_vhosts(env, learned, [0, 0], "learned after the reload")
+    wrong += expect_flags(env, bound, vh.VHOST_ABSENT, [vh.VHOST_ABSENT] * 2, "bound after the reload")
+    wrong += expect_flags(env, learned, vh.VHOST_ABSENT, [0, vh.VHOST_ABSENT], "learned after the reload")
+    conclude(env, wrong)
+
+
+@cocotb.test()
+async def test_bare_cr_in_host_value(dut):
+    """A bare CR inside a Host value, so the value goes on after a separator byte. The first
+    request's key is the name ahead of the CR."""
+    env = TjwEnv(dut, seed=5008)
+    await vh.start_vhosts(env)
+    data = b"GET /cr HTTP/1.1\r\nHost: api.example.com\rx\r\n\r\n" + vh.site_get(UNKNOWN, b"/next")
+    env.send(segment(0x140, data, open=True, close=True))
+    await finish(env)
+    conclude(env, expect_vhosts(env, 0x140, [0, 2], "bare CR in the value"))
+
+
+@cocotb.test()
+async def test_null_lane_beside_a_bigram(dut):
+    """Bigrams in every section with HDR out of SECTION_MASK, so each key leaves as a null lane
+    right after its request line's tokens and their pair. Pipelined requests are sent at every
+    alignment to the beat, and each uses the vhost the one before it named."""
+    env = TjwEnv(dut, seed=5012)
+    await vh.start_vhosts(env, option=traffic.option_word(regs.SECTION_ALL, 2))
+    await env.reg_write(regs.SECTION_MASK, NO_HDR)
+    stream = (b"GET /ab/cd HTTP/1.1\r\nHost: shop.example.com\r\n\r\n"
+              b"GET /ef HTTP/1.1\r\nHost: api.example.com\r\n\r\n"
+              b"GET /gh/ij HTTP/1.1\r\nHost: wiki.example.org\r\n\r\n"
+              b"GET /last HTTP/1.1\r\n\r\n")
+    env.set_backpressure(0.2)
+    flows = []
+    for shift in range(BEAT):
+        flow = 0xAC0 + shift
+        env.send(segment(flow, stream, open=True, close=True, beat_sizes=[shift or BEAT] + [BEAT] * 8))
+        flows.append(flow)
+    await finish(env)
+    wrong = []
+    for flow in flows:
+        wrong += expect_vhosts(env, flow, [0, 1, 2, 3], "null lanes beside bigrams")
     conclude(env, wrong)
