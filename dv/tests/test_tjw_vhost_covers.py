@@ -7,7 +7,7 @@ import tjw_regs as regs
 import tjw_traffic as traffic
 import tjw_vhost as vh
 from test_tjw_vhost import (API, BEAT, NO_HDR, SHOP, WIKI, conclude, expect_counter, expect_flags, expect_vhosts,
-                            finish, quiet, segment)
+                            finish, quiet, segment, short_sites)
 from tjw_env import TjwEnv
 
 UNKNOWN = b"unknown.example.com"
@@ -17,6 +17,12 @@ async def bind_raw(env, value):
     """A FLOW_BIND write to run beside the caller, which goes on while it waits for its answer.
     The model takes the binding with the answer."""
     await env.reg_write(vh.FLOW_BIND, value)
+
+
+def padded(length):
+    """A request without Host whose target is length bytes long. The normalized beats need not
+    start where the input beats do, so the cases move their bytes along with it."""
+    return b"G /" + b"x" * length + b"\n\n"
 
 
 @cocotb.test()
@@ -308,4 +314,66 @@ async def test_null_lane_beside_a_bigram(dut):
     wrong = []
     for flow in flows:
         wrong += expect_vhosts(env, flow, [0, 1, 2, 3], "null lanes beside bigrams")
+    conclude(env, wrong)
+
+
+@cocotb.test()
+async def test_key_only_slot_in_a_full_piece(dut):
+    """The form requests of the full-beat case with MIN_TOKEN_LEN 1, so the one-character body
+    tokens are kept and a piece of 16 slots can hold the key-only slot. HDR is out of
+    SECTION_MASK, so the key is key-only. The body tokens are split by commas, because an
+    ampersand makes the normalizer hold bytes for a possible entity. A padding request of 3 to
+    34 bytes goes first, so every place in the beat is tried."""
+    env = TjwEnv(dut, seed=5010)
+    await vh.start_vhosts(env, sites=short_sites())
+    await env.reg_write(regs.SECTION_MASK, NO_HDR)
+    await env.reg_write(regs.MIN_TOKEN_LEN, 1)
+
+    def request(key, letters):
+        body = b",".join(bytes([letter]) for letter in letters)
+        return (b"POST /f HTTP/1.1\r\nContent-Length: %d\r\n"
+                b"Content-Type: application/x-www-form-urlencoded\r\nHost: %s\n\n" % (len(body), key)) + body
+
+    rng = env.rng
+    letters = lambda: [rng.choice(b"abcdefghij") for _ in range(40)]
+    stream = request(b"k", letters()) + request(b"z", letters()) + request(b"q", letters()) + request(b"k", letters())
+    env.set_backpressure(0.1)
+    flows = []
+    for shift in range(BEAT):
+        flow = 0xA40 + shift
+        env.send(segment(flow, padded(shift) + stream, open=True, close=True))
+        flows.append(flow)
+    await finish(env)
+    wrong = []
+    for flow in flows:
+        wrong += expect_vhosts(env, flow, [0, 0, 8, 11, 0], "key-only slot with one-character tokens kept")
+    conclude(env, wrong)
+
+
+@cocotb.test()
+async def test_key_cut_after_a_full_piece(dut):
+    """Bigrams in every section and MIN_TOKEN_LEN 1. A request's body of two-character tokens,
+    which take two slots each, ends a beat's first 14 bytes, and two short requests with
+    one-character Hosts follow. The body, the first short request and the second's line and
+    field name list more than 16 slots ahead of its key, so the beat leaves a full piece and
+    then a piece cut before that third key. A padding request of 3 to 34 bytes goes first."""
+    env = TjwEnv(dut, seed=5011)
+    await vh.start_vhosts(env, sites=short_sites(), option=traffic.option_word(regs.SECTION_ALL, 2))
+    await env.reg_write(regs.MIN_TOKEN_LEN, 1)
+    body = b",".join([b"ab"] * 8)
+    unit = (b"P /b HTTP/1.1\nContent-Length: %d\nHost: k\n\n" % len(body) + body
+            + b"G\nHost:z\n\nG\nHost:k\n\n")
+    stream = unit * 2 + b"G\n\n"
+    env.set_backpressure(0.1)
+    flows = []
+    for shift in range(BEAT):
+        flow = 0xA80 + shift
+        env.send(segment(flow, padded(shift) + stream, open=True, close=True))
+        flows.append(flow)
+    await finish(env)
+    slow = await env.read_counter(regs.CNT_SLOW_TOKENIZER, check=False)
+    dut._log.info("SLOW_TOKENIZER %d over %d flows", slow, len(flows))
+    wrong = []
+    for flow in flows:
+        wrong += expect_vhosts(env, flow, [0, 0, 8, 11, 8, 8, 11, 8], "key cut after a full piece")
     conclude(env, wrong)
