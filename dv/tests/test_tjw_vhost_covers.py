@@ -321,9 +321,8 @@ async def test_null_lane_beside_a_bigram(dut):
 async def test_key_only_slot_in_a_full_piece(dut):
     """The form requests of the full-beat case with MIN_TOKEN_LEN 1, so the one-character body
     tokens are kept and a piece of 16 slots can hold the key-only slot. HDR is out of
-    SECTION_MASK, so the key is key-only. The body tokens are split by commas, because an
-    ampersand makes the normalizer hold bytes for a possible entity. A padding request of 3 to
-    34 bytes goes first, so every place in the beat is tried."""
+    SECTION_MASK, so the key is key-only. A padding request of 3 to 34 bytes goes first, so
+    every place in the beat is tried."""
     env = TjwEnv(dut, seed=5010)
     await vh.start_vhosts(env, sites=short_sites())
     await env.reg_write(regs.SECTION_MASK, NO_HDR)
