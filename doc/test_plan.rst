@@ -322,8 +322,8 @@ in, with a full beat among them, samples the ``over_four`` or
      - A token beat leaves with a key-only slot (KEY without KEEP), also in a piece of 16 slots
    * - ``tjw_tokenizer_cover.c_key_at_position_zero``, ``c_key_candidate_already_taken``, ``c_key_taken_across_segment``
      - A key ends at position 0 of a beat, a HOST token follows a key already taken in its request, and a key was taken in the flow's previous segment
-   * - ``tjw_tokenizer_cover.c_key_cut``, ``c_key_cut_after_full_piece``, ``c_second_key_cut``, ``c_full_piece_after_key_cut``
-     - A piece is cut before a key, after a full piece, for the second time in a beat, and a full piece follows a key cut
+   * - ``tjw_tokenizer_cover.c_key_cut``, ``c_key_cut_after_full_piece``
+     - A piece is cut before a key, also after a full piece. A second key cut in one beat, and a full piece after a key cut, cannot be made from the ports (they need 38 bytes, or more than 16 slots after byte 18, in one beat), so only unit/tokenizer ``test_five_keys_in_beat`` makes them
    * - ``tjw_lane_sched_cover.c_group_with_null``
      - A lane group holds null, token and bigram lanes
    * - ``tjw_lane_sched_cover.c_null_before_marker``
@@ -342,8 +342,8 @@ in, with a full beat among them, samples the ``over_four`` or
      - A vhost mask beat sets a mask other than vhost 0 alone, the first burst after a commit clears a mask, and image 0 holds all 16 vhosts
    * - ``tjw_ctrl_cover.c_bind_set``, ``c_bind_cancel``, ``c_bind_ignored_bits``
      - A ``FLOW_BIND`` write binds, cancels, or has unused or ignored bits set
-   * - ``tjw_ctrl_cover.c_bind_done_first_cycle``, ``c_bind_long_wait``
-     - A binding is stored in its first cycle, or after eight or more
+   * - ``tjw_ctrl_cover.c_bind_done_next_cycle``, ``c_bind_done_after_read``
+     - A binding is answered in the cycle after it is presented, or later because its write waited for a binding read (two cycles at the most)
    * - ``tjw_ctrl_cover.c_bind_write_queued_behind``, ``c_bind_read_while_waiting``, ``c_bind_back_to_back``
      - A register write is accepted, or a read answered, while a binding waits, and a second ``FLOW_BIND`` write follows within eight cycles of an answer
    * - ``tjw_ctrl_cover.c_bind_consumed``, ``c_bind_consumed_while_writing``, ``c_reset_mid_bind``

@@ -272,12 +272,6 @@ module tjw_tokenizer_cover #(
   c_key_cut_after_full_piece :
   cover property (@(posedge clk) disable iff (!rst_n) t_fire && key_cut && !first_piece && !keyed);
 
-  c_second_key_cut :
-  cover property (@(posedge clk) disable iff (!rst_n) t_fire && key_cut && key_cuts[0]);
-
-  c_full_piece_after_key_cut :
-  cover property (@(posedge clk) disable iff (!rst_n) t_fire && more && !key_cut && keyed);
-
 endmodule
 
 bind tjw_tokenizer tjw_tokenizer_cover #(
