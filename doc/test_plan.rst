@@ -323,7 +323,7 @@ in, with a full beat among them, samples the ``over_four`` or
    * - ``tjw_tokenizer_cover.c_key_at_position_zero``, ``c_key_candidate_already_taken``, ``c_key_taken_across_segment``
      - A key ends at position 0 of a beat, a HOST token follows a key already taken in its request, and a key was taken in the flow's previous segment
    * - ``tjw_tokenizer_cover.c_key_cut``, ``c_key_cut_after_full_piece``
-     - A piece is cut before a key, also after a full piece. A second key cut in one beat, and a full piece after a key cut, cannot be made from the ports (they need 38 bytes, or more than 16 slots after byte 18, in one beat), so only unit/tokenizer ``test_five_keys_in_beat`` makes them
+     - A piece is cut before a key, also after a full piece. A second key cut in one beat, and a full piece after a key cut, cannot be made from the ports (they need 38 bytes, or more than 16 slots after byte 18, in one beat), and only unit/tokenizer ``test_five_keys_in_beat`` makes the first of them
    * - ``tjw_lane_sched_cover.c_group_with_null``
      - A lane group holds null, token and bigram lanes
    * - ``tjw_lane_sched_cover.c_null_before_marker``
