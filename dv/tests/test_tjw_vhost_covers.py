@@ -104,6 +104,20 @@ async def test_binding_write_against_its_open(dut):
     conclude(env, wrong)
 
 
+async def reset_and_open_unbound(env, flow, label):
+    """Reset, set the vhosts up again and open the flow: it must start unbound, with no binding
+    counted."""
+    await env.reset()
+    await env.load_and_commit(0, vh.vhost_image(7, env.dict_addr_width))
+    await vh.write_aliases(env)
+    await vh.enable(env)
+    env.send(segment(flow, vh.site_get(SHOP) + vh.site_get(API), open=True, close=True))
+    await quiet(env)
+    wrong = expect_vhosts(env, flow, [0, 1], label)
+    wrong += await expect_counter(env, vh.CNT_BINDINGS, 0, "BINDINGS")
+    return wrong
+
+
 @cocotb.test()
 async def test_reset_with_binding_in_flight(dut):
     """Reset one cycle after a FLOW_BIND write is issued, and again after it was answered. Either
@@ -118,14 +132,7 @@ async def test_reset_with_binding_in_flight(dut):
         else:
             cocotb.start_soon(env.axil.write(vh.FLOW_BIND, vh.flow_bind(flow, 5).to_bytes(4, "little")))
             await env.wait_cycles(wait)
-        await env.reset()
-        await env.load_and_commit(0, vh.vhost_image(7, env.dict_addr_width))
-        await vh.write_aliases(env)
-        await vh.enable(env)
-        env.send(segment(flow, vh.site_get(SHOP) + vh.site_get(API), open=True, close=True))
-        await quiet(env)
-        wrong += expect_vhosts(env, flow, [0, 1], f"reset {'after the answer' if wait is None else 'mid-write'}")
-        wrong += await expect_counter(env, vh.CNT_BINDINGS, 0, "BINDINGS")
+        wrong += await reset_and_open_unbound(env, flow, f"reset {'after the answer' if wait is None else 'mid-write'}")
     await finish(env)
     conclude(env, wrong)
 
@@ -195,14 +202,7 @@ async def test_reset_one_cycle_into_a_binding(dut):
         flow = 0x0E0 + wait
         cocotb.start_soon(env.axil.write(vh.FLOW_BIND, vh.flow_bind(flow, 5).to_bytes(4, "little")))
         await env.wait_cycles(wait)
-        await env.reset()
-        await env.load_and_commit(0, vh.vhost_image(7, env.dict_addr_width))
-        await vh.write_aliases(env)
-        await vh.enable(env)
-        env.send(segment(flow, vh.site_get(SHOP) + vh.site_get(API), open=True, close=True))
-        await quiet(env)
-        wrong += expect_vhosts(env, flow, [0, 1], f"reset {wait} cycles after the write")
-        wrong += await expect_counter(env, vh.CNT_BINDINGS, 0, "BINDINGS")
+        wrong += await reset_and_open_unbound(env, flow, f"reset {wait} cycles after the write")
     await finish(env)
     conclude(env, wrong)
 
