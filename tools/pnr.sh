@@ -5,7 +5,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 tools=$root/tools
 out=$(mkdir -p "${1:-build/pnr}" && cd "${1:-build/pnr}" && pwd)
 shift || true
-units=${*:-waf ingress decision ctrl dict_lookup score lane_sched hash tokenizer normalizer framer}
+units=${*:-waf ingress decision ctrl dict_lookup score lane_sched hash tokenizer normalizer framer h2 byte_arbiter}
 cores=${PNR_CORES:-$(nproc)}
 
 source "$tools/layout_env.sh"

@@ -7,6 +7,12 @@ from pathlib import Path
 
 COLUMNS = ["cells", "macros", "routed", "drc", "setup_WC", "hold_WC", "setup_BC", "hold_BC", "equivalent"]
 SLACKS = ["setup_WC", "hold_WC", "setup_BC", "hold_BC"]
+TOP = Path(__file__).resolve().parent.parent / "rtl" / "tjw_waf.v"
+
+
+def top_units():
+    """Units instantiated in the top, by the name the layout run gives them."""
+    return re.findall(r"^\s*tjw_(\w+)\s*#?\s*\(", TOP.read_text(), re.M)
 
 
 def figures(work):
@@ -96,7 +102,10 @@ def main():
         print(" | ".join(["unit"] + COLUMNS + ["result"]))
         for result in results:
             print(row(result))
-        return 0 if results and all(result["pass"] for result in results) else 1
+        missing = [unit for unit in top_units() if unit not in names]
+        for unit in missing:
+            print(f"{unit} | no row | FAIL")
+        return 0 if results and not missing and all(result["pass"] for result in results) else 1
     result = figures(Path(sys.argv[1]))
     print(row(result))
     return 0 if result["pass"] else 1

@@ -12,6 +12,10 @@ foreach lib {
   read_liberty $lib_dir/$lib
 }
 set_thread_count [lindex $argv 1]
+
+# Cells the layout flow bars on asap7, as in the layout-size synthesis
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
 # Source files from the nested file lists, paths relative to each list
 proc list_sources {list_file} {
   set dir [file dirname $list_file]
