@@ -7,6 +7,5 @@ tjw_framer_fold.v
 tjw_framer_ends.v
 tjw_framer_step.v
 tjw_framer_bcd.v
-tjw_framer_count.v
 tjw_framer_walk.v
 tjw_framer_pack.v
