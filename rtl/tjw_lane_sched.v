@@ -2,8 +2,10 @@
 // start, tokens and markers in stream order), and every cycle the head of the
 // queue is cut into one lane group: up to LANES slots, two markers and one
 // segment start. The head is kept in a window register refilled from the
-// queue behind it. Segment starts are kept two cycles apart and markers are
-// paid for with credits, one per score record the decision unit can hold.
+// queue behind it. Markers are paid for with credits, one per score record the
+// decision unit can hold. A group carries one segment start at most, and the
+// starts are paced by a count of the stores that the scoring unit's context
+// slices still hold in their write buffers (see the spacing note below).
 
 `include "tjw_defs.vh"
 
@@ -235,6 +237,8 @@ module tjw_lane_sched #(
   // Group selection over the queue head
   reg [`TJW_CREDIT_W-1:0] credit_reg;
   reg segment_recent_reg;
+  reg [1:0] segment_history_reg;
+  reg [1:0] backlog_reg;
   reg [FLOW_ID_WIDTH-1:0] flow_reg;
   reg [CTX_W-1:0] ctx_reg;
 
@@ -244,6 +248,7 @@ module tjw_lane_sched #(
   reg [WINDOW-1:0] window_token_reg;
   reg [WINDOW-1:0] window_mark_reg;
   reg [WINDOW-1:0] window_segment_reg;
+  reg [WINDOW-1:0] window_left_reg;
   reg [ITEM_W-1:0] window_item[0:WINDOW-1];
   reg [WINDOW-1:0] is_token;
   reg [WINDOW-1:0] is_mark;
@@ -360,7 +365,8 @@ module tjw_lane_sched #(
       end
 
       holds[position] = (is_token[position] && tokens_full[position]) ||
-                        (is_segment[position] && (segment_before[position] || segment_recent_reg));
+                        (is_segment[position] && (segment_before[position] || backlog_reg[1] ||
+                                                  segment_recent_reg && window_left_reg[position]));
       blocked[position] = holds[position] || !count_above_reg[position] ||
                           (is_mark[position] && (mark_limit == 2'd0 ||
                                                  (mark_limit == 2'd1 && marks_one[position]) ||
@@ -525,6 +531,8 @@ module tjw_lane_sched #(
   reg [WINDOW-1:0] window_token_next;
   reg [WINDOW-1:0] window_mark_next;
   reg [WINDOW-1:0] window_segment_next;
+  reg [2*WINDOW-1:0] refill_left;
+  reg [WINDOW-1:0] window_left_next;
 
   // The queue count plus the input beat, decoded as the one-hot queue count
   // shifted by the one-hot beat count. A sum in binary and its compares
@@ -567,6 +575,7 @@ module tjw_lane_sched #(
       refill_token[position] = refill_valid[position] && refill[position][ITEM_W-1-:2] == KIND_TOKEN;
       refill_mark[position] = refill_valid[position] && refill[position][ITEM_W-1-:2] == KIND_MARK;
       refill_segment[position] = refill_valid[position] && refill[position][ITEM_W-1];
+      refill_left[position] = refill[position][SEG_FLOW+:FLOW_ID_WIDTH] == flow_reg;
     end
 
     for (position = 0; position < WINDOW; position = position + 1) begin
@@ -574,6 +583,7 @@ module tjw_lane_sched #(
       window_token_next[position]   = 1'b0;
       window_mark_next[position]    = 1'b0;
       window_segment_next[position] = 1'b0;
+      window_left_next[position]    = 1'b0;
       for (other = 0; other <= WINDOW; other = other + 1) begin
         if (cut[other]) begin
           window_next[position] = window_next[position] | refill[position+other];
@@ -581,6 +591,7 @@ module tjw_lane_sched #(
           window_mark_next[position] = window_mark_next[position] | refill_mark[position+other];
           window_segment_next[position] = window_segment_next[position] |
                                           refill_segment[position+other];
+          window_left_next[position] = window_left_next[position] | refill_left[position+other];
         end
       end
     end
@@ -629,6 +640,13 @@ module tjw_lane_sched #(
     end
   endgenerate
 
+  // Flow compare of every window item against the segment that the next
+  // start would leave, registered with the window so that the cut only sees
+  // one flop per place. It only counts at segment items.
+  always @(posedge clk) begin
+    window_left_reg <= window_left_next;
+  end
+
   // Queue pointers and count, worked out for every possible cut ahead of
   // time so that only a one-hot select follows the scan. Ready leaves room
   // for the beat in the input register and one more, and is read off the
@@ -657,6 +675,20 @@ module tjw_lane_sched #(
     end
   end
 
+  // Segment start spacing. The scoring unit reads its two context slices one
+  // cycle after a start reaches it, and stores the segment that the start
+  // leaves three cycles after that read. A slice's write buffer holds two
+  // stores and retires one only in a cycle without a read, and a lookup that
+  // finds it full would stall a unit that cannot wait. We count the waiting
+  // stores as if every start read and stored and both banks were one, and let
+  // a start go only while the count is one or less, which allows five starts
+  // in a row from empty. A slice forwards a store to a lookup only up to the
+  // cycle after the lookup, so a start also waits when the start just before
+  // it left a segment of the same flow.
+  wire [1:0] backlog_stored = backlog_reg + {1'b0, segment_history_reg[1]};
+  wire backlog_retires = backlog_reg != 2'd0 && !segment_taken;
+  wire [1:0] backlog_next = backlog_stored - {1'b0, backlog_retires};
+
   // Credits after this cycle's returns, less the markers of the group cut.
   // Each candidate adds a small signed step to the register, so only the
   // select by the marker count follows the cut.
@@ -677,23 +709,27 @@ module tjw_lane_sched #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      write_hot_reg      <= {{(DEPTH - 1) {1'b0}}, 1'b1};
-      read_ptr_reg       <= {QUEUE_LOG2{1'b0}};
-      count_reg          <= {COUNT_W{1'b0}};
-      ready_reg          <= 1'b1;
-      credit_reg         <= `TJW_CREDITS;
-      segment_recent_reg <= 1'b0;
-      flow_reg           <= {FLOW_ID_WIDTH{1'b0}};
-      ctx_reg            <= {CTX_W{1'b0}};
+      write_hot_reg       <= {{(DEPTH - 1) {1'b0}}, 1'b1};
+      read_ptr_reg        <= {QUEUE_LOG2{1'b0}};
+      count_reg           <= {COUNT_W{1'b0}};
+      ready_reg           <= 1'b1;
+      credit_reg          <= `TJW_CREDITS;
+      segment_recent_reg  <= 1'b0;
+      segment_history_reg <= 2'b00;
+      backlog_reg         <= 2'd0;
+      flow_reg            <= {FLOW_ID_WIDTH{1'b0}};
+      ctx_reg             <= {CTX_W{1'b0}};
     end else begin
-      write_hot_reg      <= write_hot_next;
-      read_ptr_reg       <= read_ptr_next;
-      count_reg          <= count_next;
-      ready_reg          <= ready_next;
-      credit_reg         <= credit_next;
-      segment_recent_reg <= segment_taken;
-      flow_reg           <= switch ? candidate_flow : start_flow;
-      ctx_reg            <= switch ? candidate_ctx : start_ctx;
+      write_hot_reg       <= write_hot_next;
+      read_ptr_reg        <= read_ptr_next;
+      count_reg           <= count_next;
+      ready_reg           <= ready_next;
+      credit_reg          <= credit_next;
+      segment_recent_reg  <= segment_taken;
+      segment_history_reg <= {segment_history_reg[0], segment_recent_reg};
+      backlog_reg         <= backlog_next;
+      flow_reg            <= switch ? candidate_flow : start_flow;
+      ctx_reg             <= switch ? candidate_ctx : start_ctx;
     end
   end
 
