@@ -458,7 +458,7 @@ module tjw_score #(
 
   // Context slice. We look up from stage 1 and register the result in stage
   // 3, which keeps the slice's forwarding muxes out of the accumulate loop.
-  // Stores go out the cycle after stage 4, at most one per two cycles.
+  // Stores go out the cycle after stage 4, as the lane scheduler paces them.
   wire [SLICE_W-1:0] ctx_data;
 
   // Only watched by the checker
@@ -490,8 +490,8 @@ module tjw_score #(
   );
 
   // HTTP/2 request numbers of the connections, read and written with the
-  // context slice. Its stores take the same cycles, so it has a free port
-  // cycle for each of them too.
+  // context slice. Its lookups and stores take the same cycles, so the lane
+  // scheduler's pacing covers it too.
   wire [NUMBER_W-1:0] number_data;
 
   /* verilator lint_off UNUSEDSIGNAL */
