@@ -193,11 +193,12 @@ there is no body. A request without a body ends after the LF of its blank
 line. A ``Content-Length`` body ends after its last byte.
 
 Chunked body. Each chunk starts with a chunk-size line: one or more hex
-digits, optionally followed by SP, HTAB or ``;`` and then anything up to the
-LF. The size must be at most 2^32 - 1. A chunk of size N > 0 has N data bytes
-(BODY), followed by a line ending (LF or CR LF), which is DROP. Size 0 is the
-last chunk. Trailer lines follow it (HDR, with CR and LF as SEP, names not
-interpreted) up to a blank line (SEP), and the request ends after that LF.
+digits, optionally followed by SP, HTAB, CR or ``;`` and then anything up to
+the LF. The size must be at most 2^32 - 1. A chunk of size N > 0 has N data
+bytes (BODY), followed by a line ending (LF or CR LF), which is DROP. Size 0
+is the last chunk. Trailer lines follow it (HDR, with CR and LF as SEP, names
+not interpreted) up to a blank line (SEP), and the request ends after that
+LF.
 
 Errors end a request early, with a flag in its verdict.
 
@@ -208,8 +209,9 @@ A request line, header, chunk-size or trailer   Before the 8,193rd byte of     T
 line longer than 8,192 bytes: MALFORMED_LINE    the line                       on as usual, the flow's next request is framed
                                                                                and classified normally.
 Chunk-size line without a leading hex digit,    After the LF of that line      The flow is discarded until its next open.
-with another byte after the digits, or with a
-size above 2^32 - 1: MALFORMED_CHUNK
+with a byte other than SP, HTAB, CR, ``;`` or
+LF after the digits, or with a size above
+2^32 - 1: MALFORMED_CHUNK
 A byte other than CR LF or LF after chunk data: Before that byte               The flow is discarded until its next open.
 MALFORMED_CHUNK
 Bad length (see above): MALFORMED_LENGTH        After the LF of the blank line The flow is discarded until its next open.
@@ -862,15 +864,27 @@ Other         0xA-FF Skipped
 
 A frame acts when its last byte, padding included, has been taken: the
 END_STREAM of a DATA frame, the end of a header block and an RST_STREAM.
-Every frame whose header completes is counted in ``H2_FRAMES``, up to a
-preface or frame error of its connection. After a connection error found in
-a header block or by the stream rules the connection's frames are still
-framed and counted until its next start (or a frame error), although
-nothing else of them is used. A frame
-whose length is above ``H2_MAX_FRAME`` (reset 16,384) is a connection error,
-and so is a length that breaks its type's rule in the table. With PADDED,
-the pad length must be below the payload length (after the priority bytes
-of a HEADERS frame), or it is a connection error.
+Every frame whose header completes is counted in ``H2_FRAMES``. A bad
+preface or a frame error is a connection error that also stops the
+connection's framing and its ``H2_FRAMES`` count until its next start. The
+frame that has the error is still counted. The frame errors are:
+
+- a length above ``H2_MAX_FRAME`` (reset 16,384)
+- a length or stream ID that breaks its type's rule in the table (stream 0
+  on DATA, HEADERS or RST_STREAM, a nonzero stream on SETTINGS, PING or
+  GOAWAY)
+- a DATA or HEADERS payload shorter than its pad length byte and priority
+  bytes
+- with PADDED, a pad length that is not below the payload length (after the
+  priority bytes of a HEADERS frame)
+- PUSH_PROMISE
+- a CONTINUATION out of place, or any other frame inside an open header
+  block (see Header blocks)
+
+Any other connection error is found in a header block or by the rules of
+Streams below. After one of these the connection's frames are still framed
+and counted until its next start or a frame error, although nothing else of
+them is used.
 
 Header blocks. A HEADERS frame without END_HEADERS must be followed by
 CONTINUATION frames of the same stream until one carries END_HEADERS. Any
@@ -1271,15 +1285,18 @@ Slots. A scrub access (read or write) takes one slot: a cycle in which the
 dictionary memories serve no lane group. The scrubber becomes due
 ``INTERVAL`` cycles after its previous slot, or after the last cycle of
 reset, or after the write that set ``ENABLE`` (an ``INTERVAL`` of 0 acts as
-1). On an idle block its reads are therefore ``INTERVAL`` cycles apart, and
-the first read after reset reaches the memories ``INTERVAL`` + 1 cycles after
-the last cycle of reset, because a read reaches them one cycle after the
-cycle that claims it. A due scrubber takes the next
-cycle without a lane group. If none comes within 64 cycles, it holds the lane
-scheduler for one cycle, which issues no lane group in that cycle, and takes
-the slot that this makes (``SCRUB_HOLDS`` counts the hold cycles). A due
-scrubber therefore always gets its slot within 65 cycles, and a hold costs at
-most one cycle per interval. Scrub reads never reach scoring or the verdicts.
+1). On an idle block its reads are therefore ``INTERVAL`` cycles apart, but
+at least three, because a visit starts once the previous visit's read
+results are back. While only image 1 is valid they are at least four apart,
+because the walk spends a cycle passing over image 0. The first read after
+reset reaches the memories ``INTERVAL`` + 1 cycles after the last cycle of
+reset, because a read reaches them one cycle after the cycle that claims
+it. A due scrubber takes the next cycle without a lane group. If none comes
+within 64 cycles, it holds the lane scheduler for one cycle, which issues no
+lane group in that cycle, and takes the slot that this makes
+(``SCRUB_HOLDS`` counts the hold cycles). A due scrubber therefore always
+gets its slot within 65 cycles, and a hold costs at most one cycle per
+interval. Scrub reads never reach scoring or the verdicts.
 
 Visit. The visit's first slot reads the address in every lane and decodes
 every copy. For each partition, the reference is the codeword of the lowest
@@ -1564,7 +1581,8 @@ Registers
 are ignored: a write sets the whole register. Writes to read-only registers
 and counters are ignored and answer OKAY. An address not listed answers
 SLVERR on read or write, is counted in ``REG_ERRORS`` and raises
-``IRQ_REG_ERROR``. Reads of write-only registers return 0. A configuration
+``IRQ_REG_ERROR``. Reads of write-only registers return 0. Bits outside a
+register's fields read as 0, and writes to them are ignored. A configuration
 write takes effect between two beats of the payload stream, and its order
 against beats already accepted is free. Software changes ``DELIM_CLASS``,
 ``SECTION_MASK``, ``MIN_TOKEN_LEN``, ``NORM_CTRL``, ``EARLY_CTRL``,
@@ -1599,7 +1617,7 @@ Address  Name               Access Reset      Fields
                                               bit 0 reads 0 (see Early verdict)
 0x050    ``SCRUB_CTRL``     RW     0x10000001 Bit 0 ENABLE, bits 31:16 INTERVAL (cycles)
 0x054    ``SCRUB_STATUS``   RO     0          Bits 10:0 ADDRESS, bit 16 IMAGE, bit 17
-                                              VISIT (a visit waits for its next slot)
+                                              VISIT (a visit is in progress)
 0x058    ``ECC_INJECT``     RW     0          Bits 6:0 FIRST, bits 14:8 SECOND, bit 15
                                               DOUBLE, bits 23:16 LANES, bit 31 ENABLE
 0x05C    ``ECC_LOG``        RW1C   0          Error log entry, see below; write 1 to bit 0
@@ -1660,7 +1678,8 @@ k    Counter                    Counts
 21   ``REG_ERRORS``             Unmapped register accesses
 22   ``BYTES``                  Payload bytes accepted (``tkeep`` bits set)
 23   ``REQUESTS``               Verdicts
-24   ``TOKENS``                 Kept tokens sent to lookup (bigrams not included)
+24   ``TOKENS``                 Kept tokens, NO_DICT requests' included (bigrams not
+                                included)
 25   ``INPUT_STALLS``           Cycles with ``s_axis_seg_tvalid`` high and ready low
 26   ``SLOW_FRAMER``            Extra framer cycles (full-rate exceptions)
 27   ``SLOW_TOKENIZER``         Extra tokenizer cycles
@@ -1693,7 +1712,8 @@ k    Counter                    Counts
 50   ``H2_CONNECTIONS``         Flow starts that took the HTTP/2 path
 51   ``H2_FRAMES``              HTTP/2 frame headers completed
 52   ``H2_DECODED_BYTES``       Request bytes sent on from HTTP/2 connections
-53   ``H2_SKIPPED_DATA``        DATA payload bytes skipped (stream not listed)
+53   ``H2_SKIPPED_DATA``        Data bytes of skipped DATA frames, without the pad
+                                length byte and padding
 54   ``HPACK_UNRESOLVED``       Unresolved dynamic table references
 55   ``H2_NO_SLOT``             Connections that found no free table slot
 56   ``H2_NO_CONTEXT``          UNINSPECTED requests (no context, or the stream list
@@ -1735,8 +1755,10 @@ Commit during a pass                             The walk visits the newly valid
                                                  next address on; the rest of it in the next pass
 ``DICT_RELEASE`` during a pass                   No effect on the scrubber
 ``SCRUB_CTRL`` write during a pass               ``ENABLE`` clear drops a visit in progress and
-                                                 keeps the walk's place; a new ``INTERVAL`` is
-                                                 used from the next slot on
+                                                 keeps the walk's place. With ``ENABLE`` kept
+                                                 set, the slot already awaited keeps the old
+                                                 ``INTERVAL`` and the waits after it use the
+                                                 new one
 ``ECC_INJECT`` write during a burst              Applies to words written after it; a word in
                                                  flight may get either setting
 Errors in several lanes, or from lookups and     One candidate per cycle, see Error log; the
