@@ -95,10 +95,12 @@ window place is judged on the places ahead of it alone, so the cut takes a
 few levels of logic and not a walk along the window. The queue count, the
 beat's item count and the write pointer are kept decoded in registers
 (one-hot and thermometer), so that the refill and the queue writes select
-with AND-OR logic and no adder sits in front of them. When ``scrub_hold``
-is high, the second cycle cuts nothing, so no group is issued in the next
-cycle. The credits, the segment spacing and the items stay as they were,
-and the items go out one cycle later.
+with AND-OR logic and no adder sits in front of them. A group takes at most
+one segment start, and the cut paces the starts for the scoring unit's
+slices (see Segment start pacing). When ``scrub_hold`` is high, the
+second cycle cuts nothing, so no group is issued in the next cycle. The
+credits and the items stay as they were, and the items go out one cycle
+later.
 
 The normalizer is two halves with a flow slice each. The front half removes
 DROP bytes and decodes percent escapes, and the back half decodes overlong
@@ -267,9 +269,11 @@ Lane group (lane scheduler to lookup to scoring)
     request-end marker ends the open request of its segment's context, and
     every token of that context since the context's previous request-end
     marker belongs to it. A check marker judges that request on the tokens before
-    it and ends nothing. Segment starts
-    (a ``start`` or a ``switch``) are at least two cycles apart. Every
-    segment appears, even with no tokens.
+    it and ends nothing. A group carries at most one segment start (a
+    ``start`` or a ``switch``). A segment start in the cycle after another
+    is never of the flow that the earlier start left, and the backlog count
+    (see Segment start pacing) is at most 1 in every group with a segment
+    start. Every segment appears, even with no tokens.
 
 Lookup result (lookup to scoring)
     The lane group delayed by the lookup latency, and per lane a 45-bit hit
@@ -345,8 +349,8 @@ bit, with a write buffer of two entries. Reads have priority. A buffered
 write retires in a cycle in which its bank is not read. When the buffer is
 full, ``lookup_ready`` is low, so the oldest entry takes the port and the
 stage waits one cycle. A stalled stage therefore never starves its own
-write-back. The scoring unit cannot wait, and there the two-cycle spacing of
-segment starts leaves a free port cycle for every write-back.
+write-back. The scoring unit cannot wait, so the lane scheduler paces its
+segment starts instead (see below).
 
 The lookup reaches the macro pins in the same cycle, so we keep that path
 short. Each bank has its own register copies of the buffer's full flag and
@@ -358,6 +362,46 @@ net drives all the macros of a bank. The copies reach back only to the kept
 is built once. The registers that hold the lookup's flow and forwarded
 store load in every cycle, because they are read only in the cycle after
 an accepted lookup.
+
+Segment start pacing
+~~~~~~~~~~~~~~~~~~~~
+
+The scoring unit keeps two slices, the context slice and the flow-keyed
+slice of HTTP/2 request numbers (see HTTP/2). For a segment start that
+reaches the unit in cycle T, it looks up the context slice in cycle T+1
+unless the start has ``init``, and the number slice unless it has ``conn``.
+In cycle T+4 it stores the segment that the start leaves into both. No
+lookup may find a write buffer full, because the unit cannot wait, and no
+lookup may miss a store of its own flow. The lane scheduler holds a
+segment start at the cut where either could happen, by two rules.
+
+The first is a count of the stores that may still wait in the buffers
+(``backlog_reg``, 0 to 2). We count as if every start read and stored and
+both banks were one, with the cut standing in for the lookup. A start cut
+in cycle t adds one to the count from cycle t+4 on, and every cycle without
+a start takes one off while the count is nonzero, as a retire would. A
+start is held while the count is 2. The real buffers see no more stores
+and no fewer free cycles on their banks, so they never hold more than the
+count and ``lookup_ready`` stays high. With a start waiting in every cycle
+and the count at zero, starts are cut in cycles 0 to 4, the count reaches
+2 in cycle 5, and the next start waits until cycle 9. From then on four go
+in every eight cycles. That is one start per two cycles, the rate at which
+the buffers can retire.
+
+The second covers the forwarding. A slice's result takes in the stores
+presented up to and including the cycle after the lookup, which is T+2,
+but when the previous start came in cycle T-1, the segment it left is
+stored in cycle T+3. A segment start is therefore held in the cycle after
+another start when its flow is the flow that the other start left. For
+example, with a segment of flow A open, a start of B cut in cycle t leaves
+A. A start of A is held in cycle t+1 and can go in t+2, while a start of C
+could go in t+1. The rule need not look at the segment that the new start
+itself leaves, because the unit takes its own working registers for a
+start of that segment's flow. A context belongs to one flow, so the flow
+compare serves both slices. The compare is made against ``flow_reg`` as the
+window is refilled and registered per window place (``window_left_reg``),
+so the rule adds only two flops (that register and ``segment_recent_reg``)
+to the hold of each place.
 
 Flow control and credits
 ------------------------
@@ -1016,8 +1060,10 @@ An HTTP/1.1 segment sets both together, as its ``init`` did. ``tjw_h2`` sets
 ``conn`` once per connection, on an empty run of the connection's own
 context with ``init`` as well, and ``init`` alone for every request that
 starts on a context. A segment is one context run, so every unit's rule
-"one context per segment" holds, and the lane scheduler's two-cycle spacing
-of segment starts covers the scoring unit's second slice too.
+"one context per segment" holds. The lane scheduler's pacing of segment
+starts covers the scoring unit's number slice as well as its context slice,
+because both are read and written in the same cycles and the pacing
+compares flows (see Segment start pacing).
 
 Hash engine. The vhost state of release 1.5 splits in two. A flow-keyed
 slice holds the connection's vhost and bound bit, started by ``conn`` from
