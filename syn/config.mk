@@ -25,12 +25,19 @@ export ADDITIONAL_LIBS = $(foreach macro,$(TJW_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# Floorplan and placement
+# Floorplan and placement. The byte arbiter is a few hundred cells behind 2,525 pins, so its
+# outline is set by the pins and not by the utilization.
+ifeq ($(TJW_UNIT),byte_arbiter)
+export DIE_AREA  = 0 0 70 70
+export CORE_AREA = 2 2 68 68
+else
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+endif
 export PLACE_DENSITY = 0.55
 
 # Hold is repaired to 10 ps over zero, to cover the step from estimated to extracted wires
 export HOLD_SLACK_MARGIN = 10
 export SETUP_SLACK_MARGIN = 0
+
