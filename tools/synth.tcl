@@ -8,6 +8,14 @@ foreach lib {
   asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
   fakeram7_2048x39.lib
+  fakeram7_256x256.lib
+  fakeram7_256x32.lib
+  fakeram7_256x34.lib
+  fakeram7_128x64.lib
+  fakeram7_64x256.lib
+  fakeram_256x128.lib
+  fakeram_256x64.lib
+  fakeram_32x46.lib
 } {
   read_liberty $lib_dir/$lib
 }
