@@ -356,9 +356,9 @@ async def test_two_ends_in_one_lane_group(dut):
     each round before its DATA): two uploads open, then a DATA frame of 20 one-letter words with
     END_STREAM on the first and one of a single word with END_STREAM on the second, which ends the
     segment. The first body takes three
-    lane groups and segment starts are two cycles apart, so the second body's run starts in the
-    first one's last group and both requests end there: their two verdicts leave the scoring unit
-    in one cycle. The connection numbers them in that order, against the model."""
+    lane groups, and the second body's run is meant to start in the first one's last group so that
+    both requests end there and their two verdicts leave the scoring unit in one cycle. The
+    connection numbers them in that order, against the model."""
     env = TjwEnv(dut, seed=5131)
     await h2.start_h2(env)
     long_body = b" ".join(bytes([letter]) for letter in range(ord("a"), ord("a") + 20))
