@@ -382,7 +382,8 @@ in cycle t adds one to the count from cycle t+4 on, and every cycle without
 a start takes one off while the count is nonzero, as a retire would. A
 start is held while the count is 2. The real buffers see no more stores
 and no fewer free cycles on their banks, so they never hold more than the
-count and ``lookup_ready`` stays high. With a start waiting in every cycle
+count, and no lookup finds a buffer full (``lookup_ready`` is high at every
+lookup, though it can drop in a cycle without one). With a start waiting in every cycle
 and the count at zero, starts are cut in cycles 0 to 4, the count reaches
 2 in cycle 5, and the next start waits until cycle 9. From then on four go
 in every eight cycles. That is one start per two cycles, the rate at which

@@ -2,23 +2,23 @@
 
 [tasks]
 prove
-spaced
+paced
 cover
 
 [options]
 prove: mode prove
-spaced: mode prove
+paced: mode prove
 cover: mode cover
 cover: depth 12
 
 [engines]
 prove: abc pdr
-spaced: abc pdr
+paced: abc pdr
 cover: smtbmc yices
 
 [script]
-~spaced: read_slang tjw_ram_sp.v tjw_ctx_slice.v tjw_ctx_slice_proof.sv --top tjw_ctx_slice_proof
-spaced: read_slang -D SPACED tjw_ram_sp.v tjw_ctx_slice.v tjw_ctx_slice_proof.sv --top tjw_ctx_slice_proof
+~paced: read_slang tjw_ram_sp.v tjw_ctx_slice.v tjw_ctx_slice_proof.sv --top tjw_ctx_slice_proof
+paced: read_slang -D PACED tjw_ram_sp.v tjw_ctx_slice.v tjw_ctx_slice_proof.sv --top tjw_ctx_slice_proof
 prep -top tjw_ctx_slice_proof
 
 [files]

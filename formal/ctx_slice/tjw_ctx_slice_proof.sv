@@ -92,21 +92,28 @@ module tjw_ctx_slice_proof #(
     expect_data_reg  <= expect_data;
   end
 
-  // Spaced traffic as the scoring unit sends it, which must never wait
-`ifdef SPACED
-  reg lookup_valid_reg;
-  reg store_valid_reg;
+  // Traffic as the lane scheduler paces it for the scoring unit. The count
+  // takes every store and loses one in each cycle without a lookup, and a
+  // lookup comes only while it is at most one. Such traffic never waits.
+`ifdef PACED
+  reg [2:0] waiting_reg;
+  wire [2:0] waiting_next = waiting_reg + {2'd0, store_valid} -
+      {2'd0, waiting_reg != 3'd0 && !lookup_valid};
 
   always @(posedge clk) begin
-    lookup_valid_reg <= lookup_valid && rst_n;
-    store_valid_reg  <= store_valid && rst_n;
+    if (!rst_n) begin
+      waiting_reg <= 3'd0;
+    end else begin
+      waiting_reg <= waiting_next;
+    end
   end
 
   always @* begin
     if (started && rst_n) begin
-      assume (!(lookup_valid && lookup_valid_reg));
-      assume (!(store_valid && store_valid_reg));
+      assume (!(lookup_valid && waiting_reg > 3'd1));
+      assume (waiting_next <= 3'd2);
       assert (lookup_ready || !lookup_valid);
+      assert ({1'b0, dut.entry0_valid_reg} + {1'b0, dut.entry1_valid_reg} <= waiting_reg);
     end
   end
 `endif
