@@ -18,10 +18,12 @@ module tjw_score_checker #(
     input logic [`TJW_GROUP_MARKERS*`TJW_MK_W-1:0] s_hit_mark,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                    s_hit_start,
+    input logic [               FLOW_ID_WIDTH-1:0] s_hit_flow,
     input logic [   `TJW_CTX_W(FLOW_ID_WIDTH)-1:0] s_hit_ctx,
     input logic                                    s_hit_init,
     input logic                                    s_hit_switch,
     input logic [             `TJW_LANE_POS_W-1:0] s_hit_switch_pos,
+    input logic [               FLOW_ID_WIDTH-1:0] s_hit_switch_flow,
     input logic [   `TJW_CTX_W(FLOW_ID_WIDTH)-1:0] s_hit_switch_ctx,
     input logic                                    s_hit_switch_init,
 
@@ -31,7 +33,12 @@ module tjw_score_checker #(
 
     input logic lookup_valid,
     input logic lookup_ready,
+    input logic number_lookup_valid,
     input logic number_lookup_ready,
+    input logic slice_entry0_valid,
+    input logic slice_entry1_valid,
+    input logic number_entry0_valid,
+    input logic number_entry1_valid,
 
     input logic [  LANES-1:0] count1_reg,
     input logic [LANES*8-1:0] idf1_reg
@@ -47,22 +54,19 @@ module tjw_score_checker #(
   wire after1 = s_hit_mark[`TJW_MK_W+`TJW_MK_AFTER_SWITCH];
   wire saturated0 = m_sr0[`TJW_SR_IMAGE(FLOW_ID_WIDTH)+1+`TJW_FLAG_SATURATED];
 
-  // The slices must never hold us up
+  // The slices must never hold a lookup up. A write buffer may fill in a
+  // cycle without a lookup, since the spacing rule lets five starts in a row
+  // leave two stores waiting.
   a_lookup_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_ready)
-  else $error("score slice lookup_ready low");
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> lookup_ready)
+  else $error("score slice lookup_ready low at a lookup");
 
   a_number_lookup_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) number_lookup_ready)
-  else $error("request number slice lookup_ready low");
+  assert property (@(posedge clk) disable iff (!rst_n) number_lookup_valid |-> number_lookup_ready)
+  else $error("request number slice lookup_ready low at a lookup");
 
   c_lookup :
   cover property (@(posedge clk) disable iff (!rst_n) lookup_valid);
-
-  // Lane group rules that the unit relies on
-  a_start_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) segment_start |=> !segment_start)
-  else $error("segment starts less than two cycles apart");
 
   // Reset closes every segment, so the first group after it must start one
   logic segment_open_reg;
@@ -73,6 +77,75 @@ module tjw_score_checker #(
       segment_open_reg <= 1'b1;
     end
   end
+
+  // Lane group rules that the unit relies on. A segment start's lookup
+  // takes stores up to two cycles after the start, and the segment that the
+  // start leaves is stored four cycles after it. So a start in the cycle
+  // after another must not go to the flow that the other one left, whose
+  // store comes a cycle too late for it (both slices, as a context belongs
+  // to one flow). The first start after reset leaves no segment.
+  logic segment_recent_reg;
+  logic [1:0] segment_history_reg;
+  logic [FLOW_ID_WIDTH-1:0] open_flow_reg;
+  logic [FLOW_ID_WIDTH-1:0] left_flow_reg;
+  logic left_known_reg;
+
+  wire [FLOW_ID_WIDTH-1:0] entered_flow = s_hit_start ? s_hit_flow : s_hit_switch_flow;
+  wire [FLOW_ID_WIDTH-1:0] left_flow = s_hit_start ? open_flow_reg : s_hit_flow;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      segment_recent_reg  <= 1'b0;
+      segment_history_reg <= 2'b00;
+      left_known_reg      <= 1'b0;
+    end else begin
+      segment_recent_reg  <= segment_start;
+      segment_history_reg <= {segment_history_reg[0], segment_recent_reg};
+      if (segment_start) left_known_reg <= segment_open_reg;
+    end
+    if (s_hit_valid && s_hit_start) open_flow_reg <= s_hit_flow;
+    if (s_hit_valid && s_hit_switch) open_flow_reg <= s_hit_switch_flow;
+    if (segment_start) left_flow_reg <= left_flow;
+  end
+
+  a_start_left_flow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      segment_start && segment_recent_reg && left_known_reg |-> entered_flow != left_flow_reg)
+  else $error("segment start to flow %0h, which the start just before it left", entered_flow);
+
+  // Stores the slices may still hold in the cycle of a start's lookup,
+  // counted as if every start read and stored and both banks were one. The
+  // store of the start three groups back comes in, and one leaves when no
+  // lookup follows. A lookup finds the write buffer full at a count of two.
+  logic [2:0] backlog_reg;
+  logic [2:0] backlog_before_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      backlog_reg        <= 3'd0;
+      backlog_before_reg <= 3'd0;
+    end else begin
+      backlog_reg <= backlog_reg + {2'd0, segment_history_reg[1]} -
+          {2'd0, backlog_reg != 3'd0 && !segment_start};
+      backlog_before_reg <= backlog_reg;
+    end
+  end
+
+  a_start_backlog :
+  assert property (@(posedge clk) disable iff (!rst_n) segment_start |-> backlog_reg <= 3'd1)
+  else $error("segment start with %0d stores still waiting", backlog_reg);
+
+  // The count of the cycle before bounds what each write buffer holds
+  wire [2:0] slice_held = {2'd0, slice_entry0_valid} + {2'd0, slice_entry1_valid};
+  wire [2:0] number_held = {2'd0, number_entry0_valid} + {2'd0, number_entry1_valid};
+
+  a_slice_within_backlog :
+  assert property (@(posedge clk) disable iff (!rst_n) slice_held <= backlog_before_reg)
+  else $error("score slice holds %0d stores, count %0d", slice_held, backlog_before_reg);
+
+  a_number_within_backlog :
+  assert property (@(posedge clk) disable iff (!rst_n) number_held <= backlog_before_reg)
+  else $error("request number slice holds %0d stores, count %0d", number_held, backlog_before_reg);
 
   a_first_group_starts :
   assert property (@(posedge clk) disable iff (!rst_n) s_hit_valid && !segment_open_reg |-> s_hit_start)
@@ -262,26 +335,33 @@ bind tjw_score tjw_score_checker #(
     .FLOW_ID_WIDTH(FLOW_ID_WIDTH),
     .LANES        (LANES)
 ) u_score_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .s_hit_valid      (s_hit_valid),
-    .s_hit_lane_valid (s_hit_lane_valid),
-    .s_hit_lane       (s_hit_lane),
-    .s_hit_mark_valid (s_hit_mark_valid),
-    .s_hit_mark       (s_hit_mark),
-    .s_hit_start      (s_hit_start),
-    .s_hit_ctx        (s_hit_ctx),
-    .s_hit_init       (s_hit_init),
-    .s_hit_switch     (s_hit_switch),
-    .s_hit_switch_pos (s_hit_switch_pos),
-    .s_hit_switch_ctx (s_hit_switch_ctx),
-    .s_hit_switch_init(s_hit_switch_init),
-    .m_sr_valid       (m_sr_valid),
-    .m_sr0            (m_sr0),
-    .m_sr1            (m_sr1),
-    .lookup_valid     (lookup1_reg),
-    .lookup_ready     (lookup_ready),
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .s_hit_valid        (s_hit_valid),
+    .s_hit_lane_valid   (s_hit_lane_valid),
+    .s_hit_lane         (s_hit_lane),
+    .s_hit_mark_valid   (s_hit_mark_valid),
+    .s_hit_mark         (s_hit_mark),
+    .s_hit_start        (s_hit_start),
+    .s_hit_flow         (s_hit_flow),
+    .s_hit_ctx          (s_hit_ctx),
+    .s_hit_init         (s_hit_init),
+    .s_hit_switch       (s_hit_switch),
+    .s_hit_switch_pos   (s_hit_switch_pos),
+    .s_hit_switch_flow  (s_hit_switch_flow),
+    .s_hit_switch_ctx   (s_hit_switch_ctx),
+    .s_hit_switch_init  (s_hit_switch_init),
+    .m_sr_valid         (m_sr_valid),
+    .m_sr0              (m_sr0),
+    .m_sr1              (m_sr1),
+    .lookup_valid       (lookup1_reg),
+    .lookup_ready       (lookup_ready),
+    .number_lookup_valid(number_lookup1_reg),
     .number_lookup_ready(number_lookup_ready),
-    .count1_reg       (count1_reg),
-    .idf1_reg         (idf1_reg)
+    .slice_entry0_valid (u_slice.entry0_valid_reg),
+    .slice_entry1_valid (u_slice.entry1_valid_reg),
+    .number_entry0_valid(u_number_slice.entry0_valid_reg),
+    .number_entry1_valid(u_number_slice.entry1_valid_reg),
+    .count1_reg         (count1_reg),
+    .idf1_reg           (idf1_reg)
 );

@@ -18,7 +18,16 @@ module tjw_score_cover #(
     input logic                                valid2_reg,
     input logic [                   LANES-1:0] count2_reg,
     input logic [                   LANES-1:0] bigram2_reg,
-    input logic [            LANES*PIECES-1:0] piece2_reg
+    input logic [            LANES*PIECES-1:0] piece2_reg,
+    input logic                                lookup_valid,
+    input logic                                lookup_bank,
+    input logic                                slice_waiting,
+    input logic                                slice_waiting_bank,
+    input logic                                slice_late_hit,
+    input logic                                number_lookup_valid,
+    input logic                                number_lookup_bank,
+    input logic                                number_waiting,
+    input logic                                number_waiting_bank
 );
 
   wire [`TJW_FLAG_W-1:0] flags0 = m_sr0[`TJW_SR_FLAGS(FLOW_ID_WIDTH)];
@@ -121,9 +130,37 @@ module tjw_score_cover #(
   c_two_checks_one_group :
   cover property (@(posedge clk) disable iff (!rst_n) check == 2'b11 && tag0 == tag1);
 
-  c_segment_start_spacing :
+  // Segment starts back to back, a switch right after a start, five in a row
+  wire segment_start = s_hit_valid && (s_hit_start || s_hit_switch);
+
+  c_consecutive_starts :
+  cover property (@(posedge clk) disable iff (!rst_n) segment_start ##1 segment_start);
+
+  c_start_then_switch :
   cover property (@(posedge clk) disable iff (!rst_n)
-      s_hit_valid && (s_hit_start || s_hit_switch) ##2 s_hit_valid && (s_hit_start || s_hit_switch));
+      s_hit_valid && s_hit_start ##1 s_hit_valid && s_hit_switch);
+
+  c_five_starts :
+  cover property (@(posedge clk) disable iff (!rst_n) segment_start [* 5]);
+
+  // Slice lookups while a store waits in the write buffer, on its bank too,
+  // and a result that takes a store from the cycle after its lookup
+  c_lookup_store_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) lookup_valid && slice_waiting);
+
+  c_lookup_store_waiting_same_bank :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid && slice_waiting && slice_waiting_bank == lookup_bank);
+
+  c_number_lookup_store_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) number_lookup_valid && number_waiting);
+
+  c_number_lookup_store_waiting_same_bank :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      number_lookup_valid && number_waiting && number_waiting_bank == number_lookup_bank);
+
+  c_late_store_forwarded :
+  cover property (@(posedge clk) disable iff (!rst_n) slice_late_hit);
 
 endmodule
 
@@ -132,16 +169,25 @@ bind tjw_score tjw_score_cover #(
     .LANES        (LANES),
     .PIECES       (PIECES)
 ) u_score_cover (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .s_hit_valid (s_hit_valid),
-    .s_hit_start (s_hit_start),
-    .s_hit_switch(s_hit_switch),
-    .m_sr_valid  (m_sr_valid),
-    .m_sr0       (m_sr0),
-    .m_sr1       (m_sr1),
-    .valid2_reg  (valid2_reg),
-    .count2_reg  (count2_reg),
-    .bigram2_reg (bigram2_reg),
-    .piece2_reg  (piece2_reg)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .s_hit_valid        (s_hit_valid),
+    .s_hit_start        (s_hit_start),
+    .s_hit_switch       (s_hit_switch),
+    .m_sr_valid         (m_sr_valid),
+    .m_sr0              (m_sr0),
+    .m_sr1              (m_sr1),
+    .valid2_reg         (valid2_reg),
+    .count2_reg         (count2_reg),
+    .bigram2_reg        (bigram2_reg),
+    .piece2_reg         (piece2_reg),
+    .lookup_valid       (lookup1_reg),
+    .lookup_bank        (lookup_ctx1_reg[0]),
+    .slice_waiting      (u_slice.entry0_valid_reg),
+    .slice_waiting_bank (u_slice.entry0_flow_reg[0]),
+    .slice_late_hit     (u_slice.fresh_reg && u_slice.late_store_hit),
+    .number_lookup_valid(number_lookup1_reg),
+    .number_lookup_bank (number_flow1_reg[0]),
+    .number_waiting     (u_number_slice.entry0_valid_reg),
+    .number_waiting_bank(u_number_slice.entry0_flow_reg[0])
 );

@@ -1,5 +1,6 @@
 // Context slice stand-in for the early verdict proof: the result that the slice bypass proof
-// establishes for spaced traffic, with no write buffer behind it
+// establishes for every lookup taken, for traffic that never finds the write buffer full, with
+// no write buffer behind it
 
 module tjw_ctx_slice #(
     parameter FLOW_ID_WIDTH = 12,

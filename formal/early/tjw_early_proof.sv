@@ -66,13 +66,18 @@ module tjw_early_proof (
   end
 
   // Lane scheduler state: the open segment, its flow and whether it has had
-  // its check, the flows whose open request has had a check, credits
+  // its check, the flows whose open request has had a check, the segment
+  // start spacing, credits
   reg segment_open_reg;
   reg [1:0] segment_flow_reg;
   reg segment_checked_reg;
   reg [FLOWS-1:0] check_open_reg;
   reg [FLOWS-1:0] flow_known_reg;
-  reg start_before_reg;
+  reg start_recent_reg;
+  reg [1:0] start_history_reg;
+  reg [1:0] backlog_reg;
+  reg left_known_reg;
+  reg [1:0] left_flow_reg;
   reg [2:0] credits_reg;
   wire [1:0] credit_return;
 
@@ -156,6 +161,7 @@ module tjw_early_proof (
   };
 
   wire segment_start = group_valid && (start || switch);
+  wire [1:0] entered_flow = start ? flow : switch_flow;
   wire [1:0] marker_count = {1'b0, valid[0]} + {1'b0, valid[1]};
 
   // Lane group rules
@@ -198,8 +204,11 @@ module tjw_early_proof (
         assume (!(start && init && check_open_reg[flow]));
         assume (!(switch && switch_init && check_open_before_switch[switch_flow]));
       end
-      if (start_before_reg) begin
-        assume (!segment_start);
+      // Segment start spacing: no start to the flow that a start in the
+      // cycle before left, and none while the store count is at two
+      if (segment_start) begin
+        assume (!(start_recent_reg && left_known_reg && entered_flow == left_flow_reg));
+        assume (backlog_reg <= 2'd1);
       end
     end
   end
@@ -211,12 +220,22 @@ module tjw_early_proof (
       segment_checked_reg <= 1'b0;
       check_open_reg      <= {FLOWS{1'b0}};
       flow_known_reg      <= {FLOWS{1'b0}};
-      start_before_reg    <= 1'b0;
+      start_recent_reg    <= 1'b0;
+      start_history_reg   <= 2'b00;
+      backlog_reg         <= 2'd0;
+      left_known_reg      <= 1'b0;
       credits_reg         <= DEPTH;
       watch_reg           <= watch;
       picked_reg          <= WAITING;
     end else begin
-      start_before_reg <= segment_start;
+      start_recent_reg <= segment_start;
+      start_history_reg <= {start_history_reg[0], start_recent_reg};
+      backlog_reg <= backlog_reg + {1'b0, start_history_reg[1]} -
+          {1'b0, backlog_reg != 2'd0 && !segment_start};
+      if (segment_start) begin
+        left_known_reg <= segment_open_reg;
+        left_flow_reg  <= segment_flow_reg;
+      end
       credits_reg <= credits_reg - {1'b0, marker_count} + {1'b0, credit_return};
       if (group_valid) begin
         segment_open_reg <= 1'b1;
@@ -523,17 +542,20 @@ module tjw_early_proof (
     read_early_reg  <= read_store ? u_score.store_early : stored_early_reg[read_flow];
   end
 
-  // Slice traffic of the cycle before
-  reg lookup_before_reg;
-  reg store_before_reg;
+  // Stores waiting in each slice's write buffer as if both banks were one:
+  // a store comes in, and one leaves in a cycle without a lookup
+  reg [1:0] slice_waiting_reg;
+  reg [1:0] number_waiting_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      lookup_before_reg <= 1'b0;
-      store_before_reg  <= 1'b0;
+      slice_waiting_reg  <= 2'd0;
+      number_waiting_reg <= 2'd0;
     end else begin
-      lookup_before_reg <= u_score.lookup1_reg;
-      store_before_reg  <= u_score.store_valid_reg;
+      slice_waiting_reg <= slice_waiting_reg + {1'b0, u_score.store_valid_reg} -
+          {1'b0, slice_waiting_reg != 2'd0 && !u_score.lookup1_reg};
+      number_waiting_reg <= number_waiting_reg + {1'b0, u_score.store_valid_reg} -
+          {1'b0, number_waiting_reg != 2'd0 && !u_score.number_lookup1_reg};
     end
   end
 
@@ -786,10 +808,17 @@ module tjw_early_proof (
       end
 `endif
 
-      // The slice traffic that the bypass proof allows: no two lookups and no
-      // two stores in a row
-      assert (!(u_score.lookup1_reg && lookup_before_reg));
-      assert (!(u_score.store_valid_reg && store_before_reg));
+      // Slice traffic for which the slice never holds a lookup up, so that
+      // the stand-in holds: at most one store waiting at a lookup. Only the
+      // real slices of the bounded run can drop their ready.
+      if (u_score.lookup1_reg) begin
+        assert (slice_waiting_reg <= 2'd1);
+        assert (u_score.lookup_ready);
+      end
+      if (u_score.number_lookup1_reg) begin
+        assert (number_waiting_reg <= 2'd1);
+        assert (u_score.number_lookup_ready);
+      end
     end
   end
 
@@ -807,6 +836,15 @@ module tjw_early_proof (
       cover (start_delay[ACCUMULATE-1] && u_score.first_ctx3_reg && u_score.ctx_early);
       cover (switch_delay[ACCUMULATE-1] && !switch_init_delay[ACCUMULATE-1] &&
              u_score.second_early);
+
+      // Segment starts back to back, a start behind two others with one store
+      // counted, and lookups that find a store waiting in a real slice
+      cover (segment_start && start_recent_reg);
+      cover (segment_start && backlog_reg == 2'd1 && start_recent_reg && start_history_reg[0]);
+`ifndef IDEAL_SLICE
+      cover (u_score.lookup1_reg && u_score.u_slice.entry0_valid_reg);
+      cover (u_score.number_lookup1_reg && u_score.u_number_slice.entry0_valid_reg);
+`endif
 
       // A check and its request's end in one group, the end behind a switch
       cover (sr_valid == 2'b11 && record_mine == 2'b11 && record_skip == 2'b11 &&

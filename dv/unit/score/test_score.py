@@ -92,7 +92,7 @@ class ScoreBench:
         self.open = {}
         self.flow = None
         self.next_token = 0
-        self.segment_last = False
+        self.drain_starts()
         self.error_rate = 0.05
         self.no_dict_rate = 0.1
         self.corrected_rate = 0.3
@@ -106,6 +106,7 @@ class ScoreBench:
         self.thresh = [0] * CLASSES
         self.early = 0
         self.check_rate = 0.0
+        self.open_rate = 0.1
         self.fired = 0
         self.held = 0
 
@@ -150,7 +151,7 @@ class ScoreBench:
         self.numbers = {}
         self.connected = set()
         self.flow = None
-        self.segment_last = False
+        self.drain_starts()
         for image in self.model.images:
             image.codebook = [[0] * LEVELS for _ in range(VECTORS)]
 
@@ -336,11 +337,11 @@ class ScoreBench:
         self.flow = flow
         return ("segment", flow, int(init))
 
-    def segments(self, count, flows, max_items=24):
+    def segments(self, count, flows, max_items=24, lengths=None):
         items = []
         for _ in range(count):
             flow = self.rng.choice(flows)
-            init = flow not in self.open or self.rng.random() < 0.1
+            init = flow not in self.open or self.rng.random() < self.open_rate
             # The first stream of a connection starts it, and now and then a later one
             # starts a new connection on the flow
             conn = init and (self.flow_of(flow) not in self.connected or self.rng.random() < 0.1
@@ -352,7 +353,7 @@ class ScoreBench:
                 self.connected.add(self.flow_of(flow))
             self.flow = flow
             items.append(("segment", flow, int(init), int(conn)))
-            for _ in range(self.rng.choice([0, 1, 3, 8, max_items])):
+            for _ in range(self.rng.choice(lengths or [0, 1, 3, 8, max_items])):
                 items.append(self.marker() if self.rng.random() < 0.15 else self.token())
                 # A NO_DICT request forms no bigrams
                 if (self.bigram_rate and items[-1][0] == "token" and not self.open[flow].no_dict and
@@ -366,22 +367,49 @@ class ScoreBench:
                 items.append(self.check())
         return items
 
+    # Segment start spacing, as the lane scheduler keeps it: a count of the stores the slices
+    # may still hold, and no start to the flow that the start in the cycle before left
+
+    def drain_starts(self):
+        self.recent = False
+        self.history = [False, False]
+        self.backlog = 0
+        self.left = None
+        self.current = None
+
+    def start_allowed(self, key):
+        return self.backlog <= 1 and not (self.recent and self.flow_of(key) == self.left)
+
+    def step_starts(self, group):
+        taken = group is not None and bool(group["start"] or group["switch"])
+        self.backlog += int(self.history[1]) - int(self.backlog != 0 and not taken)
+        self.history = [self.recent, self.history[0]]
+        self.recent = taken
+        if taken:
+            self.left = None if self.current is None else self.flow_of(self.current)
+            self.current = (group["start"] or group["switch"])[0]
+
     # Lane groups, cut as the lane scheduler would
 
     def groups(self, items, idle_rate=0.1, cut_rate=0.1):
         rng = self.rng
         cycles = []
+        # Idle cycles until the spacing state of earlier groups has run out, as the gap before
+        # these groups is not known here
+        while self.recent or any(self.history) or self.backlog:
+            cycles.append(None)
+            self.step_starts(None)
         index = 0
         while index < len(items):
             if rng.random() < idle_rate:
                 cycles.append(None)
-                self.segment_last = False
+                self.step_starts(None)
                 continue
             group = {"lanes": [], "marks": [], "start": None, "switch": None}
             while index < len(items):
                 item = items[index]
                 if item[0] == "segment":
-                    if self.segment_last or group["start"] or group["switch"]:
+                    if group["start"] or group["switch"] or not self.start_allowed(item[1]):
                         break
                     if group["lanes"] or group["marks"]:
                         group["switch"] = (item[1], item[2], len(group["lanes"])) + item[3:]
@@ -400,10 +428,10 @@ class ScoreBench:
                     break
             if not (group["start"] or group["switch"] or group["lanes"] or group["marks"]):
                 cycles.append(None)
-                self.segment_last = False
+                self.step_starts(None)
                 continue
             cycles.append(group)
-            self.segment_last = bool(group["start"] or group["switch"])
+            self.step_starts(group)
         return cycles
 
     async def drive(self, cycles):
@@ -892,3 +920,214 @@ async def test_h2_numbering_back_to_back(dut):
     await bench.drive(cycles)
     await bench.finish()
     assert cases["start on the same connection"] > 20, f"cases {cases}"
+
+
+def spacing_cases(cycles):
+    """Segment starts that only the backlog count lets through: in consecutive groups, five in a
+    row, a switch in the group after a start, two opens in a row, and a start back to the
+    context that the start two groups before left."""
+    cases = {"consecutive": 0, "five in a row": 0, "switch after a start": 0, "opens in a row": 0,
+             "back to the context left two groups before": 0}
+    taken = []
+    inits = []
+    entered = []
+    left = []
+    current = None
+    for group in cycles:
+        segment = group and (group["start"] or group["switch"])
+        taken.append(bool(segment))
+        inits.append(bool(segment) and bool(segment[1]))
+        entered.append(segment[0] if segment else None)
+        left.append(current if segment else None)
+        if segment:
+            current = segment[0]
+    for time, group in enumerate(cycles):
+        if time < 1 or not (taken[time] and taken[time - 1]):
+            continue
+        cases["consecutive"] += 1
+        if time >= 4 and all(taken[time - 4:time + 1]):
+            cases["five in a row"] += 1
+        if group["switch"] and cycles[time - 1]["start"]:
+            cases["switch after a start"] += 1
+        if inits[time] and inits[time - 1]:
+            cases["opens in a row"] += 1
+        if time >= 2 and taken[time - 2] and entered[time] == left[time - 2] and not inits[time]:
+            cases["back to the context left two groups before"] += 1
+    return cases
+
+
+def check_spacing(bench, cycles):
+    """Directed groups must keep the lane scheduler's spacing rule."""
+    bench.drain_starts()
+    for time, group in enumerate(cycles):
+        segment = group and (group["start"] or group["switch"])
+        if segment:
+            assert bench.start_allowed(segment[0]), f"group {time}: segment start to {segment[0]} held"
+        bench.step_starts(group)
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_dense_segment_starts(dut):
+    """Short segments at full rate over six flows whose contexts all sit in one bank of each
+    slice, with checks: segment starts as dense as the spacing rule allows."""
+    bench = ScoreBench(dut, cocotb.RANDOM_SEED + 14)
+    await bench.start()
+    await bench.load_codebooks()
+    bench.configure([bench.rng.choice([0, 0, 1 << 12, 1 << 16]) for _ in range(CLASSES)], 0xB6)
+    bench.check_rate = 0.5
+    bench.open_rate = 0.3
+    items = bench.segments(800, [2, 4, 6, 8, 10, 12], lengths=[0, 0, 0, 1, 2, 12])
+    cycles = bench.groups(items, idle_rate=0.0, cut_rate=0.5)
+    cases = spacing_cases(cycles)
+    dut._log.info(f"checks: {bench.fired} fired, {bench.held} held; spacing cases {cases}")
+    await bench.drive(cycles)
+    await bench.finish()
+    assert all(cases.values()), f"case not reached: {cases}"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_dense_segment_starts_h2(dut):
+    """The same for HTTP/2 connections of two contexts each, on four flows whose request
+    numbers all sit in one bank of the number slice."""
+    bench = ScoreBench(dut, cocotb.RANDOM_SEED + 15, shared=True)
+    await bench.start()
+    await bench.load_codebooks()
+    bench.configure([bench.rng.choice([0, 0, 1 << 12, 1 << 16]) for _ in range(CLASSES)], 0xB6)
+    bench.check_rate = 0.5
+    bench.open_rate = 0.3
+    items = bench.segments(1200, [4, 5, 8, 9, 12, 13, 16, 17], lengths=[0, 0, 0, 1, 2, 12])
+    cycles = bench.groups(items, idle_rate=0.0, cut_rate=0.5)
+    cases = spacing_cases(cycles)
+    connections = connection_cases(bench, cycles)
+    dut._log.info(f"checks: {bench.fired} fired, {bench.held} held; spacing cases {cases}, "
+                  f"connection cases {connections}")
+    await bench.drive(cycles)
+    await bench.finish()
+    assert all(cases.values()), f"case not reached: {cases}"
+    assert connections["start on the same connection"] > 0, f"cases {connections}"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_start_bursts(dut):
+    """Five segment starts in a row with every lookup on one bank, back to the flow that the
+    start two groups before left, then starts and switches in turn, then opens back to back.
+    Requests stay open across segments, so every start must find its flow's newest state."""
+    bench = await sql_only_bench(dut, 16)
+    attack = [2]
+    valid = [0]
+    a, b, c, d, e = 2, 4, 6, 8, 10
+    cycles = []
+
+    # Every flow opened, one request each left open
+    for flow in (a, b, c, d, e):
+        bench.segment(flow, init=True)
+        cycles += [group(start=(flow, 1), lanes=[bench.token(valid)]), None, None]
+    cycles += [None] * 6
+
+    # A, B, C, A, D: the second start on A reads the store that B's start made of it
+    bench.segment(a)
+    cycles += [group(start=(a, 0), lanes=[bench.token(attack)])]
+    bench.segment(b)
+    cycles += [group(start=(b, 0), lanes=[bench.token(valid)])]
+    bench.segment(c)
+    cycles += [group(start=(c, 0), lanes=[bench.token(attack), bench.token(attack)])]
+    bench.segment(a)
+    token = bench.token(valid)
+    check = bench.check()
+    cycles += [group(start=(a, 0), lanes=[token], marks=[(check, 1, 0)])]
+    bench.segment(d)
+    token = bench.token(attack)
+    end = bench.marker()
+    cycles += [group(start=(d, 0), lanes=[token], marks=[(end, 1, 0)])]
+    cycles += [None] * 6
+
+    # Start, switch, start, switch, start
+    bench.segment(b)
+    cycles += [group(start=(b, 0), lanes=[bench.token(attack)])]
+    first = bench.token(attack)
+    check = bench.check()
+    bench.segment(c)
+    second = bench.token(valid)
+    cycles += [group(switch=(c, 0, 1), lanes=[first, second], marks=[(check, 1, 0)])]
+    bench.segment(a)
+    token = bench.token(attack)
+    end = bench.marker()
+    cycles += [group(start=(a, 0), lanes=[token], marks=[(end, 1, 0)])]
+    first = bench.token(valid)
+    bench.segment(b)
+    second = bench.token(attack)
+    end = bench.marker()
+    cycles += [group(switch=(b, 0, 1), lanes=[first, second], marks=[(end, 2, 1)])]
+    bench.segment(c)
+    token = bench.token(attack)
+    check = bench.check()
+    cycles += [group(start=(c, 0), lanes=[token], marks=[(check, 1, 0)])]
+    cycles += [None] * 6
+
+    # Opens back to back, and a start back to a flow left two groups before
+    bench.segment(e, init=True)
+    cycles += [group(start=(e, 1), lanes=[bench.token(attack)])]
+    bench.segment(a)
+    cycles += [group(start=(a, 0), lanes=[bench.token(attack)])]
+    bench.segment(c, init=True)
+    token = bench.token(attack)
+    end = bench.marker()
+    cycles += [group(start=(c, 1), lanes=[token], marks=[(end, 1, 0)])]
+    bench.segment(b, init=True)
+    cycles += [group(start=(b, 1), lanes=[bench.token(valid)])]
+    bench.segment(e)
+    token = bench.token(attack)
+    check = bench.check()
+    cycles += [group(start=(e, 0), lanes=[token], marks=[(check, 1, 0)])]
+    cycles += [None] * 6
+
+    # Every open request ends
+    for flow in (a, b, d, e):
+        bench.segment(flow)
+        end = bench.marker()
+        cycles += [group(start=(flow, 0), marks=[(end, 0, 0)]), None, None]
+
+    check_spacing(bench, cycles)
+    cases = spacing_cases(cycles)
+    await bench.drive(cycles)
+    await bench.finish()
+    assert all(cases.values()), f"case not reached: {cases}"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_h2_start_burst(dut):
+    """Five segment starts in a row over two contexts each of two HTTP/2 connections whose
+    numbers sit in one bank: each connection's number comes from the working registers or
+    from the number slice, stored in the cycle of the lookup or the cycle after it."""
+    bench = await sql_only_bench(dut, 17)
+    bench.shared = True
+    bench.configure([0] * CLASSES, 0xFE)
+    attack = [2]
+    cycles = []
+
+    # Contexts 4 and 5 on flow 2, 8 and 9 on flow 4
+    for key in (4, 5, 8, 9):
+        bench.segment(key, init=True)
+        token = bench.token(attack)
+        check = bench.check()
+        cycles += [group(start=(key, 1), lanes=[token], marks=[(check, 1, 0)]), None, None]
+    cycles += [None] * 6
+
+    for key, closes in ((4, False), (5, True), (9, True), (8, False), (4, True)):
+        bench.segment(key)
+        token = bench.token(attack)
+        mark = bench.marker() if closes else bench.check()
+        cycles += [group(start=(key, 0), lanes=[token], marks=[(mark, 1, 0)])]
+    cycles += [None] * 6
+
+    for key in (5, 9, 8, 4):
+        bench.segment(key)
+        token = bench.token(attack)
+        end = bench.marker()
+        cycles += [group(start=(key, 0), lanes=[token], marks=[(end, 1, 0)]), None, None]
+
+    check_spacing(bench, cycles)
+    cases = spacing_cases(cycles)
+    await bench.drive(cycles)
+    await bench.finish()
+    assert cases["five in a row"] == 1, f"cases {cases}"
