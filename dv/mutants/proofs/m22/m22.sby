@@ -1,7 +1,7 @@
 # The scoring unit with the fault against the original, from reset, at four flows. Both take the
-# same lane groups, which follow the lane group rules: segment starts at least two cycles apart,
-# a first group after reset with a start, and the first segment of a flow after reset with init,
-# since reset closes every flow.
+# same lane groups, which follow the lane group rules: the store count and the left flow for
+# segment starts, a first group after reset with a start, and the first segment of a flow after
+# reset with init, since reset closes every flow.
 [options]
 mode prove
 

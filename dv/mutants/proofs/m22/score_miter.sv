@@ -64,31 +64,50 @@ module score_miter #(
   always @(posedge clk) started <= 1'b1;
   always @(*) if (!started) assume (!rst_n);
 
-  // Lane group rules
+  // Lane group rules, as the scoring checker states them. Reset closes every
+  // flow, so the first segment of a flow after it has init.
   wire group_start = s_hit_valid && s_hit_start;
   wire group_switch = s_hit_valid && s_hit_switch;
+  wire segment_start = group_start || group_switch;
+  wire [FLOW_ID_WIDTH-1:0] entered_flow = s_hit_start ? s_hit_flow : s_hit_switch_flow;
   reg start_before;
   reg in_segment;
   reg [(1 << FLOW_ID_WIDTH)-1:0] opened;
+  reg [FLOW_ID_WIDTH-1:0] open_flow;
+  reg left_known;
+  reg [FLOW_ID_WIDTH-1:0] left_flow;
+  reg [1:0] start_history;
+  reg [2:0] backlog;
   always @(posedge clk) begin
     if (!rst_n) begin
-      start_before <= 1'b0;
-      in_segment   <= 1'b0;
-      opened       <= 0;
+      start_before  <= 1'b0;
+      in_segment    <= 1'b0;
+      opened        <= 0;
+      left_known    <= 1'b0;
+      start_history <= 2'b00;
+      backlog       <= 3'd0;
     end else begin
-      start_before <= group_start || group_switch;
-      if (group_start || group_switch) in_segment <= 1'b1;
+      start_before  <= segment_start;
+      if (segment_start) in_segment <= 1'b1;
       if (group_start) opened[s_hit_flow] <= 1'b1;
       if (group_switch) opened[s_hit_switch_flow] <= 1'b1;
+      if (segment_start) left_known <= in_segment;
+      start_history <= {start_history[0], start_before};
+      backlog <= backlog + {2'd0, start_history[1]} - {2'd0, backlog != 3'd0 && !segment_start};
+    end
+    if (segment_start) begin
+      open_flow <= entered_flow;
+      left_flow <= s_hit_start ? open_flow : s_hit_flow;
     end
   end
   always @(*) begin
     assume (!(group_start && group_switch));
-    assume (!(start_before && (group_start || group_switch)));
     if (group_start) assume (s_hit_init || opened[s_hit_flow]);
     if (group_switch) assume (s_hit_switch_init || opened[s_hit_switch_flow]);
     if (!rst_n) assume (!s_hit_valid);
     if (s_hit_valid && !in_segment) assume (s_hit_start);
+    if (segment_start) assume (backlog <= 3'd1);
+    if (segment_start && start_before && left_known) assume (entered_flow != left_flow);
   end
 
   always @(*) begin

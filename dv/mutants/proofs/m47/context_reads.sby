@@ -1,5 +1,6 @@
-# The faulty scoring unit from reset: the slice sees stores and lookups at least two cycles
-# apart, and uses only the context of flows stored since reset. Lane group rules assumed.
+# The faulty scoring unit from reset: the slices' stores and lookups keep to the store count,
+# the extra store included, every lookup is taken, and stage 3 uses only results for keys stored
+# since reset. Lane group rules assumed.
 [options]
 mode prove
 

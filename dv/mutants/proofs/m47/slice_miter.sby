@@ -1,5 +1,5 @@
 # The context slice with the extra store after reset against the original slice, from reset,
-# at four flows and four data bits, under the rules that context_reads.sby proves.
+# at four flows and four data bits, under the store count that context_reads.sby proves.
 [options]
 mode prove
 

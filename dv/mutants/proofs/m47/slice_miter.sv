@@ -1,6 +1,5 @@
 // Two context slices from reset, one of them taking a store of any flow and data in every
-// reset cycle and in the first cycle after reset, as the faulty scoring unit gives it. Every
-// lookup of a flow stored since reset returns the same context.
+// reset cycle and in the first cycle after reset, as the faulty scoring unit gives it
 module slice_miter #(
     parameter FLOW_ID_WIDTH = 2,
     parameter DATA_WIDTH    = 4
@@ -63,21 +62,28 @@ module slice_miter #(
       .wait_event  (wait_event[1])
   );
 
-  // The scoring unit's own rules, proved in context_reads.sby: stores and lookups at least
-  // two cycles apart, counting the extra store, and no lookup in the first cycle after reset
-  reg store_before;
+  // The scoring unit's own rules, proved in context_reads.sby. A count of the stores the write
+  // buffer may hold, the extra store included, takes every store and loses one in each cycle
+  // without a lookup, and a lookup only comes while it is one or less. There is no lookup in
+  // the first cycle after reset.
+  wire store = rst_n && (store_valid || extra);
+  reg [2:0] held;
   reg lookup_before;
   reg [FLOW_ID_WIDTH-1:0] lookup_flow_before;
   always @(posedge clk) begin
-    store_before       <= rst_n && (store_valid || extra);
+    if (!rst_n) begin
+      held <= 3'd0;
+    end else begin
+      held <= held + {2'd0, store} - {2'd0, held != 3'd0 && !lookup_valid};
+    end
     lookup_before      <= rst_n && lookup_valid;
     lookup_flow_before <= lookup_flow;
   end
   always @(*) begin
     if (!rst_n || extra) assume (!store_valid);
     if (extra) assume (!lookup_valid);
-    if (store_before) assume (!store_valid);
-    if (lookup_before) assume (!lookup_valid);
+    if (rst_n) assume (held <= 3'd2);
+    if (rst_n && lookup_valid) assume (held <= 3'd1);
   end
 
   // Flows stored since reset, not counting the extra store
@@ -93,7 +99,7 @@ module slice_miter #(
 
   always @(*) begin
     if (started && rst_n) begin
-      assert (lookup_ready[0] == lookup_ready[1]);
+      if (lookup_valid) assert (lookup_ready == 2'b11);
       if (lookup_before && known) assert (ctx_data[0] == ctx_data[1]);
     end
   end
