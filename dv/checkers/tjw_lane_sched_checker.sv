@@ -1,4 +1,5 @@
-// Assertions on the lane scheduler: group shape, item order, spacing, credits and lane counts
+// Assertions on the lane scheduler: group shape, item order, segment start spacing, credits and
+// lane counts
 
 `include "tjw_defs.vh"
 
@@ -48,6 +49,7 @@ module tjw_lane_sched_checker #(
     input logic [                    QUEUE_LOG2:0] take,
     input logic [                             1:0] marks_taken,
     input logic                                    segment_recent_reg,
+    input logic [                             1:0] backlog_reg,
     input logic [             (1<<QUEUE_LOG2)-1:0] count_above_reg
 );
 
@@ -276,10 +278,61 @@ module tjw_lane_sched_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) scrub_hold |=> !m_grp_valid)
   else $error("group issued in the cycle after a scrub hold");
 
-  // Segment starts two cycles apart
-  a_segment_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) group_segment |=> !group_segment)
-  else $error("segment starts in consecutive cycles");
+  // Segment start spacing, from the groups at the port. A group carries one
+  // segment start at most (a_one_segment_start). The scoring unit's context
+  // slices buffer the store of the segment that each start leaves, and the
+  // model below counts the stores still waiting as the scheduler must: a
+  // start's store joins the count four cycles after its cut, and the count
+  // retires one in every cycle without a start. The group at the port was
+  // cut a cycle ago, so the model register holds the count of that cut, and
+  // the model's next value is the count of this cycle's cut.
+  logic [2:0] starts_seen_reg;
+  logic [2:0] backlog_model_reg;
+  logic [FLOW_ID_WIDTH-1:0] left_flow_reg;
+  logic left_real_reg;
+  logic segment_seen_reg;
+  wire [FLOW_ID_WIDTH-1:0] group_segment_flow = m_grp_start ? m_grp_flow : m_grp_switch_flow;
+  wire [2:0] backlog_model_next = backlog_model_reg + 3'(starts_seen_reg[2]) -
+      3'(backlog_model_reg != 3'd0 && !group_segment);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      starts_seen_reg   <= '0;
+      backlog_model_reg <= '0;
+      left_flow_reg     <= '0;
+      left_real_reg     <= 1'b0;
+      segment_seen_reg  <= 1'b0;
+    end else begin
+      starts_seen_reg   <= {starts_seen_reg[1:0], group_segment};
+      backlog_model_reg <= backlog_model_next;
+      // The flow that this group's start leaves, and whether it was a
+      // segment's: the first start after reset leaves none
+      left_flow_reg     <= group_flow_reg;
+      left_real_reg     <= segment_seen_reg;
+      if (group_segment) begin
+        segment_seen_reg <= 1'b1;
+      end
+    end
+  end
+
+  a_segment_recent :
+  assert property (@(posedge clk) disable iff (!rst_n) segment_recent_reg == group_segment)
+  else $error("segment_recent_reg differs from the segment start at the port");
+
+  a_backlog_model :
+  assert property (@(posedge clk) disable iff (!rst_n) backlog_model_next == 3'(backlog_reg))
+  else $error("store backlog count differs from the model of the segment starts issued");
+
+  a_backlog_start :
+  assert property (@(posedge clk) disable iff (!rst_n) group_segment |-> backlog_model_reg <= 3'd1)
+  else $error("segment start with two stores waiting");
+
+  // A slice forwards a store only up to the cycle after a lookup, so a
+  // start in the cycle after another never begins the flow that one left
+  a_segment_left_flow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_segment && starts_seen_reg[0] && left_real_reg |-> group_segment_flow != left_flow_reg)
+  else $error("segment start in the cycle after a start that left its flow");
 
   // Credits
   a_credits_cover_marks :
@@ -407,10 +460,29 @@ module tjw_lane_sched_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) take <= count_reg)
   else $error("more items taken than queued");
 
+  // The queue head, from the reference queue: the items of the group at the
+  // port are still in it. A segment there is held while two stores wait, or
+  // when the group at the port starts a segment that left the head's flow.
+  // The scheduler's flow starts at 0 after reset, so it may also hold a head
+  // of flow 0 behind the first start.
+  logic head_segment;
+  logic [FLOW_ID_WIDTH-1:0] head_flow;
+  always_comb begin
+    int head;
+    head = m_grp_valid ? group_count : 0;
+    head_segment = 1'b0;
+    head_flow = '0;
+    if (head < order_queue.size()) begin
+      head_segment = order_queue[head][ENTRY_W-1-:2] == KIND_SEGMENT;
+      head_flow = order_queue[head][FLOW_ID_WIDTH-1:0];
+    end
+  end
+  wire head_held = head_segment &&
+      (backlog_model_next >= 3'd2 || group_segment && head_flow == group_flow_reg);
+
   a_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      count_reg != 0 && credit_reg >= `TJW_GROUP_MARKERS && !segment_recent_reg && !scrub_hold
-      |-> take != 0)
+      count_reg != 0 && credit_reg >= `TJW_GROUP_MARKERS && !head_held && !scrub_hold |-> take != 0)
   else $error("items waiting with credits and nothing issued");
 
 endmodule
@@ -460,5 +532,6 @@ bind tjw_lane_sched tjw_lane_sched_checker #(
     .take              (take),
     .marks_taken       (marks_taken),
     .segment_recent_reg(segment_recent_reg),
+    .backlog_reg       (backlog_reg),
     .count_above_reg   (count_above_reg)
 );

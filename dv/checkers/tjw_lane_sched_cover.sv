@@ -21,8 +21,12 @@ module tjw_lane_sched_cover #(
     input logic [             `TJW_LANE_POS_W-1:0] m_grp_switch_pos,
     input logic [        `TJW_CREDIT_RETURN_W-1:0] credit_return,
     input logic                                    scrub_hold,
+    input logic                                    m_grp_start,
     input logic                                    queue_head_valid,
+    input logic                                    queue_head_segment,
+    input logic                                    queue_head_left,
     input logic                                    segment_recent_reg,
+    input logic [                             1:0] backlog_reg,
     input logic [               `TJW_CREDIT_W-1:0] credit_reg
 );
 
@@ -124,10 +128,33 @@ module tjw_lane_sched_cover #(
   cover property (@(posedge clk) disable iff (!rst_n)
       credits_reg < `TJW_GROUP_MARKERS && s_rec_valid && !s_rec_ready);
 
+  // Segment start spacing. A segment at the queue head is held while two
+  // stores wait in the backlog count, or right after a start that left its
+  // flow.
+  wire group_segment = m_grp_valid && (m_grp_start || m_grp_switch);
+  wire head_start = queue_head_valid && queue_head_segment;
+  wire held_by_backlog = head_start && backlog_reg[1];
+  wire held_by_left_flow = head_start && segment_recent_reg && queue_head_left;
+
+  c_segment_starts_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) group_segment ##1 group_segment);
+
+  c_five_segment_starts_in_a_row :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      group_segment ##1 group_segment ##1 group_segment ##1 group_segment ##1 group_segment);
+
+  c_start_held_by_backlog :
+  cover property (@(posedge clk) disable iff (!rst_n) !scrub_hold && held_by_backlog);
+
+  c_start_held_by_left_flow :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !scrub_hold && held_by_left_flow && !held_by_backlog);
+
   // Hold in a cycle that would have cut a group
   c_scrub_hold_group_ready :
   cover property (@(posedge clk) disable iff (!rst_n)
-      scrub_hold && queue_head_valid && !segment_recent_reg && credit_reg >= `TJW_GROUP_MARKERS);
+      scrub_hold && queue_head_valid && !held_by_backlog && !held_by_left_flow &&
+      credit_reg >= `TJW_GROUP_MARKERS);
 
 endmodule
 
@@ -149,7 +176,11 @@ bind tjw_lane_sched tjw_lane_sched_cover #(
     .m_grp_switch_pos  (m_grp_switch_pos),
     .credit_return     (credit_return),
     .scrub_hold        (scrub_hold),
+    .m_grp_start       (m_grp_start),
     .queue_head_valid  (count_above_reg[0]),
+    .queue_head_segment(window_segment_reg[0]),
+    .queue_head_left   (window_left_reg[0]),
     .segment_recent_reg(segment_recent_reg),
+    .backlog_reg       (backlog_reg),
     .credit_reg        (credit_reg)
 );

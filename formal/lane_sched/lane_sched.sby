@@ -1,8 +1,11 @@
 # Lane scheduler at four flows and two lanes. The counts task proves by
 # induction that nothing is created or lost, credits never go negative,
-# segment starts are two cycles apart, no group follows a scrub hold, waiting
-# items leave within three cycles that are not held, and a group without a
-# start keeps the flow. The order task proves by induction that a watched
+# segment starts follow the spacing rule (a start only while the model of the
+# scoring unit's waiting stores counts one or less, never in the cycle after
+# a start that left its flow, and the scheduler's count and flow compares
+# equal to the model), no group follows a scrub hold, waiting items leave
+# within five cycles that are not held, and a group without a start keeps
+# the flow. The order task proves by induction that a watched
 # item leaves at its own place with its kind and payload (the bigram and
 # null bits of a token record included), and a segment with its flow. Both
 # check that ev_tokens and ev_bigrams count the token and bigram lanes of

@@ -2,8 +2,9 @@
 // picked freely by the solver as it enters, must leave at its own place in
 // the stream with its kind and payload, and a segment with its flow,
 // context and start flags. This order, item counts, the token and bigram
-// events (which leave null lanes out), credits, spacing and the continuity
-// of flow and context hold by induction.
+// events (which leave null lanes out), credits, the segment start spacing
+// (the store backlog count and the flow left) and the continuity of flow
+// and context hold by induction.
 
 `include "tjw_defs.vh"
 
@@ -369,9 +370,29 @@ module tjw_lane_sched_formal #(
   // hold has no group by design, so it is not counted as idle.
   reg [7:0] outstanding_reg;
   reg [3:0] idle_reg;
-  reg segment_reg;
   reg hold_reg;
   wire group_segment = m_grp_valid && (m_grp_start || m_grp_switch);
+
+  // Segment start spacing at the port. The backlog model counts the stores
+  // that the scoring unit's slices still buffer, as if every start read and
+  // stored: a start's store joins four cycles after its cut, and one retires
+  // in every cycle without a start. The group at the port was cut a cycle
+  // ago, so the model register holds the count of that cut and the model's
+  // next value the count of this cycle's cut. A start also leaves a flow,
+  // the one before its group (none for the first start after reset).
+  reg [2:0] starts_reg;
+  reg [2:0] backlog_model_reg;
+  reg [FLOW_ID_WIDTH-1:0] left_flow_reg;
+  reg left_real_reg;
+  reg start_seen_reg;
+  wire [FLOW_ID_WIDTH-1:0] group_segment_flow = m_grp_start ? m_grp_flow : m_grp_switch_flow;
+  wire [2:0] backlog_model_next = backlog_model_reg + {2'd0, starts_reg[2]} -
+      {2'd0, backlog_model_reg != 3'd0 && !group_segment};
+
+  // The flow register of the cycle before, which the window's flow compares
+  // were made against, and the flow of the segment cut in this cycle
+  reg [FLOW_ID_WIDTH-1:0] flow_before_reg;
+  wire [FLOW_ID_WIDTH-1:0] cut_segment_flow = dut.switch ? dut.candidate_flow : dut.start_flow;
   wire [1:0] group_marks = {1'b0, m_grp_valid && m_grp_mark_valid[0]} +
                            {1'b0, m_grp_valid && m_grp_mark_valid[1]};
 
@@ -381,13 +402,25 @@ module tjw_lane_sched_formal #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      outstanding_reg <= 8'd0;
-      idle_reg        <= 4'd0;
-      segment_reg     <= 1'b0;
-      hold_reg        <= 1'b0;
+      flow_before_reg   <= {FLOW_ID_WIDTH{1'b0}};
+      outstanding_reg   <= 8'd0;
+      idle_reg          <= 4'd0;
+      hold_reg          <= 1'b0;
+      starts_reg        <= 3'd0;
+      backlog_model_reg <= 3'd0;
+      left_flow_reg     <= {FLOW_ID_WIDTH{1'b0}};
+      left_real_reg     <= 1'b0;
+      start_seen_reg    <= 1'b0;
     end else begin
-      segment_reg <= group_segment;
-      hold_reg    <= scrub_hold;
+      flow_before_reg   <= dut.flow_reg;
+      hold_reg          <= scrub_hold;
+      starts_reg        <= {starts_reg[1:0], group_segment};
+      backlog_model_reg <= backlog_model_next;
+      left_flow_reg     <= out_flow_reg;
+      left_real_reg     <= start_seen_reg;
+      if (group_segment) begin
+        start_seen_reg <= 1'b1;
+      end
       if (pending_reg != 0 && !m_grp_valid &&
           outstanding_reg <= `TJW_CREDITS - `TJW_GROUP_MARKERS) begin
         if (!hold_reg) begin
@@ -459,17 +492,27 @@ module tjw_lane_sched_formal #(
         assert (m_grp_flow == out_flow_reg);
         assert (m_grp_ctx == out_ctx_reg);
       end
-      // Segment starts two cycles apart
-      assert (!(segment_reg && group_segment));
+      // A segment starts only while at most one store waits, and never in
+      // the cycle after a start that left its flow
+      assert (!group_segment || backlog_model_reg <= 3'd1);
+      assert (!(group_segment && starts_reg[0] && left_real_reg &&
+                group_segment_flow == left_flow_reg));
+      // The same on the scheduler's registers: its count is the model's, and
+      // the cut starts no segment while two stores wait or of the flow that
+      // the start of the cycle before left
+      assert ({1'b0, dut.backlog_reg} == backlog_model_next);
+      assert (!dut.segment_taken || !dut.backlog_reg[1]);
+      assert (!(dut.segment_taken && dut.segment_recent_reg && cut_segment_flow == flow_before_reg));
       // No group in the cycle after a scrub hold
       assert (!(hold_reg && m_grp_valid));
       // Credits never go negative
       assert (outstanding_reg <= `TJW_CREDITS);
-      // Waiting items leave within three cycles while two credits are free.
-      // The order task leaves this to the counts task, which needs a deeper
-      // induction for it.
+      // Waiting items leave within five cycles while two credits are free:
+      // two to reach the window and up to four held by the backlog count,
+      // which overlap. The order task leaves this to the counts task, which
+      // needs a deeper induction for it.
 `ifndef ORDER
-      assert (idle_reg <= 3);
+      assert (idle_reg <= 4);
 `endif
 
 `ifdef INDUCTION
@@ -478,13 +521,27 @@ module tjw_lane_sched_formal #(
       assert (!m_grp_valid || out_items != 0);
       assert ({1'b0, dut.credit_reg} + outstanding_reg + {6'd0, group_marks} == `TJW_CREDITS);
       assert (dut.segment_recent_reg == group_segment);
+      assert (dut.segment_history_reg == starts_reg[1:0]);
+      assert (backlog_model_reg <= 3'd2);
+      assert (flow_before_reg == out_flow_reg);
+      // The window's flow compares against the flow that the next start
+      // leaves, at every segment place
+      for (position = 0; position < WINDOW; position = position + 1) begin
+        if (dut.window_segment_reg[position]) begin
+          assert (dut.window_left_reg[position] ==
+                  (dut.window_reg[position][FLOW_ID_WIDTH-1:0] == out_flow_reg));
+        end
+      end
       assert (dut.flow_reg == out_flow);
       assert (dut.ctx_reg == out_ctx);
       assert ({1'b0, dut.count_reg} + {1'b0, dut.in_count_reg} <= DEPTH);
       assert (dut.in_count_reg <= BEAT_ITEMS);
       assert (dut.ready_reg == (dut.count_reg + dut.in_count_reg <= DEPTH - BEAT_ITEMS));
 `ifndef ORDER
-      assert (idle_reg <= 2);
+      // Idle cycles at the port follow groups without a start
+      assert (idle_reg == 0 || !starts_reg[0]);
+      assert (idle_reg <= 1 || starts_reg[1:0] == 2'b00);
+      assert (idle_reg <= 2 || starts_reg == 3'b000);
 `endif
       for (position = 0; position < DEPTH; position = position + 1) begin
         assert (dut.write_hot_reg[position] ==
@@ -561,6 +618,12 @@ module tjw_lane_sched_formal #(
       cover (hold_reg && watch_state_reg == WATCH_INSIDE && pending_reg > 2);
       cover (watched_out && watched_kind_reg == KIND_MARK && watched_payload_reg[PAYLOAD_W-1]);
       cover (credit_return == 2'd3 && m_grp_valid && m_grp_mark_valid == 2'b11);
+      // Segment starts back to back, and a start at the head held by the
+      // backlog count and one held by the flow left alone
+      cover (group_segment && starts_reg[0]);
+      cover (!scrub_hold && dut.window_segment_reg[0] && dut.backlog_reg[1]);
+      cover (!scrub_hold && dut.window_segment_reg[0] && dut.segment_recent_reg &&
+             dut.window_left_reg[0] && !dut.backlog_reg[1]);
     end
   end
 `endif

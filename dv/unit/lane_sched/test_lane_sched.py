@@ -88,6 +88,83 @@ def make_traffic(rng, flow_width, segments, tr_w, full_rate=0.2, empty_rate=0.15
     return beats, items
 
 
+class StartRule:
+    """The segment start rule at the lane group port, written from the scoring unit's needs.
+
+    Each start reads the scoring unit's context slices, and the store of the segment it leaves
+    joins their write buffers three cycles after that read; a buffer retires one store in every
+    cycle without a read. Counting as if every start read and stored, a start may go only while
+    at most one store waits. A slice forwards a store to a lookup only up to the cycle after the
+    lookup, so a start in the cycle after another is never of the flow that the other left. The
+    first start after reset leaves no segment."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.waiting = 0
+        self.starts = [False, False, False]  # starts one, two and three cycles ago
+        self.left = None  # the flow that last cycle's start left
+
+    def allows(self, flow):
+        """Whether a start of flow may go in this cycle, and why not."""
+        if self.waiting > 1:
+            return False, f"start with {self.waiting} stores waiting"
+        if self.starts[0] and self.left is not None and flow == self.left:
+            return False, f"start of flow {flow:#x} in the cycle after a start that left it"
+        return True, ""
+
+    def step(self, start, flow=None, left=None):
+        """One cycle: start is whether a segment starts, of flow, leaving the segment of flow
+        left (None when it leaves none)."""
+        self.waiting += int(self.starts[2]) - int(self.waiting > 0 and not start)
+        self.starts = [start] + self.starts[:2]
+        self.left = left if start else None
+
+
+def reference_groups(items, lanes, credits=CREDITS, holds=None):
+    """The groups of an item stream that is queued in full before the first cut, from the rules:
+    a group is the longest head of the queue with up to lanes tokens, two markers paid for with
+    credits (none come back here) and one segment, which the start rule may hold. Returns per
+    cycle the group's item count and the flow of its segment start, or None, and adds the
+    reason of every start that the rule holds to holds."""
+    rule = StartRule()
+    flow = None
+    head = 0
+    groups = []
+    while head < len(items):
+        tokens = marks = 0
+        segment = None
+        end = head
+        while end < len(items):
+            kind = items[end][0]
+            if kind == "token":
+                if tokens == lanes:
+                    break
+                tokens += 1
+            elif kind == "mark":
+                if marks == 2 or marks == credits:
+                    break
+                marks += 1
+            else:
+                if segment is not None:
+                    break
+                allowed, why = rule.allows(items[end][1])
+                if not allowed:
+                    if holds is not None:
+                        holds.append(why)
+                    break
+                segment = items[end][1]
+            end += 1
+        credits -= marks
+        rule.step(segment is not None, segment, flow)
+        if segment is not None:
+            flow = segment
+        groups.append((end - head, segment))
+        head = end
+    return groups
+
+
 class LaneBench:
     def __init__(self, dut, seed):
         self.dut = dut
@@ -103,7 +180,8 @@ class LaneBench:
         self.issued = []
         self.errors = []
         self.cycle = 0
-        self.last_segment_cycle = -10
+        self.rule = StartRule()
+        self.trace = []
         self.outstanding = 0
         self.decision_fifo = 0
         self.return_rate = 0.5
@@ -144,7 +222,7 @@ class LaneBench:
         self.dut.rst_n.value = 1
         self.outstanding = 0
         self.decision_fifo = 0
-        self.last_segment_cycle = -10
+        self.rule.reset()
         self.flow = None
         await Timer(1, "ps")
 
@@ -189,8 +267,11 @@ class LaneBench:
                 if held:
                     self.errors.append(f"cycle {self.cycle}: group in the cycle after a scrub hold")
                 self.group(dut)
-            elif int(dut.ev_tokens.value) != 0 or int(dut.ev_bigrams.value) != 0:
-                self.errors.append(f"cycle {self.cycle}: ev_tokens or ev_bigrams without a group")
+            else:
+                self.rule.step(False)
+                self.trace.append((self.cycle, 0, None))
+                if int(dut.ev_tokens.value) != 0 or int(dut.ev_bigrams.value) != 0:
+                    self.errors.append(f"cycle {self.cycle}: ev_tokens or ev_bigrams without a group")
 
     def group(self, dut):
         self.groups += 1
@@ -219,12 +300,15 @@ class LaneBench:
         self.counted[1] += events[1]
         if start and switch:
             self.errors.append(f"{where}: start and switch in one group")
-        if start or switch:
-            if self.cycle - self.last_segment_cycle < 2:
-                self.errors.append(f"{where}: segment starts {self.cycle - self.last_segment_cycle} "
-                                   "cycle apart")
-            self.last_segment_cycle = self.cycle
         mark_count = bin(mark_valid).count("1")
+        segment_flow = None
+        if start or switch:
+            segment_flow = int(dut.m_grp_flow.value if start else dut.m_grp_switch_flow.value)
+            allowed, why = self.rule.allows(segment_flow)
+            if not allowed:
+                self.errors.append(f"{where}: {why}")
+        self.rule.step(bool(start or switch), segment_flow, self.flow)
+        self.trace.append((self.cycle, count + mark_count + start + switch, segment_flow))
         self.outstanding += mark_count
         self.decision_fifo += mark_count
         if self.outstanding > CREDITS:
@@ -328,7 +412,7 @@ async def test_full_beats(dut):
 
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_empty_segments(dut):
-    """Back-to-back one-beat segments, most of them empty, keep their two-cycle spacing."""
+    """Back-to-back one-beat segments, most of them empty, keep the segment start rule."""
     bench = LaneBench(dut, cocotb.RANDOM_SEED + 3)
     await bench.start()
     beats, items = make_traffic(bench.rng, bench.flow_width, 300, bench.tr_w, empty_rate=0.7,
@@ -542,3 +626,99 @@ async def test_null_slot_at_request_end(dut):
     expected = record_counts(items, bench.bigram_bit, bench.null_bit)
     assert tuple(bench.counted) == expected, f"events {bench.counted}, records {expected}"
     assert bench.nulls == 7, f"{bench.nulls} null lanes for 7 key-only slots"
+
+
+def segment_beat(bench, flow, tokens=0, marker=False):
+    """One beat that is a whole segment of flow: a start, tokens and a request-end marker behind
+    them. Returns the beat and its items."""
+    ctx = bench.rng.randrange(1 << (bench.flow_width + 1))
+    plain = ~(bench.bigram_bit | bench.null_bit)
+    records = [bench.rng.getrandbits(bench.tr_w) & plain for _ in range(tokens)]
+    tag = bench.rng.getrandbits(MK_W - 6)
+    beat = {"slot_valid": (1 << tokens) - 1,
+            "slot": sum(record << (slot * bench.tr_w) for slot, record in enumerate(records)),
+            "mark_valid": int(marker), "mark": (tag << 6 | tokens) if marker else 0,
+            "flow": flow, "ctx": ctx, "first": 1, "last": 1, "init": 1, "conn": 1, "close": 0}
+    items = [("segment", flow, 1, ctx, 1)] + [("token", record, flow) for record in records]
+    if marker:
+        items.append(("mark", tag, flow))
+    return beat, items
+
+
+def check_schedule(bench, since, items):
+    """The groups after cycle since, from the first, against the rules' groups of the stream.
+    The stream arrives one segment a beat, at one beat a cycle, and a group takes one segment at
+    most, so the queue never runs dry ahead of the rules. Returns the start offsets."""
+    trace = [(count, flow) for cycle, count, flow in bench.trace if cycle > since]
+    first = next(index for index, (count, _) in enumerate(trace) if count)
+    expected = reference_groups(items, bench.lanes)
+    seen = trace[first:first + len(expected)]
+    for offset, (got, want) in enumerate(zip(seen, expected)):
+        assert got == want, (f"group {offset} after the first: {got[0]} items, start "
+                             f"{got[1]}, expected {want[0]} items, start {want[1]}")
+    assert len(seen) == len(expected), f"{len(seen)} cycles seen, {len(expected)} expected"
+    assert not any(count for count, _ in trace[first + len(expected):]), "groups after the last"
+    return [offset for offset, (_, flow) in enumerate(expected) if flow is not None]
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_back_to_back_starts(dut):
+    """Empty segments of different flows from idle: five starts in consecutive groups, then four
+    cycles while two stores wait, then four starts and four held cycles in turn."""
+    bench = LaneBench(dut, cocotb.RANDOM_SEED + 13)
+    await bench.start()
+    bench.return_rate = 1.0
+    flows = bench.rng.sample(range(1, 1 << bench.flow_width), 21)
+    beats, items = zip(*(segment_beat(bench, flow) for flow in flows))
+    items = [item for segment in items for item in segment]
+    since = bench.cycle
+    await bench.run(list(beats), items, valid_rate=1.0)
+    starts = check_schedule(bench, since, items)
+    assert starts == [0, 1, 2, 3, 4, 9, 10, 11, 12, 17, 18, 19, 20, 25, 26, 27, 28, 33, 34, 35, 36], \
+        f"starts at {starts}"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_start_after_left_flow(dut):
+    """A start in the cycle after a start that left its flow waits one cycle. A start of the flow
+    that the start before it began, or of a flow left two starts before, does not wait."""
+    bench = LaneBench(dut, cocotb.RANDOM_SEED + 14)
+    await bench.start()
+    bench.return_rate = 1.0
+    a, b, c, d = bench.rng.sample(range(1, 1 << bench.flow_width), 4)
+    # d, then a leaving d, b leaving a, and a again: b's start left a, so a waits
+    # a cycle. Idle, then b leaving a, c leaving b, a leaving c, a again leaving a.
+    for flows, want in (((d, a, b, a), [0, 1, 2, 4]), ((b, c, a, a), [0, 1, 2, 3])):
+        beats, items = zip(*(segment_beat(bench, flow, tokens=1) for flow in flows))
+        items = [item for segment in items for item in segment]
+        since = bench.cycle
+        bench.issued = []
+        bench.items = []
+        await bench.run(list(beats), items, valid_rate=1.0)
+        starts = check_schedule(bench, since, items)
+        assert starts == want, f"flows {flows}: starts at {starts}, expected {want}"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_short_segment_burst(dut):
+    """A burst of short segments of three flows, each a few tokens and one request-end marker:
+    one segment and its marker to a group, paced by the stores waiting and the flow left."""
+    bench = LaneBench(dut, cocotb.RANDOM_SEED + 15)
+    await bench.start()
+    bench.return_rate = 1.0
+    flows = bench.rng.sample(range(1, 1 << bench.flow_width), 3)
+    segments = [segment_beat(bench, bench.rng.choice(flows), tokens=bench.rng.randint(0, 4),
+                             marker=True) for _ in range(40)]
+    beats = [beat for beat, _ in segments]
+    items = [item for _, segment in segments for item in segment]
+    since = bench.cycle
+    await bench.run(beats, items, valid_rate=1.0)
+    starts = check_schedule(bench, since, items)
+    groups = [(count, flow) for _, count, flow in bench.trace if count]
+    assert len(groups) == 40 and all(flow is not None for _, flow in groups), \
+        f"{len(groups)} groups for 40 segments"
+    assert len(starts) == 40
+    holds = []
+    reference_groups(items, bench.lanes, holds=holds)
+    assert any("left" in why for why in holds) and any("waiting" in why for why in holds), \
+        f"holds {holds}"
