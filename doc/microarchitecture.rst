@@ -569,9 +569,11 @@ bit, the first run's kept and can-pair flags from the carried length, and
 the end at position 0. The context slice grows from 22 to 26 bits: a chain
 bit and the section of the flow's last byte, both cleared by ``init``.
 Once either image has a mask bit set, a beat with 15 or 16 (or 31 or 32)
-inner slots costs one bubble, because the piece check was moved a stage
-earlier. ``MIN_TOKEN_LEN`` is now sampled with the beat as it enters stage
-D.
+inner slots costs one bubble when a token is open before it, and so does a
+beat with 16 (or 32) without bigrams, because the piece check was moved a
+stage earlier. The check reads the carried token's open bit, so a beat with
+no token open before it costs nothing. ``MIN_TOKEN_LEN`` is now sampled
+with the beat as it enters stage D.
 
 Hash engine. A bigram's CRCs are affine in the two tokens' hashes, so each
 is the XOR of a part from A, a part from B and a constant, and only the low

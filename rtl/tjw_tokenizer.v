@@ -929,18 +929,18 @@ module tjw_tokenizer #(
       .carry_out       (carry_out)
   );
 
-  // D moves on only when T surely finishes this cycle, which we judge from the
-  // inner slots alone. The end at position 0 can add up to two slots once
-  // either image has bigrams (one before), so a beat whose inner slots come that
-  // close to 16 or 32 costs a bubble, but the carried token stays out of the
-  // input ready. A pending key cut always leaves a further piece.
+  // D moves on only when T surely finishes this cycle. An open carried token can end at
+  // position 0 and add a slot, two once either image has bigrams, so both cases are judged
+  // from T's flops and its open bit picks one. A pending key cut always leaves a further piece.
   wire [POS_W-1:0] t_inner_slots = t_prefix_reg[(BYTES+1)*POS_W+:POS_W];
   wire [POS_W-1:0] t_zero_slots = keyed_reg ? {POS_W{1'b0}} : {
     {(POS_W - 2) {1'b0}},
     |{t_bigram_reg[OPT_W+:`TJW_MASK_W], t_bigram_reg[0+:`TJW_MASK_W]},
     !(|{t_bigram_reg[OPT_W+:`TJW_MASK_W], t_bigram_reg[0+:`TJW_MASK_W]})
   };
-  assign t_last_piece = !key_pending && (t_inner_slots + t_zero_slots <= SLOTS[POS_W-1:0]);
+  wire t_fits_open = t_inner_slots + t_zero_slots <= SLOTS[POS_W-1:0];
+  wire t_fits_shut = t_inner_slots <= SLOTS[POS_W-1:0];
+  assign t_last_piece = !key_pending && (carry_in[0] ? t_fits_open : t_fits_shut);
 
   // Split progress
   always @(posedge clk) begin
