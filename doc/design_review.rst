@@ -9,7 +9,8 @@ scrubber were planned later and reviewed the same way, which added five
 rows, and so was the nested percent, overlong UTF-8 and character-reference
 decoding, which added five more. The early verdict added two, term
 bigrams five, per-virtual-host dictionaries four, and HTTP/2 with HPACK
-decoding the last eight. Each row below is a case that
+decoding eight. The last row is a fault of the built design under the
+first throughput target's load. Each row below is a case that
 broke the plan as it stood, with the change that was made and the run that
 now covers it. Test names are cocotb tests under ``dv/tests`` (run by
 ``make test``) unless a proof is named.
@@ -45,10 +46,11 @@ now covers it. Test names are cocotb tests under ``dv/tests`` (run by
        write-backs cannot retire, and state is lost. A stalled front stage
        can also starve its own write-back.
      - serious
-     - Segment starts are at least two cycles apart. A full write buffer takes
-       the port ahead of the read and the stage waits a cycle.
+     - Segment starts are at least two cycles apart (now paced by a store
+       count, see the last row). A full write buffer takes the port ahead of
+       the read and the stage waits a cycle.
      - ``test_same_bank_burst``, the context-slice proof (``make formal``,
-       full buffer included, and the spaced case that never waits)
+       full buffer included, and the paced case that never waits)
    * - Traffic in the first cycle after reset reads dictionary words that
        were never written, and a reset in the middle of a load leaves a
        half-written image live.
@@ -510,3 +512,27 @@ now covers it. Test names are cocotb tests under ``dv/tests`` (run by
        connection error.
      - ``test_tjw_h2_review.test_trailers_of_a_fifth_upload`` (more requests
        after it, no H2_ERROR, the copy in step)
+   * - 4,096 flows send segments of 64 to 1,460 bytes with encoded values
+       under ``NORM_CTRL`` = 7, within the first throughput target's load.
+       The units ahead of the lane scheduler shrink short segments and
+       queue their records, so segment starts reach it closer together than
+       they reached ``s_axis_seg``. Held two cycles apart, they add cycles
+       to the 44-cycle path, and a verdict leaves 49 cycles after its
+       request's last byte against 48.
+     - serious
+     - A group still carries at most one segment start, but starts may
+       come in consecutive groups. The lane scheduler counts the stores
+       that the scoring unit's slices may still hold and holds a start
+       while the count is 2, which lets five starts through in a row and
+       keeps one per two cycles in the long run. It also holds a start in
+       the cycle after another when its flow is the flow that the other
+       start left, because that segment's store comes too late for the
+       slices to forward it.
+     - unit/lane_sched ``test_back_to_back_starts``,
+       ``test_start_after_left_flow`` and ``test_short_segment_burst``
+       (every group against a reference of both rules),
+       ``test_tjw_latency_burst.test_short_segments``, the lane scheduler
+       checker's store count and left-flow assertions, the scoring
+       checker's assertions on the count and on ``lookup_ready`` at every
+       lookup, ``formal/lane_sched`` and the ``paced`` task of the
+       context-slice proof

@@ -20,8 +20,9 @@ a file of ``dv/checkers`` without ``.sv``, and a covergroup bin is
 ``checker.group.coverpoint.bin``. The tests were matched to the rows by their names and
 descriptions, and checked against the test modules that hit each cover point
 in the last coverage run (coverage is counted per module, not per test).
-The term bigram and virtual host rows were matched by name and description
-only, because no coverage run has yet been checked against them. Whether a test really
+The term bigram and virtual host rows, and the cover points of the segment
+start pacing, were matched by name and description only, because no
+coverage run has yet been checked against them. Whether a test really
 reaches its case is shown by the cover point in ``make coverage``, which
 fails when any cover point or bin was never hit.
 
@@ -33,8 +34,11 @@ unit they are bound to, so they stay valid however the unit's insides change.
 The tokenizer's cover also reads the carry and the pair flags of its last
 stage, and the scoring unit's reads the stage 2 lane masks, because the
 place of a bigram's first token and the piece a bigram lane is summed into
-never show at the ports. Those points must follow any change to the
-registers named in their binds. Most points are cover properties. Where a
+never show at the ports. The lane scheduler's cover also reads its store
+count and the segment and left-flow bits of its queue head, and the scoring
+unit's reads the write buffers of its two slices, because a held segment
+start and a waiting store never show at the ports either. Those points must
+follow any change to the registers named in their binds. Most points are cover properties. Where a
 value range matters, a covergroup gives one bin per value. Verilator counts plain bins and crosses but ignores
 ``binsof`` and returns 0 from ``get_coverage()``, so ``summary.py`` reads the
 bins from the coverage data and fails on any bin left at zero.
@@ -132,14 +136,28 @@ in, with a full beat among them, samples the ``over_four`` or
      - The credits, counted from the markers issued and the credits returned, reach zero
    * - ``tjw_lane_sched_cover.c_credits_exhausted_with_input``
      - Fewer than two credits are left while the scheduler holds its input off
+   * - ``tjw_lane_sched_cover.c_segment_starts_back_to_back``, ``c_five_segment_starts_in_a_row``
+     - Segment starts leave in two groups running, and in five
+   * - ``tjw_lane_sched_cover.c_start_held_by_backlog``
+     - A segment at the queue head is held outside a scrub hold because the store count (``backlog_reg``) is 2
+   * - ``tjw_lane_sched_cover.c_start_held_by_left_flow``
+     - A segment at the queue head is held in the cycle after a start that left its flow, with the store count below 2
    * - ``tjw_score_cover.c_two_score_records``
      - Two score records leave in one cycle
    * - ``tjw_score_cover.c_two_records_two_flows``
      - The same, for two flows
    * - ``tjw_score_cover.c_record_saturated``
      - A score record carries SATURATED
-   * - ``tjw_score_cover.c_segment_start_spacing``
-     - Segment starts reach scoring exactly two cycles apart
+   * - ``tjw_score_cover.c_consecutive_starts``, ``c_five_starts``
+     - Segment starts reach scoring in two groups running, and in five
+   * - ``tjw_score_cover.c_start_then_switch``
+     - A group with a start, then one with a switch
+   * - ``tjw_score_cover.c_lookup_store_waiting``, ``c_number_lookup_store_waiting``
+     - A lookup of the context slice, or of the request number slice, while a store waits in its write buffer
+   * - ``tjw_score_cover.c_lookup_store_waiting_same_bank``, ``c_number_lookup_store_waiting_same_bank``
+     - The same with the waiting store on the lookup's bank
+   * - ``tjw_score_cover.c_late_store_forwarded``
+     - A context slice result takes a store of its flow presented in the cycle after the lookup
    * - ``tjw_ctx_slice_cover.c_write_buffer_full``
      - A context slice holds a lookup off because its write buffer is full (any stage)
    * - ``tjw_ctx_slice_cover.c_store_forwarded``
@@ -554,7 +572,7 @@ Features
      - ``tjw_ctrl_cover.c_counter_high_word``
    * - Throughput targets
      - ``test_tjw_targets.test_accept_rate_and_latency``, ``test_tjw_targets.test_one_character_tokens``
-     - ``tjw_score_cover.c_segment_start_spacing``, ``tjw_lane_sched_cover.c_switch_inside_group``
+     - ``tjw_score_cover.c_consecutive_starts``, ``tjw_lane_sched_cover.c_switch_inside_group``
    * - Early verdict: checks at segment ends, per-class enables, EARLY, ``EARLY_ENDED``, the reference kept to the end
      - ``test_tjw_early`` (every test), ``test_tjw_early_covers``, ``test_tjw_early_targets``
      - ``tjw_score_cover.c_check_fires``, ``tjw_waf_cover.c_flag_early``, ``tjw_decision_cover.c_skipped_end_plain``
@@ -790,7 +808,7 @@ cover point.
      - ``tjw_lane_sched_cover.c_credits_exhausted``, ``tjw_decision_checker.c_full``
    * - One-group segments of one bank back to back
      - ``test_tjw_review.test_same_bank_burst``, context-slice proof
-     - ``tjw_ctx_slice_cover.c_write_buffer_full``, ``tjw_score_cover.c_segment_start_spacing``
+     - ``tjw_ctx_slice_cover.c_write_buffer_full``, ``tjw_score_cover.c_lookup_store_waiting_same_bank``
    * - Traffic in the first cycle after reset, reset in mid-load
      - ``test_tjw_control.test_first_cycle_after_reset``, ``test_tjw_control.test_reset_mid_load``
      - ``tjw_waf_cover.c_beat_after_reset``, ``tjw_waf_cover.c_flag_no_dict``
@@ -872,6 +890,9 @@ cover point.
    * - A release sweep expires a request before its Host line, so the request teaches nothing
      - ``test_tjw_vhost.test_expiry_before_host``
      - ``tjw_waf_cover.c_flag_expired``, ``c_flag_vhost_mismatch``
+   * - Segment starts paced by a store count and the flow left, in place of two cycles apart, for short segments that reach the lane scheduler closer together than at the input
+     - unit/lane_sched ``test_back_to_back_starts``, ``test_start_after_left_flow``, ``test_short_segment_burst``, ``test_tjw_latency_burst.test_short_segments``, ``formal/lane_sched``
+     - ``tjw_lane_sched_cover.c_five_segment_starts_in_a_row``, ``c_start_held_by_backlog``, ``c_start_held_by_left_flow``, ``tjw_score_cover.c_five_starts``
 
 Load, reset and boundary tests
 ------------------------------
@@ -1716,6 +1737,48 @@ segment field leaves with its group. The new cases are:
    * - unit/byte_arbiter ``test_source_one_alone``
      - Source 0 idle after reset: the owner moves to source 1 and stays
 
+Segment start pacing
+--------------------
+
+The lane scheduler paces segment starts by the two rules of the
+microarchitecture's Segment start pacing section, the store count and the
+flow left. unit/lane_sched checks every group of every test against a
+reference of those rules (``StartRule`` in its test file), and unit/score
+cuts the groups of every test by the same rules, so its random tests also
+put starts in consecutive groups. ``test_tjw_latency_burst`` sends bursts of
+short encoded segments at full rate with ``NORM_CTRL`` = 7, where the units
+ahead of the lane scheduler shrink the segments and bring their starts
+closer together. It compares every verdict and the counters with the model
+and holds the worst latency of request ends and of early verdicts to 48
+cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Case
+   * - unit/lane_sched ``test_back_to_back_starts``
+     - 21 empty segments of different flows queued from idle: starts in groups 0 to 4, four cycles held while two stores wait, then four starts and four held cycles in turn, at exactly the groups that the reference gives
+   * - unit/lane_sched ``test_start_after_left_flow``
+     - One-token segments of flows D, A, B and A: the second start of A comes in the cycle after B's start left A, so it waits one cycle. Then B, C, A and A, where no start waits, because a start of the flow that the start before it began, or of a flow left two starts before, is allowed
+   * - unit/lane_sched ``test_short_segment_burst``
+     - 40 one-beat segments of three flows at full rate, each of up to four tokens and a request end: one segment and its marker a group, with starts held both by the store count and by the flow left
+   * - unit/score ``test_dense_segment_starts``
+     - 800 short segments at full rate on six flows whose contexts share one bank of each slice, with checks, cut as densely as the rules allow. Starts in consecutive groups, five in a row, a switch right after a start, two opens in a row and a start back to the context left two groups before must all occur
+   * - unit/score ``test_dense_segment_starts_h2``
+     - The same with 1,200 segments of HTTP/2 connections of two contexts each, on four flows whose request numbers share one bank of the number slice
+   * - unit/score ``test_start_bursts``
+     - Five starts in a row on one bank with one back to the flow that the start two groups before left, starts and switches in turn, and opens back to back. Requests stay open across segments, so every start must find its flow's newest state
+   * - unit/score ``test_h2_start_burst``
+     - Five starts in a row over two contexts each of two HTTP/2 connections whose numbers share a bank, so each connection's number comes from the working registers or from the number slice, stored in the cycle of the lookup or the cycle after it
+   * - ``test_tjw_latency_burst.test_short_segments``
+     - 1,500 segments of 64 bytes (a fifth of them up to 16 bytes longer) on 300 flows, each ending one GET in its first or second beat and starting the next, with no flow sending two segments in a row
+   * - ``test_tjw_latency_burst.test_dense_then_short``
+     - For POSTs of 536 and then 540 bytes, 20 POSTs each on a flow of its own, with 8 token ends in every beat of the body, each followed by four short segments of 9 to 16 tokens on other flows
+   * - ``test_tjw_latency_burst.test_dense_then_short_early``
+     - The same with ``EARLY_CTRL`` = 0xFE and an attack word in half of the short requests. Before the tokenizer's piece check looked at the open bit, the 16 inner ends of each normalized body beat cost a bubble, the normalizer's FIFO filled and held the input, and a request-end and an early verdict left after 49 cycles
+
 Scrubber
 --------
 
@@ -2071,7 +2134,7 @@ Bound checkers
    * - ``tjw_hash_checker``
      - Held output, keep and starts, ends dense, buffer bounds, slice lookup and store order. A kept bigram slot at the input, and a bigram record at the output, comes right after a token of its segment, and the second slice's lookups and stores move with the beat. Markers leave unchanged but for their vhost fields, every slot carries vhost 0 or one in its image's mask unless it is NO_DICT (``a_slot_vhost_in_mask``), one key per request and two per beat (``a_one_key_per_request``, ``a_two_keys_per_beat``), a key-only slot leaves as a null record in its own slot and no other record is null (``a_key_only_null``), a connection's vhost is its binding at ``conn`` and changes only in a beat with a request end (``a_vhost_at_conn``, ``a_vhost_carried``, ``a_vhost_learned_at_end``), a request starts from its connection's vhost (``a_request_vhost_at_init``), and all slots of a request carry one vhost, which its markers report as used (``a_request_one_vhost``). Requests and keys are followed per context, and the connection lookup moves with the beat like the others (``a_conn_lookup_before_advance``)
    * - ``tjw_lane_sched_checker``
-     - Group shape, segment spacing, credits (exact against markers issued and up to three returned a cycle), items conserved, queue bounds, progress. ``ev_tokens`` and ``ev_bigrams`` count each group's token and bigram lanes, and token and bigram lookups are conserved apart: never more out than in, and equal whenever the scheduler is empty. Null lanes are counted as neither (``a_null_not_counted``) and are conserved apart in the same way. Segment items keep their context and ``conn``, and a group without a start keeps the flow and the context
+     - Group shape, credits (exact against markers issued and up to three returned a cycle), items conserved, queue bounds. Segment starts are checked against a model of the store count kept from the groups at the port: it equals ``backlog_reg`` (``a_backlog_model``) and is at most one at every start (``a_backlog_start``), a start in the cycle after another never takes the flow that one left (``a_segment_left_flow``), and ``segment_recent_reg`` follows the starts at the port (``a_segment_recent``). Items waiting with credits free are taken in every cycle, unless a scrub hold is on or the rules hold the segment at the queue head (``a_progress``). ``ev_tokens`` and ``ev_bigrams`` count each group's token and bigram lanes, and token and bigram lookups are conserved apart: never more out than in, and equal whenever the scheduler is empty. Null lanes are counted as neither (``a_null_not_counted``) and are conserved apart in the same way. Segment items keep their context and ``conn``, and a group without a start keeps the flow and the context
    * - ``tjw_byte_arbiter_checker``
      - Each output beat is exactly one source's beat of that cycle, so nothing is lost, made up or reordered (``a_one_source``, ``a_fire_taken``, ``a_beat_from_source0``, ``a_beat_from_source1``), a segment's beats are never interleaved with the other source's (``a_segment_whole0``, ``a_segment_whole1``), a presented beat is held until taken (``a_output_held``), and a source that ends a segment while the other waits lets it go next (``a_alternate0``, ``a_alternate1``). Each property is one clocked expression over the checker's registers, for a later proof
    * - ``tjw_h2_build_checker``
@@ -2081,7 +2144,7 @@ Bound checkers
    * - ``tjw_dict_lookup_checker``
      - No read and write of one memory in a cycle, ``dict_wr_wait`` never high in two cycles in a row, group delay, idle lanes zero, each hit record's bigram bit that of its lane's token record (zero for a NO_DICT lane). A null lane enables no memory (``a_null_no_read``) and leaves with the null hit and no error counted (``a_null_hit``), and a null hit comes only from a null lane (``a_null_only_from_null``)
    * - ``tjw_score_checker``
-     - Segment start spacing, both slices always ready (``a_lookup_ready``, ``a_number_lookup_ready``), group shape, score records dense, delayed and known, exactly one verdict per request followed per context, a skipped end only after an early verdict, EARLY only on a check that sends a verdict, no end flags on an early verdict. A null lane adds neither a token nor a score (``a_null_not_token``)
+     - The lane group rules of the pacing: a start in the cycle after another never goes to the flow that one left (``a_start_left_flow``), the store count is at most one at every start (``a_start_backlog``), and neither slice's write buffer holds more stores than the count of the cycle before (``a_slice_within_backlog``, ``a_number_within_backlog``). Both slices are ready at every lookup (``a_lookup_ready``, ``a_number_lookup_ready``), though a buffer may fill in a cycle without one. Group shape, score records dense, delayed and known, exactly one verdict per request followed per context, a skipped end only after an early verdict, EARLY only on a check that sends a verdict, no end flags on an early verdict. A null lane adds neither a token nor a score (``a_null_not_token``)
    * - ``tjw_early_checker``
      - EARLY_SENT against the records at segment starts, in the working registers and in stores (all but the older store of a back-to-back segment), one verdict per request, the records behind a check kept to its request, and every segment start that reads the slice finding its context's newest stored EARLY_SENT while no newer state of the context waits in the working registers, all followed per context. The verdicts an HTTP/2 connection sends are numbered 0, 1, 2 and so on from its ``conn`` (``a_h2_number_first``, ``a_h2_number_second``)
    * - ``tjw_decision_checker``
@@ -2104,17 +2167,17 @@ Formal proofs
      - Property
      - Engine and size
    * - ``formal/ctx_slice``
-     - The slice returns the newest value stored for the flow, through the bypass and with a full write buffer, and spaced lookups never wait
+     - The slice returns the newest value stored for the flow, through the bypass and with a full write buffer. The ``paced`` task assumes the lane scheduler's store count (a lookup only while at most one store waits) and proves that ``lookup_ready`` is high at every lookup and that the write buffer holds no more stores than the count
      - abc pdr, unbounded, four flows
    * - ``formal/lane_sched``
-     - Nothing created or lost, credits never negative, segment starts two cycles apart, waiting items leave, a group without a start keeps its flow and its context. A segment item leaves with its flow, context, ``init`` and ``conn``, which are free inputs, and with them all three tasks passed again. Items leave in order with their payload, the free bigram bit of a token record included, so bigram lookups are conserved and kept in order like any other. In both tasks ``ev_tokens`` and ``ev_bigrams`` equal each group's token and bigram lanes. The cover task reaches a watched bigram leaving beside a marker and a group with both kinds. With the bigram bit, all three tasks passed (``make formal``). Token records also carry a free null bit, so null key slots are conserved and kept in order ahead of the marker behind them, and both tasks check that the events leave null lanes out. The cover task also reaches a watched null slot leaving beside a marker and groups with null and token lanes and with null and bigram lanes. With the null bit all three tasks passed again, ``counts`` in 3 minutes and ``order`` in 11
-     - ``counts``: induction at depth 4, unbounded. ``order``: induction at depth 2, unbounded. Four flows, two lanes
+     - Nothing created or lost, credits never negative, segment starts paced (a start only while a model of the store count kept at the port is at most one, and never in the cycle after a start that left its flow), items waiting with credits free leave after at most four idle cycles, because a start can wait four, and a group without a start keeps its flow and its context. Invariants tie the scheduler's ``backlog_reg``, its start history and the flow compares of its window to the model. A segment item leaves with its flow, context, ``init`` and ``conn``, which are free inputs, and with them all three tasks passed again. Items leave in order with their payload, the free bigram bit of a token record included, so bigram lookups are conserved and kept in order like any other. In both tasks ``ev_tokens`` and ``ev_bigrams`` equal each group's token and bigram lanes. The cover task reaches a watched bigram leaving beside a marker and a group with both kinds. With the bigram bit, all three tasks passed (``make formal``). Token records also carry a free null bit, so null key slots are conserved and kept in order ahead of the marker behind them, and both tasks check that the events leave null lanes out. The cover task also reaches a watched null slot leaving beside a marker and groups with null and token lanes and with null and bigram lanes. With the null bit all three tasks passed again, ``counts`` in 3 minutes and ``order`` in 11. With the pacing rules all three tasks passed again, ``counts`` in 39 s and ``order`` in 135 s, and the cover task reached all 15 covers, among them starts back to back and a start at the queue head held by the store count and by the flow left
+     - ``counts``: smtbmc yices, induction at depth 4, unbounded. ``order``: smtbmc bitwuzla, induction at depth 2, unbounded. ``cover``: depth 12. Four flows, two lanes
    * - ``formal/decision``
      - Verdicts leave in record order through the FIFO, its fall-through and the output path, no skipped record enters the FIFO, and the credits upstream, in the FIFO and on their way back (up to three a cycle) always add up to the FIFO depth. The cover task reaches a fall-through beside a written second record
      - abc pdr, unbounded, four flows, four-record FIFO
    * - ``formal/early``
-     - The scoring and decision units together, with free lane groups that keep the lane group rules (a check the last marker of its segment, only a request end ends a request), free winners, thresholds, ``EARLY_CTRL`` and verdict ready. One record per marker, four cycles after its group. For every flow, a record sends a verdict only while its request has had none, and an end is skipped only after an early verdict. For one freely picked request, at most one verdict, its end once and last, and its verdict in order. EARLY_SENT at a segment start (after a start and behind a switch) equals what the flow's previous segment left, including a check judged in the cycle of the store. A segment start that reads the slice finds its flow's newest EARLY_SENT there, never the older store that a back-to-back segment of the flow leaves while its newer state is in the working registers. Never two slice lookups or stores in consecutive cycles
-     - ``bmc``: abc bmc3, bounded at 17 cycles from reset, with the real slice. ``cover``: five covers reached. Four flows, two lanes, four credits. The unbounded task ``prove`` (run only by name, on a slice stand-in that ``formal/ctx_slice`` justifies under the asserted spacing) adds invariants: the scoring unit's stages hold the delay lines' markers, the decision unit holds exactly the verdicts the records sent with the picked one at its place in line, the credits add up to the FIFO depth, and the picked request's markers come in order with one end. In one run of 40 minutes it proved 64 of its 68 assertions. The four left are the picked request's skipped end after its early verdict (both slots), its end after its verdict, and its flow's EARLY_SENT against its verdict
+     - The scoring and decision units together, with free lane groups that keep the lane group rules (a check the last marker of its segment, only a request end ends a request), free winners, thresholds, ``EARLY_CTRL`` and verdict ready. One record per marker, four cycles after its group. For every flow, a record sends a verdict only while its request has had none, and an end is skipped only after an early verdict. For one freely picked request, at most one verdict, its end once and last, and its verdict in order. EARLY_SENT at a segment start (after a start and behind a switch) equals what the flow's previous segment left, including a check judged in the cycle of the store. A segment start that reads the slice finds its flow's newest EARLY_SENT there, never the older store that a back-to-back segment of the flow leaves while its newer state is in the working registers. The lane groups keep the segment start pacing, which is assumed, and at every lookup of either slice at most one store waits and ``lookup_ready`` is high
+     - ``bmc``: abc bmc3, bounded at 17 cycles from reset, with the real slices. ``cover``: all nine covers reached, among them starts back to back and lookups of both real slices with a store waiting. Four flows, two lanes, four credits. The unbounded task ``prove`` (run only by name, on a slice stand-in that the ``paced`` task of ``formal/ctx_slice`` justifies under the asserted store count) adds invariants: the scoring unit's stages hold the delay lines' markers, the decision unit holds exactly the verdicts the records sent with the picked one at its place in line, the credits add up to the FIFO depth, and the picked request's markers come in order with one end. With the pacing rules, one run was stopped at 40 minutes with 48 of its 70 assertions proved
    * - ``formal/normalizer_repack``
      - The repacker's residual always holds fewer than 32 bytes, with every input free, for 49-lane chunks with survivor flags and distances. Its cover task reaches a stall
      - abc pdr, unbounded, four flows
@@ -2168,7 +2231,7 @@ logic, and the table was committed before any run. m46 and m48 survived
 ``test_tjw_early``: m46 is caught by unit/score
 ``test_end_then_check_across_a_switch``, written for it, and m48 by
 unit/normalizer, so both now name those tests. m47 sets the scoring unit's
-store valid during reset and is proved equal by the two scripts in its
+store valid during reset and is proved equal by the scripts in its
 folder. m23, m25 and m39 moved with the winner logic into
 ``rtl/tjw_winner.v``, which the scoring unit's file list holds, so their
 unit is now scoring. m24 names ``test_tjw_review``, because a score record now
@@ -2213,6 +2276,14 @@ now also feeds the scoring unit's request number slice, so its
 ``context_reads.sby`` checks both slices, run on flows that keep their own
 contexts, and it passed with them. The m22 proofs drive the new ports the
 same way.
+The segment start pacing moved the lane scheduler's lines, and m16 to m18
+follow them. unit/lane_sched still catches all three. The m47 and m22 proofs now
+assume the pacing rules in place of starts two cycles apart. m47's
+``context_reads.sby`` proves that each slice keeps within the store count,
+the fault's extra store included, and that every lookup finds
+``lookup_ready`` high, and ``slice_miter_contexts.sby`` repeats the slice
+miter at eight keys, the key width of the context slice. The three m47
+scripts and m22's ``score_reset.sby`` passed.
 ``dv/mutants/proved.txt`` lists the faults proved equal to the design by
 the scripts in ``dv/mutants/proofs``, which ``make mutants`` runs in place
 of a simulation. ``dv/mutants/survivors.txt`` lists the faults that no test
