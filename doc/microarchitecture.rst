@@ -1379,61 +1379,56 @@ Timing
 
 The layout estimate of ``make synth`` has met 2.604 ns at every release:
 2 ps to spare at release 1.0, 11 ps at 1.1, 9 ps at 1.2, 40 ps at 1.3,
-34 ps at 1.4 and 30 ps at 1.5 (759,573 cells, 107,380 of them registers,
-190 macros). Before any repair, with ideal clocks and wire loads estimated
-from the whole chip, several units show negative slack. These figures move
-by a few hundred picoseconds from run to run for logic that did not change,
-so only large moves mean much.
+34 ps at 1.4 and 30 ps at 1.5. Full-size synthesis now bars the cells that
+the layout flow bars (``*x1p*``, ``*xp*``, ``SDF*`` and ``ICG*``), as the
+layout-size synthesis always did, so its netlist is one that the layout
+could take. With that bar and the HTTP/2 unit in the block the estimate
+meets the clock with 8 ps to spare (1,065,501 cells, 152,455 of them
+registers, 1,947,474 um2 with 537 fakeram7_2048x39 and 4 fakeram7_256x32
+macros). Before any repair, with ideal clocks and wire loads estimated from
+the whole chip, four units show negative slack. These figures move by a few
+hundred picoseconds from run to run for logic that did not change, so only
+large moves mean much. A run on the RTL just before the tokenizer's last
+change (one mux level in its piece check) met the clock with 1 ps to spare
+and gave the HTTP/2 unit -3 ps and the lane scheduler -134 ps.
 
 ================= ========== ======== ==========================================
-Unit              Slack (ps) 1.4 (ps) Worst path
+Unit              Slack (ps) 1.5 (ps) Worst path
 ================= ========== ======== ==========================================
-framer            -788       -683     Walk side registers into the next walk's
-                                      ranks
-normalizer        -592       -406     Back slice's flow into stage M's
+framer            -460       -788     Walk side registers into the next walk's
+                                      state
+normalizer        -312       -592     Back slice's stored flow into stage M's
                                       distances
-lane scheduler    -433       -337     Credit counter into itself
-control           -184       -15      ``rst_n`` into the loader's queue head
-tokenizer         -112       -289     ``rst_n`` into a prefix register
-hash engine       -38        -36      A live flag into a slot register
-decision          +50        +163     Scoring unit's record register into the
+HTTP/2            -140                Request builder state into itself
+tokenizer         -109       -112     Key cut register into a prefix register
+lane scheduler    +52        -433     Hash engine's output register into the
+                                      input register
+ingress           +122       +102     Input segment flow into a pending bit
+hash engine       +276       -38      Key h1 register into the output buffer
+scoring           +342       +109     Stage 3 switch flag into the working
+                                      state
+decision          +345       +50      Scoring unit's record register into the
                                       FIFO
-ingress           +102       +139     Head beat's flow ID through the open-bit
-                                      select into an open bit
-scoring           +109       -32      Stage 3 switch flag into a record
-                                      register
-dictionary lookup +157       +175     A lane's image read flag into the error
+dictionary lookup +434       +157     A lane's image read flag into the error
                                       log
+control           +595       -184     ``s_axi_dict_awaddr`` into the loader's
+                                      vhost masks
 ================= ========== ======== ==========================================
 
-The slacks are from the release 1.5 run, except the ingress's, which is
-from a ``make synth`` run after its binding lookup moved to a register. In
-that run the layout estimate met the clock with 6 ps to spare (759,709
-cells, 107,402 of them registers), its latest path in the framer.
+The 1.5 column is from the release 1.5 run, which had no cell bar, except
+the ingress's, from a run after its binding lookup moved to a register. The
+byte arbiter's own endpoints all have more than 1,100 ps to spare, and its
+worst paths end in the normalizer's input buffer (+367 ps in the run before).
 
-Release 1.5 decided the ingress's binding read and the pending bit's clear
-in the cycle a beat was accepted, from the flow ID on ``s_axis_seg_tuser``
-through a 4,096-way select of the pending bits, with the port's 800 ps
-input budget in front. That gave the ingress -320 ps. The lookup now takes
-the flow ID from a register in the cycle after acceptance, the RAM is read
-in that cycle, and a vhost that comes after its beat left the input buffer
-joins it at the output (see Virtual hosts). The port's flow ID reaches only
-flops, and the ingress keeps its two cycles, so the path stays at 44
-cycles. The pending bits' select now starts from registers, and its worst
-path (the head beat's flow ID into a pending bit's clear) has 309 ps to
-spare. The ingress's worst path is the open-bit select that release 1.4
-had.
-
-The mode bit adds about 4,200 registers to the ingress at full size (the
-4,096 bits, the counts and the copies of the flow IDs). Whole-chip synthesis
-runs with the mode logic fed from a live enable put the ingress at -34, -105
-and -253 ps, each time on the pending-bit select of the lookup or the
-open-bit select of the sweep, which the mode logic does not touch. Runs
-whose ingress had no live mode logic gave +78 and -96 ps before the mode bit
-and -190 ps with it in the block as it stands, where the top keeps the
-counts at zero and synthesis removes the mode logic. So the move lies within
-the spread from run to run, and these paths want a register stage before the
-4,096-way writes if the figure before repair is to rise.
+The ingress takes the flow ID for the binding lookup from a register in the
+cycle after acceptance, the RAM is read in that cycle, and a vhost that
+comes after its beat left the input buffer joins it at the output (see
+Virtual hosts). The port's flow ID reaches only flops, and the ingress keeps
+its two cycles, so the path stays at 44 cycles. The mode bit adds about
+4,200 registers to the ingress at full size (the 4,096 bits, the counts and
+the copies of the flow IDs). Its worst paths are the 4,096-way writes of the
+pending and open bits, which would want a register stage in front if the
+figure before repair had to rise.
 
 The judge stage of the early verdict has no register of its own: the two
 ``tjw_winner`` instances work from the scoring unit's record registers
@@ -1471,33 +1466,31 @@ checked in two halves. The sum of the two routed arrivals at release 1.3
 was 2,653 ps against 2,807 ps required, about +154 ps, an estimate and not
 a sign-off figure.
 
-================= ======= ====== ====== === ======== ======= ======== ======= ====== =======
-Unit              Cells   Macros Routed DRC Setup WC Hold WC Setup BC Hold BC Proved Release
-================= ======= ====== ====== === ======== ======= ======== ======= ====== =======
-ingress           11,562  0      yes    0   712      32      860      26      yes    1.5
-framer            168,856 6      yes    0   169      60      619      8       yes    1.5
-normalizer        92,302  8      yes    0   329      55      729      23      yes    1.5
-tokenizer         92,261  0      yes    0   226      72      754      32      yes    1.5
-hash engine       141,796 4      yes    0   293      60      676      15      yes    1.5
-lane scheduler    87,094  0      yes    0   135      69      835      31      yes    1.5
-dictionary lookup 29,864  96     yes    0   128      49      1064     20      yes    1.5
-scoring           51,946  10     yes    0   351      53      1082     13      yes    1.5
-decision          77,348  0      yes    0   704      65      860      28      yes    1.5
-control           31,945  0      yes    0   727      52      864      20      yes    1.5
-================= ======= ====== ====== === ======== ======= ======== ======= ====== =======
+================= ======= ====== ====== === ======== ======= ======== ======= ======
+Unit              Cells   Macros Routed DRC Setup WC Hold WC Setup BC Hold BC Proved
+================= ======= ====== ====== === ======== ======= ======== ======= ======
+ingress           15,318  0      yes    0   772      33      889      29      yes
+framer            168,996 6      yes    0   222      52      668      16      yes
+HTTP/2            179,884 160    yes    0   260      1       690      12      yes
+byte arbiter      861     0      yes    0   887      68      948      54      yes
+normalizer        99,295  4      yes    0   177      66      673      15      yes
+tokenizer         70,672  2      yes    0   292      58      780      13      yes
+hash engine       151,269 4      yes    0   528      53      808      10      yes
+lane scheduler    135,981 0      yes    0   149      72      891      33      yes
+dictionary lookup 30,181  96     yes    0   125      52      1,083    23      yes
+scoring           67,315  4      yes    0   191      50      995      20      yes
+decision          87,154  0      yes    0   784      69      930      31      yes
+control           37,920  0      yes    0   828      49      915      30      yes
+================= ======= ====== ====== === ======== ======= ======== ======= ======
 
-Every unit changed in release 1.5 and was laid out again from its 1.5 RTL.
-The hash engine's second context slice grew with the vhost state to 128 x 35
-bits per bank at layout size, past the 4,096 bits at which the RAM wrapper
-uses a macro, so it now takes two macros where release 1.4 had flops.
-
-The ingress was laid out again alone (``make pnr`` with ``PNR_UNITS`` set
-to ``ingress``) after its binding lookup moved to a register. It has 11,326
-cells, routes with no DRC fault, has 811 ps of setup slack at WC and 911 ps
-at BC, 35 ps and 29 ps of hold slack, and its routed netlist is proved equal
-to the RTL. With the mode bit it has 15,158 cells, routes with no DRC
-fault, has 813 ps of setup slack at WC and 909 ps at BC, 35 ps and 29 ps
-of hold slack, and its routed netlist is proved equal to the RTL.
+Every unit that the top instantiates was laid out from the RTL of this
+change, and each routed netlist is proved equal to its RTL. The byte
+arbiter is 861 cells behind 2,525 pins, so its outline (70 um square) is
+set by its pins and not by the utilization. The HTTP/2 unit's hold slack at
+WC is 1 ps, above zero but below the 10 ps that hold repair aims for. The
+hash engine's second context slice has 128 x 35 bits per bank at layout
+size, past the 4,096 bits at which the RAM wrapper uses a macro, so it takes
+two macros.
 
 RAMs
 ----
