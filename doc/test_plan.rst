@@ -21,8 +21,9 @@ a file of ``dv/checkers`` without ``.sv``, and a covergroup bin is
 descriptions, and checked against the test modules that hit each cover point
 in the last coverage run (coverage is counted per module, not per test).
 The term bigram and virtual host rows, and the cover points of the segment
-start pacing, were matched by name and description only, because no
-coverage run has yet been checked against them. Whether a test really
+start pacing, were matched by name and description only. The pacing cover
+points are all hit in ``make coverage``, but which module hits each was not
+looked up. Whether a test really
 reaches its case is shown by the cover point in ``make coverage``, which
 fails when any cover point or bin was never hit.
 
