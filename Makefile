@@ -14,7 +14,7 @@ LAYOUT_F := rtl/tjw_waf_layout.f
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 # The longest modules start first, longest first, so the pool ends sooner
 LONG_TESTS := test_tjw_flows test_tjw_targets test_tjw_bigram_targets test_tjw_vhost_targets test_tjw_scrub_targets \
-  test_tjw_h2_limits test_tjw_h2_random test_tjw_h2_review test_tjw_scrub test_tjw_vhost_control test_tjw_load \
+  test_tjw_h2_limits test_tjw_h2_random test_tjw_h2_review test_tjw_latency_load test_tjw_scrub test_tjw_vhost_control test_tjw_load \
   test_tjw_early_targets test_tjw_corners test_tjw_encoded test_tjw_vhost_random test_tjw_vhost test_tjw_bigram \
   test_tjw_early
 ALL_TOP_TESTS := $(sort $(basename $(notdir $(wildcard dv/tests/test_*.py))))
