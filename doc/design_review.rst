@@ -9,7 +9,7 @@ scrubber were planned later and reviewed the same way, which added five
 rows, and so was the nested percent, overlong UTF-8 and character-reference
 decoding, which added five more. The early verdict added two, term
 bigrams five, per-virtual-host dictionaries four, and HTTP/2 with HPACK
-decoding eight. The last row is a fault of the built design under the
+decoding eight. The last two rows are faults of the built design under the
 first throughput target's load. Each row below is a case that
 broke the plan as it stood, with the change that was made and the run that
 now covers it. Test names are cocotb tests under ``dv/tests`` (run by
@@ -531,8 +531,22 @@ now covers it. Test names are cocotb tests under ``dv/tests`` (run by
      - unit/lane_sched ``test_back_to_back_starts``,
        ``test_start_after_left_flow`` and ``test_short_segment_burst``
        (every group against a reference of both rules),
-       ``test_tjw_latency_burst.test_short_segments``, the lane scheduler
+       ``test_tjw_latency_burst.test_short_segments``, the three cases of
+       ``test_tjw_latency_load``, the lane scheduler
        checker's store count and left-flow assertions, the scoring
        checker's assertions on the count and on ``lookup_ready`` at every
        lookup, ``formal/lane_sched`` and the ``paced`` task of the
        context-slice proof
+   * - Dense bodies of 8 token ends a beat (``a%2F`` repeated) normalize to
+       16 inner ends a beat, followed by short segments of other flows,
+       with ``EARLY_CTRL`` = 0xFE. The tokenizer's piece check counts a
+       slot for an end at position 0 even when no token is open, so every
+       such beat costs a bubble. The bubbles fill the normalizer's FIFO,
+       whose hold delays beats already accepted, and a request-end and an
+       early verdict leave 49 cycles after their last beat against 48.
+     - serious
+     - The check counts the slot at position 0 only when the carried token
+       is open. Both sums come from stage T's flops and the open bit picks
+       one, so the check is exact and adds one mux level.
+     - ``test_tjw_latency_burst.test_dense_then_short_early`` and
+       ``test_dense_then_short``

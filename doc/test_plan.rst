@@ -892,8 +892,11 @@ cover point.
      - ``test_tjw_vhost.test_expiry_before_host``
      - ``tjw_waf_cover.c_flag_expired``, ``c_flag_vhost_mismatch``
    * - Segment starts paced by a store count and the flow left, in place of two cycles apart, for short segments that reach the lane scheduler closer together than at the input
-     - unit/lane_sched ``test_back_to_back_starts``, ``test_start_after_left_flow``, ``test_short_segment_burst``, ``test_tjw_latency_burst.test_short_segments``, ``formal/lane_sched``
+     - unit/lane_sched ``test_back_to_back_starts``, ``test_start_after_left_flow``, ``test_short_segment_burst``, ``test_tjw_latency_burst.test_short_segments``, ``test_tjw_latency_load``, ``formal/lane_sched``
      - ``tjw_lane_sched_cover.c_five_segment_starts_in_a_row``, ``c_start_held_by_backlog``, ``c_start_held_by_left_flow``, ``tjw_score_cover.c_five_starts``
+   * - Dense bodies of 16 inner ends a normalized beat no longer cost the tokenizer a bubble when no token is open before the beat
+     - ``test_tjw_latency_burst.test_dense_then_short_early``, ``test_dense_then_short``
+     - none of its own
 
 Load, reset and boundary tests
 ------------------------------
@@ -1773,6 +1776,12 @@ cycles.
      - Five starts in a row on one bank with one back to the flow that the start two groups before left, starts and switches in turn, and opens back to back. Requests stay open across segments, so every start must find its flow's newest state
    * - unit/score ``test_h2_start_burst``
      - Five starts in a row over two contexts each of two HTTP/2 connections whose numbers share a bank, so each connection's number comes from the working registers or from the number slice, stored in the cycle of the lookup or the cycle after it
+   * - ``test_tjw_latency_load.test_request_end_latency``
+     - Random GETs and form POSTs with one value word in five encoded letter by letter as ``%XX``, ``%25xx`` or ``&#NNN;``, over 4,096 flows in segments of 64 to 1,460 bytes (a short tail joins the piece before it) and at most 7 token ends in any 32 decoded bytes, an image of dense random words, ``NORM_CTRL`` = 7, 20,000 cycles at full rate: accept rate and worst request-end latency, every verdict and the counters against the model
+   * - ``test_tjw_latency_load.test_early_latency``
+     - The same with ``EARLY_CTRL`` = 0xFE, early verdicts within 48 cycles of their segment's last beat
+   * - ``test_tjw_latency_load.test_early_latency_scrub_interval_1``
+     - The same at ``SCRUB_CTRL`` ``INTERVAL`` 1
    * - ``test_tjw_latency_burst.test_short_segments``
      - 1,500 segments of 64 bytes (a fifth of them up to 16 bytes longer) on 300 flows, each ending one GET in its first or second beat and starting the next, with no flow sending two segments in a row
    * - ``test_tjw_latency_burst.test_dense_then_short``
