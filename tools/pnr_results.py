@@ -12,7 +12,7 @@ TOP = Path(__file__).resolve().parent.parent / "rtl" / "tjw_waf.v"
 
 def top_units():
     """Units instantiated in the top, by the name the layout run gives them."""
-    return re.findall(r"^\s*tjw_(\w+)\s*#?\s*\(", TOP.read_text(), re.M)
+    return re.findall(r"^\s*tjw_(\w+)\s*(?:#\s*\(|\w+\s*\()", TOP.read_text(), re.M)
 
 
 def figures(work):
